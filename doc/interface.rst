@@ -1,0 +1,571 @@
+=====================================
+maroon-scl interface specification
+=====================================
+
+1. Design
+=========
+
+maroon-scl encodes and decodes 5G NR polar codes for a satellite payload. It is
+one synchronous block on one clock with one active-low synchronous reset. A
+host programs it through an APB4 slave and places descriptors in per-queue
+rings in system memory. The block reads descriptors, payloads and LLRs over an
+AXI4 master with 128-bit data, and writes codewords, decoded payloads,
+combining buffers and completion records over the same master.
+
+Five operations exist. ENC_DCI, ENC_BCH and ENC_UCI run in the shared encoder.
+DEC_UCI and DEC_DCI run in a decode engine, which performs CRC-aided
+successive-cancellation list decoding after rate recovery. Every accepted job
+posts exactly one completion record.
+
+The chain follows 3GPP TS 38.212 clauses 5.1, 5.3.1, 5.4.1, 6.3.1.2 to 6.3.1.4,
+7.1.4 to 7.1.5 and 7.3.2 to 7.3.4. Conventions not fixed by the standard follow
+py3gpp 0.6.0 (an LLR is positive for bit 0, a hard decision on an LLR of
+exactly 0 gives 0).
+
+2. Builds
+=========
+
+Both builds come from one RTL tree. The table below lists the values that
+differ.
+
+=========================== ======= =======
+Parameter                   Large   Small
+=========================== ======= =======
+Queues (NQ)                 16      4
+Decode engines (NE)         2       1
+Maximum list size           8       4
+Processing elements a path  32      16
+Combining buffers (NB)      64      16
+Job table entries           16      8
+Interrupt groups (NG)       4       2
+=========================== ======= =======
+
+Register fields sized by these values read as zero above the build's count,
+and writes to them are ignored.
+
+3. Ports
+========
+
+The ports of ``mrn_top`` are listed below. AXI signals carry the prefix
+``m_axi_`` and the suffix ``_o`` for outputs and ``_i`` for inputs.
+
+============== ===== ===== ===================================================
+Port           Dir   Width Description
+============== ===== ===== ===================================================
+clk_i          in    1     Clock, 80 MHz
+rst_ni         in    1     Synchronous reset, active low
+psel_i         in    1     APB select
+penable_i      in    1     APB enable
+pwrite_i       in    1     APB write
+paddr_i        in    12    APB byte address
+pwdata_i       in    32    APB write data
+pstrb_i        in    4     APB write strobes (ignored, full words only)
+pprot_i        in    3     APB protection (ignored)
+prdata_o       out   32    APB read data
+pready_o       out   1     APB ready
+pslverr_o      out   1     APB error
+awid ... awprot      ...   AXI4 write address (ID 4, address 32, len 8)
+wdata ... wlast      ...   AXI4 write data (data 128, strobe 16)
+bid, bresp ...       ...   AXI4 write response
+arid ... arprot      ...   AXI4 read address
+rid ... rlast        ...   AXI4 read data
+irq_o          out   NG    Completion interrupt per group, level
+irq_err_o      out   1     Error interrupt, level
+============== ===== ===== ===================================================
+
+4. Clock and reset
+==================
+
+The block has one clock and one reset domain. Its reset is also the reset of
+its APB and AXI interfaces, so the interconnect and memory resets with it and
+no transaction survives a reset on either side. While ``rst_ni`` is low the
+block drives ``m_axi_arvalid_o``, ``m_axi_awvalid_o`` and ``m_axi_wvalid_o``
+low, holds ``m_axi_rready_o``, ``m_axi_bready_o`` and ``pready_o`` low, and
+holds ``irq_o`` and ``irq_err_o`` low. Every register returns to its reset
+value. The first APB access in the first cycle after reset is served, and a
+doorbell written then is acted on.
+
+5. Register map
+===============
+
+5.1 Access rules
+----------------
+
+Every register is 32 bits wide at a word address. Accesses complete with no
+wait state except statistics reads, which take one. Reads of unused
+addresses return 0 and writes to them are ignored. ``pslverr_o`` is asserted
+only for the refused writes named below.
+
+5.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+======= ============== ====== ==========================================================
+Offset  Name           Access Fields
+======= ============== ====== ==========================================================
+0x000   ID             RO     [7:0] NQ, [11:8] NE, [15:12] maximum L, [23:16] PEs a path,
+                              [31:24] job table entries
+0x004   ENG_CTRL       RW     [e] take engine e offline (1) or online (0)
+0x008   ENG_STATUS     RO     [e] engine e decoding, [8+e] engine e offline and idle
+0x00C   AGE_LIMIT      RW     [15:0] age promotion limit in cycles, 0 disables, reset 2048
+0x010   COMB_BASE      RW     [31:4] base address of combining buffer 0, [3:0] read 0
+0x014   COMB_INV       WO     [5:0] buffer whose contents-valid bit is cleared
+0x018   ECC_INJECT     RW     [21:0] bits flipped in the next context RAM write, then cleared
+0x01C   ECC_COUNT      RW     [15:0] corrected errors, [31:16] uncorrectable errors,
+                              saturating, any write clears both
+0x020   IRQ_STATUS     W1C    [g] group g pending, [16] error interrupt pending
+0x024   IRQ_ENABLE     RW     [g] group g enabled, [16] error interrupt enabled
+0x028   LOG_STATUS     RW     [3:0] entries held, [8] overflow, write 1 to [8] clears it
+0x02C   LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
+0x030   LOG_ADDR       RO     head entry address
+0x034   LOG_POP        WO     any write removes the head entry
+0x040+8g COAL_COUNT    RW     [7:0] completions before group g raises, 0 and 1 mean every one
+0x044+8g COAL_TIMER    RW     [15:0] cycles from the first unreported completion, 0 disables
+======= ============== ====== ==========================================================
+
+5.3 Queue registers
+-------------------
+
+Queue q has the registers below at 0x400 + 0x40 * q.
+
+======= ============== ====== ==========================================================
+Offset  Name           Access Fields
+======= ============== ====== ==========================================================
+0x00    SQ_BASE        RW     [31:5] submission ring base, [4:0] read 0
+0x04    CQ_BASE        RW     [31:4] completion ring base, [3:0] read 0
+0x08    RING_SIZE      RW     [2:0] log2 of the entries of both rings, 1 to 6, 0 disables
+0x0C    SQ_PROD        RW     [6:0] submission producer index (the doorbell)
+0x10    SQ_CONS        RO     [6:0] submission consumer index
+0x14    CQ_PROD        RO     [6:0] completion producer index
+0x18    CQ_CONS        RW     [6:0] completion consumer index
+0x1C    SHADOW_CTX     RW     [15:0] shadow context, layout in section 7.1
+0x20    ACTIVE_CTX     RO     [15:0] active context after correction
+0x24    GEN            RO     [15:0] generation of the active context
+0x28    CMD            WO     [0] commit, [1] pause, [2] resume, [3] abort,
+                              [4] clear DB_REFUSED
+0x2C    STATUS         RO     [0] PAUSED, [1] FETCH_STOPPED, [2] ABORTING,
+                              [3] CPL_STOPPED, [4] DB_REFUSED, [15:8] jobs in flight
+======= ============== ====== ==========================================================
+
+A write to SQ_BASE or RING_SIZE while the queue has a job in flight or an
+unconsumed completion record is refused with ``pslverr_o``. A write to
+RING_SIZE sets all four indexes of the queue to 0. CQ_BASE may be written at
+any time, and takes effect for the next record written.
+
+5.4 Statistics
+--------------
+
+Statistics registers are read-only, saturate at their maximum and are cleared
+by reset. The completion counter of queue q and status s is at
+0x800 + 0x20 * q + 4 * s. Engine e's busy-cycle counter is at 0xC00 + 4 * e,
+and the AXI error counter at 0xC40.
+
+6. Queues and rings
+===================
+
+6.1 Indexes and the doorbell rule
+---------------------------------
+
+Each queue has a submission ring of 32-byte descriptors and a completion
+ring of 16-byte records, both with S = 2^RING_SIZE entries. Indexes are 7-bit
+counters that wrap at 128, and index i addresses slot i mod S. Descriptor i is
+at SQ_BASE + 32 * (i mod S) and its record at CQ_BASE + 16 * (i mod S).
+
+The host owns SQ_PROD and CQ_CONS and the block owns SQ_CONS and CQ_PROD. A
+write of value p to SQ_PROD is accepted when (p - CQ_CONS) mod 128 <= S and
+(p - SQ_PROD) mod 128 <= S. Otherwise it is refused: SQ_PROD keeps its value,
+DB_REFUSED is set, the error log receives a DOORBELL entry with p as its
+information, and ``pslverr_o`` is not asserted. The rule guarantees a free
+completion slot for every accepted job. A write of value c to CQ_CONS is
+accepted when (CQ_PROD - c) mod 128 <= S and (c - CQ_CONS) mod 128 <= S, and
+refused with ``pslverr_o`` otherwise.
+
+A job is accepted when its descriptor index lies between SQ_CONS and SQ_PROD.
+SQ_CONS advances when the descriptor read is issued. The record of every job
+of a queue is written in index order, and CQ_PROD passes a slot only after the
+record in it has its write response.
+
+6.2 Fetch order
+---------------
+
+A queue is eligible for a descriptor fetch while it is enabled, not paused or
+aborting, holds accepted descriptors, has fewer than two fetched jobs waiting
+for dispatch, is not held behind a combining lock, and its operation class has
+room: a decode queue while fewer than two decode jobs per online engine wait
+for dispatch, an encode queue while the encoder has room for its job. Among
+eligible queues the highest priority wins, round robin within a priority. A
+queue that has been eligible and unserved for more than AGE_LIMIT cycles is
+promoted above every priority until it is served, oldest first.
+
+7. Contexts and generations
+===========================
+
+7.1 Context layout
+------------------
+
+A context holds the settings below.
+
+======= ============ ===========================================================
+Bits    Field        Meaning
+======= ============ ===========================================================
+[0]     IS_DECODE    Operation class, 0 encode, 1 decode
+[2:1]   LIST_LOG2    List size L = 2^LIST_LOG2
+[5:3]   LLR_SHIFT    Arithmetic right shift of input LLRs
+[6]     COMB_EN      Soft combining enabled
+[8:7]   PRIO         Fetch priority, 3 highest
+[10:9]  IRQ_GROUP    Interrupt group of the queue's completions
+[15:11] reserved     Stored, no effect
+======= ============ ===========================================================
+
+7.2 Commit and capture
+----------------------
+
+A commit (CMD bit 0) copies SHADOW_CTX into the queue's active context and
+increments its GEN by one, wrapping at 2^16. It takes effect in the cycle in
+which its APB access completes (``psel_i``, ``penable_i`` and ``pready_o``
+high). Reset sets every active context, shadow context and GEN to 0.
+
+Let t be the cycle in which the last R beat of a descriptor's read is accepted
+at the AXI port. The job captures its queue's active context and GEN in cycle
+t + 2. A commit of that queue that takes effect in cycle t + 2 or earlier is
+captured, and one that takes effect later is not. In particular a commit in
+the same cycle as the capture gives the new generation. The job runs to its
+end under the captured values, and its record carries the captured GEN.
+
+A commit writes one context word and stalls no other queue's capture, fetch
+or dispatch. A commit that changes the list size, priority or combining of
+its own queue changes that queue's later use of shared units.
+
+7.3 Context protection
+----------------------
+
+The active contexts are stored with a SECDED code over 16 data bits (22 bits a
+word). GEN is held apart from them. A single-bit error found at capture is
+corrected for the job and counted in ECC_COUNT. A double-bit error gives the
+job BAD_DESC, logs an ECC_DOUBLE entry, counts in ECC_COUNT and pauses the
+queue. A set bit b of ECC_INJECT flips bit b of the next stored word (bits
+[15:0] data, [21:16] check bits), after which ECC_INJECT reads 0. The stored
+error stays until the next commit of that queue.
+
+8. Descriptors
+==============
+
+8.1 Layout
+----------
+
+A descriptor is 32 bytes, read as eight little-endian 32-bit words.
+
+====== ======== ==========================================================
+Word   Bits     Field
+====== ======== ==========================================================
+0      [3:0]    OP: 1 ENC_DCI, 2 ENC_BCH, 3 ENC_UCI, 9 DEC_UCI, 10 DEC_DCI
+0      [8]      COMB_FIRST, first repetition of a combining sequence
+0      [9]      COMB_LAST, last repetition of a combining sequence
+0      [21:16]  COMB_BUF, combining buffer index
+1      [15:0]   TAG, returned in the record
+1      [31:16]  RNTI, DCI CRC mask
+2      [10:0]   A, payload bits
+2      [29:16]  E, rate-matched bits
+4      [31:0]   IN_ADDR, payload (encode) or LLRs (decode), any byte address
+5      [31:0]   OUT_ADDR, codeword (encode) or payload (decode), 16-byte aligned
+====== ======== ==========================================================
+
+Other bits and words are reserved and ignored.
+
+8.2 Operations and limits
+-------------------------
+
+The operations and their parameter limits are given below. K is A plus the
+CRC length.
+
+======== ====== ========== ================================ ===================
+OP       CRC    nmax       A                                E
+======== ====== ========== ================================ ===================
+ENC_DCI  24C    9          12 to 140                        K to 8192
+ENC_BCH  24C    9          32                               864
+ENC_UCI  6, 11  10         12 to 1012, below 360 if E>=1088 K + nPC to 8192
+DEC_UCI  6, 11  10         as ENC_UCI                       as ENC_UCI
+DEC_DCI  24C    9          as ENC_DCI                       as ENC_DCI
+======== ====== ========== ================================ ===================
+
+UCI uses CRC6 with three parity-check bits for 12 <= A <= 19 and CRC11 with
+none for A >= 20. DCI prepends 24 ones before its CRC and masks the last 16
+CRC bits with RNTI (RNTI bit 15 on the first of them). BCH and DCI use the
+input interleaver, UCI the channel interleaver.
+
+8.3 BAD_DESC rules
+------------------
+
+A job gets BAD_DESC, and nothing is read or written for it but its record,
+when any of the following holds:
+
+1. OP is not one of the five operations.
+2. OP is an encode and the context is a decode context, or the reverse.
+3. The context word has an uncorrectable error.
+4. OUT_ADDR is not 16-byte aligned.
+5. A decode job's list size exceeds the build's maximum.
+6. A combining job's COMB_BUF is NB or above.
+7. A or E is outside the limits of section 8.2.
+8. A combining job without COMB_FIRST finds its buffer valid with another
+   (OP, A, E).
+
+9. Data formats
+===============
+
+A bit sequence of length M in memory occupies ceil(M/8) bytes, with bit i in
+byte i/8 at bit position i mod 8. The block writes exactly those bytes
+(strobes cover nothing else) and writes padding bits of the last byte as 0.
+Encode input is the A-bit payload, encode output the E-bit codeword in
+transmission order (after the UCI channel interleaver). Decode output is the
+A-bit payload.
+
+Decode input is E signed 8-bit LLRs in transmission order, one byte each,
+positive for bit 0.
+
+10. Code construction
+=====================
+
+10.1 Mother code length
+-----------------------
+
+N = 2^n with n = max(min(n1, n2, nmax), 5), where n2 = ceil(log2(8K)) and
+n1 = ceil(log2 E) - 1 when E <= (9/8) * 2^(ceil(log2 E) - 1) and K/E < 9/16,
+else ceil(log2 E).
+
+10.2 Rate matching and frozen set
+---------------------------------
+
+Repetition applies when E >= N, puncturing when E < N and K/E <= 7/16, and
+shortening otherwise. J is the subblock interleaver pattern of clause 5.4.1.1.
+Pre-frozen positions are J(j) for j < N - E when puncturing or j >= E when
+shortening and, when puncturing, also every u index below
+ceil(3N/4 - E/2) if E >= 3N/4, else below ceil(9N/16 - E/4). The information
+and parity-check set is the K + nPC most reliable of the remaining positions
+below N, taken from the reliability sequence of clause 5.3.1.2. Parity-check
+positions are placed as that clause gives: nPC = 3 for UCI with
+12 <= A <= 19, of which one (nPC_wm = 1 when E - K + 3 > 192) is the least
+reliable position of minimum row weight among the K most reliable, and the
+rest are the least reliable of the K + nPC.
+
+11. Decoding
+============
+
+11.1 Rate recovery
+------------------
+
+Every input LLR x becomes sat6(x >>> LLR_SHIFT), where >>> is an arithmetic
+shift and sat6 clamps to [-32, 31]. For UCI the E values are first
+de-interleaved by the inverse of the channel interleaver. For repetition the
+value of transmission position k is added to subblock position k mod N at full
+precision and the sum is clamped once to [-32, 31]. For puncturing, subblock
+positions below N - E are 0, and for shortening, positions from E up are 31.
+The subblock de-interleaver then places subblock position j at mother-code
+position J(j).
+
+11.2 Arithmetic
+---------------
+
+Internal LLRs are 8-bit and clamp to [-127, 127] (sat8). The decoder walks the
+code tree in successive-cancellation order from the channel LLRs at the root.
+For a node of 2m LLRs a with left-child decisions b:
+
+* f(a_i, a_{i+m}) = s_i * min(|a_i|, |a_{i+m}|), where s_i is -1 when exactly
+  one of them is negative and +1 otherwise.
+* g(a_i, a_{i+m}, b_i) = sat8(a_{i+m} + a_i) when b_i = 0 and
+  sat8(a_{i+m} - a_i) when b_i = 1.
+* The node's partial sums are (b_left xor b_right, b_right).
+
+The hard decision HD(a) is 0 when a >= 0 and 1 otherwise.
+
+11.3 Leaves and special nodes
+-----------------------------
+
+Construction marks the nodes of the tree as Rate-0 (all leaves frozen), Rate-1
+(all information), repetition (all frozen but the last, which is
+information), single parity check (the first frozen, the rest information) or
+other. A node that holds a parity-check bit is other. Rate-0 nodes of any size
+are marked. The other special kinds are marked only up to the build's
+processing elements a path, and at L = 1 only Rate-0 and repetition nodes are
+marked. The decoder stops at the first marked node on its way down.
+
+The path metric is unsigned, 16 bits and saturating. Decisions and penalties
+are as follows.
+
+* Frozen leaf: decision 0, penalty |a| when a < 0.
+* Information leaf: the two candidates 0 and 1 each add |a| when they differ
+  from HD(a). At L = 1 the decision is HD(a).
+* Parity-check leaf: the decision is the path's parity register bit y0, with
+  penalty |a| when it differs from HD(a).
+* Rate-0 node: all decisions 0, penalty the sum of |a_i| over a_i < 0.
+* Repetition node: candidate v sets every bit to v with penalty the sum of
+  |a_i| over HD(a_i) != v. At L = 1 the decision is HD(r), where r is formed
+  by repeatedly replacing the vector with sat8(a_i + a_{i+m}) pairwise, in the
+  order the g operations would use, until one value remains.
+* Rate-1 node (L > 1): the path takes the hard decisions, then makes
+  min(L - 1, size) fork steps over its least reliable positions in ascending
+  (|a|, index) order, where each candidate keeps or flips that position and a
+  flip adds |a|.
+* Single-parity-check node (L > 1): the path takes the hard decisions, and
+  when their parity is odd flips its least reliable position and adds its
+  |a|. It then makes min(L, size) - 1 fork steps over the next least reliable
+  positions in ascending (|a|, index) order, where a flip of position i also
+  flips the least reliable position and adds |a_i| plus or minus the least
+  reliable |a| so that the parity stays even.
+
+The parity register of clause 5.3.1.2 is kept per path and updated for every
+u index, in the node's leaf order for special nodes.
+
+11.4 List management
+--------------------
+
+The list starts with one path in slot 0. At a fork step each active path
+yields two candidates. When at most L candidates exist all survive, otherwise
+the L with the smallest metrics survive. Survivors take slots 0 upwards in
+ascending order of (metric, parent slot, bit value), which also decides ties.
+
+11.5 Final choice
+-----------------
+
+A path passes when its CRC holds, for DCI with the RNTI mask of the
+descriptor. The winner is the passing path with the smallest metric, the
+lowest slot on a tie, and the job's status is OK. When no path passes, the
+path with the smallest metric is reported with CRC_FAIL. The record carries
+the winner's metric, and its payload is written.
+
+12. Completion records
+======================
+
+12.1 Layout
+-----------
+
+A record is 16 bytes, four little-endian 32-bit words.
+
+====== ======== ================================================================
+Word   Bits     Field
+====== ======== ================================================================
+0      [15:0]   TAG of the descriptor, 0 when the descriptor read failed
+0      [18:16]  STATUS: 0 OK, 1 CRC_FAIL, 2 ABORTED, 3 BAD_DESC, 4 AXI_ERR
+0      [19]     COMB_VALID, contents-valid of the job's combining buffer after it
+0      [23:20]  Queue
+0      [30:24]  Descriptor index
+1      [15:0]   Captured generation
+1      [31:16]  Winning path metric, 0 for an encode or a job that did not decode
+2      [31:0]   Cycles the job occupied its engine or the encoder
+3      [31:0]   0
+====== ======== ================================================================
+
+12.2 Status
+-----------
+
+OK and CRC_FAIL come from a decode that ran, and OK from an encode. ABORTED,
+BAD_DESC and AXI_ERR take precedence over them in that order. A job's record
+is written only after every data write of the job has its write response.
+
+13. Interrupts
+==============
+
+Group g becomes pending when a record of a queue whose captured context names
+group g has its write response. ``irq_o[g]`` is IRQ_STATUS[g] and IRQ_ENABLE[g].
+The error interrupt becomes pending when an error log entry is added.
+
+14. Error log
+=============
+
+The error log holds up to 8 entries in arrival order. An entry that finds it
+full is dropped and sets the overflow flag. The codes are: 1 DOORBELL,
+2 ECC_DOUBLE, 3 AXI_READ, 4 AXI_WRITE, 5 CPL_WRITE, 6 BAD_DESC. AXI entries
+carry the failing transaction's address.
+
+15. AXI behaviour
+=================
+
+15.1 Transactions
+-----------------
+
+Every transaction uses INCR bursts of 16-byte beats (AxSIZE 4) with AxCACHE
+and AxPROT 0. A burst has at most 16 beats and never crosses a 4 KB boundary.
+At most 16 read and 8 write transactions are outstanding. Each client has its
+own ID, so responses of one client arrive in order, and responses of
+different IDs may be reordered.
+
+============ ============= ======================================
+ID           Channel       Client
+============ ============= ======================================
+0            read          descriptor fetch
+1            read          rate recovery (LLRs, combining buffers)
+2            read          encoder payload
+0            write         completion records
+1            write         combining write-back
+2            write         encoder codewords
+3 + e        write         payload of engine e
+============ ============= ======================================
+
+Reads may start at any byte address and cover the 16-byte words that hold the
+requested bytes. Write data beats follow the order of their addresses.
+
+15.2 Errors
+-----------
+
+An SLVERR or DECERR response on a job's read or write gives the job AXI_ERR
+and an error log entry. A descriptor read with an error gives AXI_ERR with
+TAG 0. A failed completion-record write stops the queue's completion stream
+at that record: CQ_PROD does not pass it, the queue pauses, CPL_STOPPED is
+set and a CPL_WRITE entry is logged. The host may rewrite CQ_BASE and resume
+the queue, which rewrites the failed record and continues.
+
+16. Soft combining
+==================
+
+Combining buffer b has two 1,024-byte slots at COMB_BASE + 2048 * b and
+COMB_BASE + 2048 * b + 1024, holding N mother-code LLRs as signed bytes. A
+buffer has one owner at a time, a current slot, a contents-valid bit and the
+(OP, A, E) of its sequence. A decode job of a queue with COMB_EN takes the
+lock of COMB_BUF before dispatch. The job's parameters are stored when
+COMB_FIRST is set or contents-valid is clear, and checked against the stored
+ones otherwise. The job reads the current slot (zeros when contents-valid is
+clear or COMB_FIRST is set), adds its own recovered LLRs, clamps to [-32, 31],
+decodes the sum and writes it to the other slot unless COMB_LAST is set. At
+retirement with OK or CRC_FAIL the current slot flips and contents-valid is
+set, or cleared after COMB_LAST. A job that ends otherwise leaves the buffer
+as it was, except that a COMB_FIRST job clears contents-valid. COMB_INV
+clears contents-valid of a buffer without an owner. A combining sequence must
+use one queue.
+
+17. Pause, abort and engine offline
+===================================
+
+Pause stops fetching from the queue after any descriptor read already
+issued. Jobs already fetched complete normally, and PAUSED is set when none
+of the queue's jobs is in flight. Resume restarts fetching.
+
+Abort stops fetching, marks every job of the queue in flight, and then reads
+the queue's remaining accepted descriptors for their tags. Every such job is
+retired once with ABORTED, in index order, and the queue is left paused with
+SQ_CONS equal to SQ_PROD. An abort settles within 3,000 cycles of its APB
+write. While the queue's completion stream is stopped by a failed record
+write, the abort reads no further descriptors. The abort of a COMB_FIRST job
+invalidates its buffer once the buffer has no owner.
+
+Taking an engine offline stops dispatch to it. Jobs dispatched to it but not
+yet decoding are dispatched again to an online engine. The running decode
+finishes, and the engine's offline bit in ENG_STATUS is then set.
+
+18. Requests that meet
+======================
+
+The outcomes below apply when two requests meet on one resource.
+
+* A commit and a capture of the same queue in one cycle: the capture takes the
+  new context and generation.
+* A commit while the queue is paused or has jobs in flight: allowed, later
+  captures take the new context.
+* A doorbell and the fetch of the same queue in one cycle: the fetch sees the
+  old SQ_PROD.
+* Pause and a descriptor read already issued: the read completes and its job
+  runs.
+* Two queues eligible in one cycle: the order of section 6.2.
+* Completions of different queues: written in any order, each queue's in
+  index order.
+* Responses on different AXI IDs: accepted in any order.
+* COMB_INV on an owned buffer: ignored.

@@ -1,0 +1,18 @@
+// =============================================================================
+// mrn_eng_if.sv
+// Engine input buffer and state between mrn_sched and one decode engine
+// =============================================================================
+
+// rel_valid pulses once per dispatched job when the engine gives its input
+// buffer back, after the decode or after skipping a job that failed before
+// decoding. busy is high while the engine decodes.
+interface mrn_eng_if;
+  logic rel_valid;
+  logic rel_buf;
+  logic busy;
+  logic offline;
+
+  modport sched (input rel_valid, rel_buf, busy, output offline);
+  modport eng (output rel_valid, rel_buf, busy, input offline);
+  modport mon (input rel_valid, rel_buf, busy, offline);
+endinterface

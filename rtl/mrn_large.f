@@ -1,0 +1,2 @@
++define+MRN_BUILD_LARGE
+-f rtl/mrn_src.f

@@ -1,0 +1,2 @@
++define+MRN_BUILD_SMALL
+-f rtl/mrn_src.f
