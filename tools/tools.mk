@@ -1,0 +1,12 @@
+# ==============================================================================
+# tools.mk
+# Commands of the simulator, synthesis, router and equivalence checker
+# ==============================================================================
+
+# simulator: compile and run in one step
+SIM_RUN        = poppy sim
+SIM_SEED       = --seed
+SIM_RAND_INIT  = --two-state=random:$(1) --two-state-module $(2)
+
+# synthesis read-in check with the chip rules
+ELAB_RUN       = gatesyn lint --rules chip --no-latches
