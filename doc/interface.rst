@@ -173,18 +173,19 @@ counters that wrap at 128, and index i addresses slot i mod S. Descriptor i is
 at SQ_BASE + 32 * (i mod S) and its record at CQ_BASE + 16 * (i mod S).
 
 The host owns SQ_PROD and CQ_CONS and the block owns SQ_CONS and CQ_PROD. A
-write of value p to SQ_PROD is accepted when (p - CQ_CONS) mod 128 <= S and
-(p - SQ_PROD) mod 128 <= S. Otherwise it is refused: SQ_PROD keeps its value,
-DB_REFUSED is set, the error log receives a DOORBELL entry with p as its
-information, and ``pslverr_o`` is not asserted. The rule guarantees a free
-completion slot for every accepted job. A write of value c to CQ_CONS is
-accepted when (CQ_PROD - c) mod 128 <= S and (c - CQ_CONS) mod 128 <= S, and
-refused with ``pslverr_o`` otherwise.
+write of value p to SQ_PROD is accepted when (p - SQ_PROD) mod 128 plus
+(SQ_PROD - CQ_CONS) mod 128 is at most S. Otherwise it is refused: SQ_PROD
+keeps its value, DB_REFUSED is set, the error log receives a DOORBELL entry
+with p as its information, and ``pslverr_o`` is not asserted. The rule
+guarantees a free completion slot for every accepted job, also at S = 64,
+where a step of 64 from a full ring would otherwise look like no step. A
+write of value c to CQ_CONS is accepted when (c - CQ_CONS) mod 128 is at most
+(CQ_PROD - CQ_CONS) mod 128, and refused with ``pslverr_o`` otherwise.
 
 A job is accepted when its descriptor index lies between SQ_CONS and SQ_PROD.
-SQ_CONS advances when the descriptor read is issued. The record of every job
-of a queue is written in index order, and CQ_PROD passes a slot only after the
-record in it has its write response.
+SQ_CONS advances when the descriptor read is issued. The records of a queue
+are written in index order, one at a time, and CQ_PROD passes a slot only
+after the record in it has its write response.
 
 6.2 Fetch order
 ---------------
@@ -290,7 +291,8 @@ DEC_DCI  24C    9          as ENC_DCI                       as ENC_DCI
 ======== ====== ========== ================================ ===================
 
 UCI uses CRC6 with three parity-check bits for 12 <= A <= 19 and CRC11 with
-none for A >= 20. DCI prepends 24 ones before its CRC and masks the last 16
+none for A >= 20. K, as used for N, the rate-matching mode and nPC_wm, does
+not count parity-check bits. BCH ignores RNTI. DCI prepends 24 ones before its CRC and masks the last 16
 CRC bits with RNTI (RNTI bit 15 on the first of them). BCH and DCI use the
 input interleaver, UCI the channel interleaver.
 
@@ -344,9 +346,10 @@ ceil(3N/4 - E/2) if E >= 3N/4, else below ceil(9N/16 - E/4). The information
 and parity-check set is the K + nPC most reliable of the remaining positions
 below N, taken from the reliability sequence of clause 5.3.1.2. Parity-check
 positions are placed as that clause gives: nPC = 3 for UCI with
-12 <= A <= 19, of which one (nPC_wm = 1 when E - K + 3 > 192) is the least
-reliable position of minimum row weight among the K most reliable, and the
-rest are the least reliable of the K + nPC.
+12 <= A <= 19. When E - K + 3 > 192, nPC_wm = 1 and one of them is placed at
+the position of minimum row weight among the K most reliable positions of the
+set, the most reliable one on a tie. The others take the least reliable
+positions of the set.
 
 11. Decoding
 ============
@@ -384,7 +387,8 @@ The hard decision HD(a) is 0 when a >= 0 and 1 otherwise.
 Construction marks the nodes of the tree as Rate-0 (all leaves frozen), Rate-1
 (all information), repetition (all frozen but the last, which is
 information), single parity check (the first frozen, the rest information) or
-other. A node that holds a parity-check bit is other. Rate-0 nodes of any size
+other. A two-leaf node with a frozen and an information leaf is a repetition
+node. Each node is typed from its own leaves, also below a marked node. A node that holds a parity-check bit is other. Rate-0 nodes of any size
 are marked. The other special kinds are marked only up to the build's
 processing elements a path, and at L = 1 only Rate-0 and repetition nodes are
 marked. The decoder stops at the first marked node on its way down.
@@ -413,8 +417,23 @@ are as follows.
   flips the least reliable position and adds |a_i| plus or minus the least
   reliable |a| so that the parity stays even.
 
-The parity register of clause 5.3.1.2 is kept per path and updated for every
-u index, in the node's leaf order for special nodes.
+The numbers of Rate-1 and single-parity-check fork steps follow the
+context's L, not the number of paths active. A fork-step candidate that keeps
+its bit counts as bit value 0 and one that flips it as 1.
+
+At L = 1 an information leaf adds nothing to the metric, and a repetition
+node adds the penalty of the value it decides.
+
+The parity register of clause 5.3.1.2 is kept per path. It rotates on every u
+index, frozen ones included, and the bit of an information or parity-check
+position is XORed in after the rotation, so a parity-check leaf takes y0
+after its rotation. Special nodes step through their u bits (the node's
+decided bits times G) in leaf order.
+
+For DEC_DCI the CRC is checked through syndrome columns. The column of a
+payload bit is the CRC remainder of that bit alone, the column of CRC bit i
+has bit 23 - i set, and the initial syndrome is the register after 24 ones
+followed by A zeros. A path passes when its syndrome ends at RNTI.
 
 11.4 List management
 --------------------

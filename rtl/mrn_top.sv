@@ -86,7 +86,7 @@ module mrn_top
   mrn_rd_if   rd [NUM_RD] ();
   mrn_wr_if   wr [NUM_WR] ();
 
-  mrn_job_if  job ();
+  mrn_job_if  dispatch ();
   mrn_code_if enc_job ();
   mrn_tbl_if  enc_tbl ();
   mrn_code_if rrec_job ();
@@ -129,7 +129,7 @@ module mrn_top
     .rst_ni   (rst_ni),
     .qctl     (qctl),
     .desc_rd  (rd[RD_DESC]),
-    .job      (job),
+    .job      (dispatch),
     .eng      (eng),
     .rpt_enc  (rpt_enc),
     .rpt_rrec (rpt_rrec),
@@ -190,7 +190,7 @@ module mrn_top
   mrn_cons u_cons (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .job      (job),
+    .job      (dispatch),
     .enc_job  (enc_job),
     .enc_tbl  (enc_tbl),
     .rrec_job (rrec_job),

@@ -3,6 +3,8 @@
 // Completion rings, interrupts, error log and statistics between mrn_csr and mrn_cpl
 // =============================================================================
 
+// ring_clear pulses in the cycle a RING_SIZE write is accepted, and the
+// queue's CQ_PROD must be 0 in the next cycle.
 interface mrn_cq_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
@@ -12,10 +14,13 @@ interface mrn_cq_if;
   logic [2:0]            ring_log2 [NUM_QUEUES];
   logic [RIDX_W-1:0]     cq_cons   [NUM_QUEUES];
   logic [RIDX_W-1:0]     cq_prod   [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] ring_clear;
 
   // interrupts
   logic [7:0]            coal_count [IRQ_GROUPS];
   logic [15:0]           coal_timer [IRQ_GROUPS];
+  logic [IRQ_GROUPS-1:0] irq_enable;
+  logic                  err_irq_enable;
   logic [IRQ_GROUPS-1:0] irq_clear;
   logic [IRQ_GROUPS-1:0] irq_pending;
   logic                  err_irq_clear;
@@ -35,14 +40,16 @@ interface mrn_cq_if;
   logic [31:0]           stat_rdata;
 
   modport csr (
-    output cq_base, ring_log2, cq_cons, coal_count, coal_timer, irq_clear, err_irq_clear,
+    output cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
+    output irq_clear, err_irq_clear,
     output log_pop, log_clear_overflow, stat_rd, stat_addr,
     input  cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     input  stat_rdata
   );
 
   modport cpl (
-    input  cq_base, ring_log2, cq_cons, coal_count, coal_timer, irq_clear, err_irq_clear,
+    input  cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
+    input  irq_clear, err_irq_clear,
     input  log_pop, log_clear_overflow, stat_rd, stat_addr,
     output cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     output stat_rdata

@@ -7,7 +7,10 @@
 // beat of a descriptor is accepted and takes cap_ctx, cap_gen and cap_ecc_dbl
 // in that same cycle. A commit whose APB access completes in that cycle is
 // already visible on the port. q_prio and q_is_decode are plain copies of
-// the active context fields used for arbitration only.
+// the active context fields used for arbitration only. ring_clear pulses in
+// the cycle a RING_SIZE write is accepted, and the queue's SQ_CONS must be 0
+// in the next cycle. cmd_commit pulses in the cycle a commit takes effect,
+// for checkers of commit isolation.
 interface mrn_qctl_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
@@ -17,6 +20,7 @@ interface mrn_qctl_if;
   logic [2:0]            ring_log2   [NUM_QUEUES];
   logic [RIDX_W-1:0]     sq_prod     [NUM_QUEUES];
   logic [RIDX_W-1:0]     sq_cons     [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] ring_clear;
 
   // arbitration view of the active contexts
   logic [1:0]            q_prio      [NUM_QUEUES];
@@ -34,6 +38,7 @@ interface mrn_qctl_if;
   logic [NUM_QUEUES-1:0]  cmd_pause;
   logic [NUM_QUEUES-1:0]  cmd_resume;
   logic [NUM_QUEUES-1:0]  cmd_abort;
+  logic [NUM_QUEUES-1:0]  cmd_commit;
   logic [NUM_ENGINES-1:0] eng_offline;
 
   // status
@@ -44,25 +49,25 @@ interface mrn_qctl_if;
   logic [NUM_ENGINES-1:0] eng_idle;
 
   modport csr (
-    output sq_base, ring_log2, sq_prod, q_prio, q_is_decode, age_limit,
+    output sq_base, ring_log2, sq_prod, ring_clear, q_prio, q_is_decode, age_limit,
     output cap_ctx, cap_gen, cap_ecc_dbl,
-    output cmd_pause, cmd_resume, cmd_abort, eng_offline,
+    output cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     input  sq_cons, cap_valid, cap_queue,
     input  q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
   );
 
   modport sched (
-    input  sq_base, ring_log2, sq_prod, q_prio, q_is_decode, age_limit,
+    input  sq_base, ring_log2, sq_prod, ring_clear, q_prio, q_is_decode, age_limit,
     input  cap_ctx, cap_gen, cap_ecc_dbl,
-    input  cmd_pause, cmd_resume, cmd_abort, eng_offline,
+    input  cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     output sq_cons, cap_valid, cap_queue,
     output q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
   );
 
   modport mon (
-    input sq_base, ring_log2, sq_prod, sq_cons, q_prio, q_is_decode, age_limit,
+    input sq_base, ring_log2, sq_prod, sq_cons, ring_clear, q_prio, q_is_decode, age_limit,
     input cap_valid, cap_queue, cap_ctx, cap_gen, cap_ecc_dbl,
-    input cmd_pause, cmd_resume, cmd_abort, eng_offline,
+    input cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     input q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
   );
 endinterface

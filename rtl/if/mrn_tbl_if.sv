@@ -10,7 +10,11 @@
 //               (root is id 1, children of id i are 2i and 2i+1, id 0 unused,
 //               leaves are ids N to 2N-1 and are never special)
 //   TBL_CRC     addr = k, data[23:0] = syndrome column of the k-th information
-//               bit in decoding order; addr = K holds the initial syndrome
+//               bit in decoding order; addr = K holds the initial syndrome.
+//               Syndrome bit 23 stands for the first CRC bit. A path starts
+//               from the initial syndrome, XORs the column of every bit it
+//               decides as 1, and passes when it ends at {8'h00, rnti}
+//               (DEC_DCI only)
 //   TBL_ILV     addr = k, data[7:0] = source index of interleaved bit k
 //   TBL_HDR     last write of a job; job and code carry the header, and the
 //               buffer half holding the tables is complete after it

@@ -28,7 +28,6 @@ package mrn_pkg;
   localparam int unsigned LLR_IN_W   = 8;
   localparam int unsigned LLR_CH_W   = 6;
   localparam int unsigned LLR_W      = 8;
-  localparam int unsigned NODE_ID_W  = MAX_N_LOG + 1;
   localparam int unsigned LLIST_W    = 2;
 
   // ---------------------------------------------------------------------------
@@ -70,7 +69,7 @@ package mrn_pkg;
   } op_e;
 
   function automatic logic op_is_decode(logic [3:0] op);
-    return op[3];
+    return op inside {OP_DEC_UCI, OP_DEC_DCI};
   endfunction
 
   function automatic logic op_is_valid(logic [3:0] op);
@@ -143,7 +142,6 @@ package mrn_pkg;
   // ---------------------------------------------------------------------------
   // Completion record, 16 bytes little-endian, four 32-bit words
   // ---------------------------------------------------------------------------
-  localparam int unsigned CPL_BYTES = 16;
 
   typedef struct packed {
     logic [31:0]         word3;

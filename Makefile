@@ -1,0 +1,69 @@
+# ==============================================================================
+# Makefile
+# Lint, elaboration, test and mutant targets
+# ==============================================================================
+
+include tools/tools.mk
+
+BUILD_DIR   ?= build
+BUILDS      := large small
+VLT_WAIVERS := lint/waivers.vlt
+
+.PHONY: ci lint lint-verilator lint-slang elab test mutants clean
+
+ci: lint elab test mutants
+
+# ------------------------------------------------------------------------------
+# Lint
+# ------------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint verilator $$build"; \
+	  verilator --lint-only -Wall --top-module mrn_top $(VLT_WAIVERS) -f rtl/mrn_$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint slang $$build"; \
+	  slang --top mrn_top -Werror -f rtl/mrn_$$build.f -q || exit 1; \
+	done
+
+# ------------------------------------------------------------------------------
+# Elaboration with the chip rules
+# ------------------------------------------------------------------------------
+elab:
+	@for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  $(ELAB_RUN) --top mrn_top -f rtl/mrn_$$build.f || exit 1; \
+	done
+
+# ------------------------------------------------------------------------------
+# Tests
+# ------------------------------------------------------------------------------
+UNIT_TESTS :=
+include dv/unit/csr/unit.mk
+include dv/unit/sched/unit.mk
+include dv/unit/dma/unit.mk
+include dv/unit/cons/unit.mk
+include dv/unit/rrec/unit.mk
+include dv/unit/engine/unit.mk
+include dv/tb/tb.mk
+include dv/model/model.mk
+
+test: test-units test-top test-py
+
+test-units: $(UNIT_TESTS)
+
+test-py: model-cli model-dpi
+	python3 dv/py/run_checks.py
+
+# ------------------------------------------------------------------------------
+# Mutants
+# ------------------------------------------------------------------------------
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD_DIR)
