@@ -1,0 +1,755 @@
+// =============================================================================
+// tb_csrcpl.sv
+// Directed test of mrn_csr and mrn_cpl together
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_csrcpl;
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+
+  // ===========================================================================
+  // Register offsets
+  // ===========================================================================
+  // verilog_format: off
+  localparam logic [11:0] R_ID         = 12'h000;
+  localparam logic [11:0] R_ENG_CTRL   = 12'h004;
+  localparam logic [11:0] R_ENG_STATUS = 12'h008;
+  localparam logic [11:0] R_AGE_LIMIT  = 12'h00C;
+  localparam logic [11:0] R_COMB_BASE  = 12'h010;
+  localparam logic [11:0] R_COMB_INV   = 12'h014;
+  localparam logic [11:0] R_ECC_INJECT = 12'h018;
+  localparam logic [11:0] R_ECC_COUNT  = 12'h01C;
+  localparam logic [11:0] R_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] R_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] R_LOG_STATUS = 12'h028;
+  localparam logic [11:0] R_LOG_INFO   = 12'h02C;
+  localparam logic [11:0] R_LOG_ADDR   = 12'h030;
+  localparam logic [11:0] R_LOG_POP    = 12'h034;
+  localparam logic [11:0] R_COAL       = 12'h040;
+  // verilog_format: on
+
+  // verilog_format: off
+  localparam logic [11:0] Q_SQ_BASE   = 12'h00;
+  localparam logic [11:0] Q_CQ_BASE   = 12'h04;
+  localparam logic [11:0] Q_RING_SIZE = 12'h08;
+  localparam logic [11:0] Q_SQ_PROD   = 12'h0C;
+  localparam logic [11:0] Q_SQ_CONS   = 12'h10;
+  localparam logic [11:0] Q_CQ_PROD   = 12'h14;
+  localparam logic [11:0] Q_CQ_CONS   = 12'h18;
+  localparam logic [11:0] Q_SHADOW    = 12'h1C;
+  localparam logic [11:0] Q_ACTIVE    = 12'h20;
+  localparam logic [11:0] Q_GEN       = 12'h24;
+  localparam logic [11:0] Q_CMD       = 12'h28;
+  localparam logic [11:0] Q_STATUS    = 12'h2C;
+  // verilog_format: on
+
+  function automatic logic [11:0] qreg(int q, logic [11:0] offset);
+    return 12'h400 + 12'(q * 'h40) + offset;
+  endfunction
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [          11:0] paddr = '0;
+  logic [          31:0] pwdata = '0;
+  logic [          31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic [IRQ_GROUPS-1:0] irq;
+  logic                  irq_err;
+
+  always #5 clk = ~clk;
+
+  mrn_qctl_if qctl ();
+  mrn_cq_if cq ();
+  mrn_comb_if comb ();
+  mrn_err_if err_csr ();
+  mrn_err_if err_sched ();
+  mrn_err_if err_dma ();
+  mrn_wr_if wr ();
+  mrn_cpl_if cpl ();
+
+  mrn_csr u_csr (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .psel_i   (psel),
+    .penable_i(penable),
+    .pwrite_i (pwrite),
+    .paddr_i  (paddr),
+    .pwdata_i (pwdata),
+    .pstrb_i  (4'hF),
+    .pprot_i  (3'd0),
+    .prdata_o (prdata),
+    .pready_o (pready),
+    .pslverr_o(pslverr),
+    .qctl     (qctl),
+    .cq       (cq),
+    .comb     (comb),
+    .err      (err_csr)
+  );
+
+  mrn_cpl u_cpl (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .cpl      (cpl),
+    .cq       (cq),
+    .wr       (wr),
+    .err_csr  (err_csr),
+    .err_sched(err_sched),
+    .err_dma  (err_dma),
+    .irq_o    (irq),
+    .irq_err_o(irq_err)
+  );
+
+  // ===========================================================================
+  // Scheduler stand-in
+  // ===========================================================================
+  logic [RIDX_W-1:0] sq_cons[NUM_QUEUES];
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched
+    always @(posedge clk) begin
+      if (!rst_n || qctl.ring_clear[q]) sq_cons[q] <= '0;
+    end
+    assign qctl.sq_cons[q] = sq_cons[q];
+  end
+
+  initial begin
+    qctl.cap_valid     = 1'b0;
+    qctl.cap_queue     = '0;
+    qctl.q_paused      = '0;
+    qctl.q_idle        = '1;
+    qctl.q_aborting    = '0;
+    qctl.q_cpl_stopped = '0;
+    qctl.eng_idle      = '1;
+    err_sched.valid    = 1'b0;
+    err_sched.entry    = '0;
+    err_dma.valid      = 1'b0;
+    err_dma.entry      = '0;
+    cpl.valid          = 1'b0;
+    cpl.job_id         = '0;
+    cpl.irq_group      = '0;
+    cpl.rec            = '0;
+  end
+
+  // ===========================================================================
+  // Memory stand-in
+  // ===========================================================================
+  int unsigned                seed_backpressure = 1;
+  bit                         fail_next_write = 1'b0;
+  logic        [        31:0] exp_addr               [$];
+  logic        [       127:0] exp_data               [$];
+  int unsigned                rsp_due                [$];
+  bit                         rsp_fail               [$];
+  int unsigned                cycle = 0;
+  int unsigned                errors = 0;
+  int unsigned                done_count = 0;
+  logic        [JOB_ID_W-1:0] done_ids               [$];
+  bit                         done_errs              [$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    wr.req_ready <= rst_n && ($urandom % 4 != 0);
+    wr.dat_ready <= rst_n && ($urandom % 3 != 0);
+  end
+
+  // write channel checks and responses in order
+  always @(posedge clk) begin
+    wr.rsp_valid <= 1'b0;
+    wr.rsp_err   <= 1'b0;
+    if (!rst_n) begin
+      rsp_due.delete();
+      rsp_fail.delete();
+    end else begin
+      if (wr.req_valid && wr.req_ready) begin
+        if (exp_addr.size() == 0) begin
+          $error("unexpected write request at %h", wr.req_addr);
+          errors++;
+        end else begin
+          if (wr.req_addr !== exp_addr[0] || wr.req_beats !== 11'd1) begin
+            $error("write address %h beats %0d, expected %h", wr.req_addr, wr.req_beats,
+                   exp_addr[0]);
+            errors++;
+          end
+          void'(exp_addr.pop_front());
+        end
+      end
+      if (wr.dat_valid && wr.dat_ready) begin
+        if (exp_data.size() == 0 || wr.dat_data !== exp_data[0] || wr.dat_strb !== '1 || !wr.dat_last) begin
+          $error("write data %h", wr.dat_data);
+          errors++;
+        end
+        if (exp_data.size() != 0) void'(exp_data.pop_front());
+        rsp_due.push_back(cycle + 2 + $urandom % 12);
+        rsp_fail.push_back(fail_next_write);
+      end
+      if (rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
+        wr.rsp_valid <= 1'b1;
+        wr.rsp_err   <= rsp_fail[0];
+        void'(rsp_due.pop_front());
+        void'(rsp_fail.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cpl.done) begin
+      done_count++;
+      done_ids.push_back(cpl.done_job_id);
+      done_errs.push_back(cpl.done_err);
+    end
+  end
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+  logic        [31:0] rd;
+  bit                 err_flag;
+  int unsigned        wait_states;
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable     = 1'b1;
+    wait_states = 0;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      wait_states++;
+    end
+    rd       = prdata;
+    err_flag = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr_reg(input logic [11:0] addr, input logic [31:0] data);
+    apb(1'b1, addr, data);
+  endtask
+
+  task automatic check_write(input string what, input logic [11:0] addr, input logic [31:0] data,
+                             input bit exp_err);
+    apb(1'b1, addr, data);
+    if (err_flag !== exp_err) begin
+      $error("%s: PSLVERR %0d, expected %0d", what, err_flag, exp_err);
+      errors++;
+    end
+  endtask
+
+  task automatic check_read(input string what, input logic [11:0] addr, input logic [31:0] exp);
+    apb(1'b0, addr, '0);
+    if (rd !== exp || err_flag) begin
+      $error("%s: read %h from %h, expected %h", what, rd, addr, exp);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Completion driver
+  // ===========================================================================
+  int unsigned exp_prod[NUM_QUEUES];
+
+  task automatic post(input int q, input int idx, input int group, input int job, input int tag,
+                      input logic [31:0] cq_base, input int log2);
+    cpl_rec_t rec;
+    rec          = '0;
+    rec.tag      = 16'(tag);
+    rec.status   = 3'(ST_OK);
+    rec.queue    = 4'(q);
+    rec.ring_idx = 7'(idx);
+    rec.gen      = 16'(tag * 3);
+    rec.metric   = 16'(tag + 7);
+    rec.cycles   = 32'(tag * 100);
+    exp_addr.push_back(cq_base + 32'(16 * (idx % (1 << log2))));
+    exp_data.push_back(rec);
+    @(negedge clk);
+    cpl.valid     = 1'b1;
+    cpl.rec       = rec;
+    cpl.job_id    = JOB_ID_W'(job);
+    cpl.irq_group = GRP_W'(group);
+    #1;
+    while (!cpl.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    cpl.valid = 1'b0;
+    cpl.rec   = '0;
+  endtask
+
+  task automatic wait_done(input int count);
+    int unsigned guard = 0;
+    while (done_count < count && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (done_count < count) begin
+      $error("only %0d of %0d completions done", done_count, count);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic logic [15:0] next_ctx(int n);
+    return 16'((n * 16'h9E37) ^ 16'h5A5A);
+  endfunction
+
+  task automatic fetch(input int q, input int n);
+    repeat (n) begin
+      @(negedge clk);
+      force_fetch(q);
+    end
+  endtask
+
+  task automatic force_fetch(input int q);
+    sq_cons[q] = sq_cons[q] + 1'b1;
+  endtask
+
+  // commit with a capture of the same queue in the access cycle
+  logic [15:0] cap_gen_seen;
+  ctx_t        cap_ctx_seen;
+  logic        cap_dbl_seen;
+
+  task automatic commit_and_capture(input int q);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = qreg(q, Q_CMD);
+    pwdata  = 32'h1;
+    @(negedge clk);
+    penable        = 1'b1;
+    qctl.cap_valid = 1'b1;
+    qctl.cap_queue = QID_W'(q);
+    #1;
+    cap_gen_seen = qctl.cap_gen;
+    cap_ctx_seen = qctl.cap_ctx;
+    cap_dbl_seen = qctl.cap_ecc_dbl;
+    @(posedge clk);
+    #1;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    qctl.cap_valid = 1'b0;
+  endtask
+
+  task automatic capture(input int q);
+    @(negedge clk);
+    qctl.cap_valid = 1'b1;
+    qctl.cap_queue = QID_W'(q);
+    #1;
+    cap_gen_seen = qctl.cap_gen;
+    cap_ctx_seen = qctl.cap_ctx;
+    cap_dbl_seen = qctl.cap_ecc_dbl;
+    @(posedge clk);
+    #1;
+    qctl.cap_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Random ring traffic
+  // ===========================================================================
+  // Index rules of the interface specification, plus the refusal of the
+  // step of exactly 64 that wraps a 64-entry ring onto itself.
+  function automatic bit doorbell_ok(int p, int sq_prod, int cq_cons, int entries);
+    int to_cons;
+    int to_prod;
+    to_cons = (p - cq_cons) & 127;
+    to_prod = (p - sq_prod) & 127;
+    if (entries == 64 && to_prod == 64 && ((sq_prod - cq_cons) & 127) == 64) return 1'b0;
+    return (to_cons <= entries) && (to_prod <= entries);
+  endfunction
+
+  function automatic bit cons_ok(int c, int cq_prod, int cq_cons, int entries);
+    int to_prod;
+    int to_cons;
+    to_prod = (cq_prod - c) & 127;
+    to_cons = (c - cq_cons) & 127;
+    if (entries == 64 && to_cons == 64 && cq_prod == cq_cons) return 1'b0;
+    return (to_prod <= entries) && (to_cons <= entries);
+  endfunction
+
+  int last_q;
+  int posted;
+  int m_sq_prod;
+  int m_cq_cons;
+  int m_cq_prod;
+  int job_tag = 16'h5000;
+  int doorbells_refused = 0;
+  int wraps_refused = 0;
+  int cons_refused = 0;
+
+  task automatic ring_random(input int q, input int log2, input int steps);
+    int entries;
+    int value;
+    bit ok;
+    entries   = 1 << log2;
+    m_sq_prod = 0;
+    m_cq_cons = 0;
+    m_cq_prod = 0;
+    for (int step = 0; step < steps; step++) begin
+      case ($urandom % 4)
+        0: begin
+          value = (m_sq_prod + int'($urandom % (entries + 8)) - 3) & 127;
+          if ($urandom % 8 == 0) value = ($urandom % 2 == 0) ? m_cq_cons : (m_cq_cons + 64) & 127;
+          ok = doorbell_ok(value, m_sq_prod, m_cq_cons, entries);
+          if (!ok) doorbells_refused++;
+          if (!ok && entries == 64 && ((value - m_sq_prod) & 127) == 64) wraps_refused++;
+          check_write("random doorbell", qreg(q, Q_SQ_PROD), 32'(value), 1'b0);
+          if (ok) m_sq_prod = value;
+          check_read("random SQ_PROD", qreg(q, Q_SQ_PROD), 32'(m_sq_prod));
+          check_read("random STATUS", qreg(q, Q_STATUS),
+                     32'((((int'(sq_cons[q]) - m_cq_prod) & 127) << 8) | (ok ? 0 : 'h10)));
+          if (!ok) begin
+            wr_reg(R_LOG_POP, 32'h0);
+            wr_reg(qreg(q, Q_CMD), 32'h10);
+          end
+        end
+        1: begin
+          if (int'(sq_cons[q]) != m_sq_prod) fetch(q, 1);
+        end
+        2: begin
+          if (int'(sq_cons[q]) != m_cq_prod) begin
+            post(q, m_cq_prod, 0, 1, job_tag, 32'h4000_0000, log2);
+            job_tag++;
+            posted++;
+            wait_done(posted);
+            m_cq_prod = (m_cq_prod + 1) & 127;
+          end
+        end
+        default: begin
+          value = (m_cq_cons + int'($urandom % (entries + 8)) - 3) & 127;
+          if ($urandom % 8 == 0) value = (m_cq_prod + 64) & 127;
+          ok = cons_ok(value, m_cq_prod, m_cq_cons, entries);
+          if (!ok) cons_refused++;
+          check_write("random CQ_CONS", qreg(q, Q_CQ_CONS), 32'(value), !ok);
+          if (ok) m_cq_cons = value;
+          check_read("random CQ_CONS", qreg(q, Q_CQ_CONS), 32'(m_cq_cons));
+        end
+      endcase
+    end
+  endtask
+
+  // complete and consume everything so that the ring size may change
+  task automatic drain_ring(input int q, input int log2);
+    while (int'(sq_cons[q]) != m_sq_prod) fetch(q, 1);
+    while (m_cq_prod != m_sq_prod) begin
+      post(q, m_cq_prod, 0, 1, job_tag, 32'h4000_0000, log2);
+      job_tag++;
+      posted++;
+      wait_done(posted);
+      m_cq_prod = (m_cq_prod + 1) & 127;
+    end
+    check_write("drain CQ_CONS", qreg(q, Q_CQ_CONS), 32'(m_cq_prod), 1'b0);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    last_q = NUM_QUEUES - 1;
+    posted = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) exp_prod[q] = 0;
+
+    // reset, PREADY low throughout
+    psel = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      if (pready !== 1'b0) begin
+        $error("PREADY high in reset");
+        errors++;
+      end
+    end
+    psel  = 1'b0;
+    rst_n = 1'b1;
+
+    // first access right after reset, then identification and reset values
+    check_read("ID", R_ID, {
+               8'(JOB_ENTRIES), 8'(PE_PER_PATH), 4'(MAX_L), 4'(NUM_ENGINES), 8'(NUM_QUEUES)});
+    check_read("AGE_LIMIT reset", R_AGE_LIMIT, 32'd2048);
+    check_read("unused", 12'h3F0, 32'h0);
+
+    // plain registers
+    wr_reg(R_AGE_LIMIT, 32'hFFFF_1234);
+    check_read("AGE_LIMIT", R_AGE_LIMIT, 32'h1234);
+    wr_reg(R_COMB_BASE, 32'h8765_432F);
+    check_read("COMB_BASE", R_COMB_BASE, 32'h8765_4320);
+    wr_reg(R_ENG_CTRL, 32'hFFFF_FFFF);
+    check_read("ENG_CTRL", R_ENG_CTRL, 32'((1 << NUM_ENGINES) - 1));
+    check_read("ENG_STATUS", R_ENG_STATUS, 32'(((1 << NUM_ENGINES) - 1) << 8));
+    wr_reg(R_ENG_CTRL, 32'h0);
+    wr_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    check_read("IRQ_ENABLE", R_IRQ_ENABLE, 32'h1_0000 | 32'((1 << IRQ_GROUPS) - 1));
+    for (int g = 0; g < IRQ_GROUPS; g++) begin
+      wr_reg(R_COAL + 12'(8 * g), 32'hFFFF_FF00 | 32'(g + 1));
+      wr_reg(R_COAL + 12'(8 * g + 4), 32'hFFFF_0000 | 32'(g + 100));
+    end
+    for (int g = 0; g < IRQ_GROUPS; g++) begin
+      check_read("COAL_COUNT", R_COAL + 12'(8 * g), 32'(g + 1));
+      check_read("COAL_TIMER", R_COAL + 12'(8 * g + 4), 32'(g + 100));
+    end
+    if (NUM_QUEUES < 16) check_read("queue above NQ", qreg(NUM_QUEUES, Q_SHADOW), 32'h0);
+
+    // statistics read takes one wait state and reads 0
+    apb(1'b0, 12'h800, '0);
+    if (wait_states != 1 || rd !== 32'h0) begin
+      $error("statistics read: %0d wait states, data %h", wait_states, rd);
+      errors++;
+    end
+
+    // rings
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      wr_reg(qreg(q, Q_SQ_BASE), 32'h1000_0000 + 32'(q * 'h1000) + 32'h1F);
+      wr_reg(qreg(q, Q_CQ_BASE), 32'h2000_03C0 + 32'(q * 'h1000) + 32'hF);
+    end
+    check_read("SQ_BASE", qreg(1, Q_SQ_BASE), 32'h1000_1000);
+    check_read("CQ_BASE", qreg(1, Q_CQ_BASE), 32'h2000_13C0);
+    check_write("RING_SIZE", qreg(0, Q_RING_SIZE), 32'd2, 1'b0);
+    check_write("RING_SIZE", qreg(last_q, Q_RING_SIZE), 32'd6, 1'b0);
+    check_read("RING_SIZE", qreg(0, Q_RING_SIZE), 32'd2);
+
+    // doorbell rule, S = 4
+    check_write("doorbell 4", qreg(0, Q_SQ_PROD), 32'd4, 1'b0);
+    check_read("SQ_PROD", qreg(0, Q_SQ_PROD), 32'd4);
+    check_write("doorbell 5", qreg(0, Q_SQ_PROD), 32'd5, 1'b0);
+    check_read("SQ_PROD kept", qreg(0, Q_SQ_PROD), 32'd4);
+    check_read("DB_REFUSED", qreg(0, Q_STATUS), 32'h10);
+    check_read("LOG_STATUS", R_LOG_STATUS, 32'd1);
+    check_read("LOG_INFO", R_LOG_INFO, 32'h0005_0001);
+    check_read("IRQ_STATUS err", R_IRQ_STATUS, 32'h1_0000);
+    if (irq_err !== 1'b1) begin
+      $error("error interrupt not raised");
+      errors++;
+    end
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(R_IRQ_STATUS, 32'h1_0000);
+    check_read("LOG_STATUS after pop", R_LOG_STATUS, 32'd0);
+    check_read("IRQ_STATUS cleared", R_IRQ_STATUS, 32'h0);
+    wr_reg(qreg(0, Q_CMD), 32'h10);
+    check_read("DB_REFUSED cleared", qreg(0, Q_STATUS), 32'h0);
+
+    // base and size refused while jobs are outstanding
+    check_write("SQ_BASE busy", qreg(0, Q_SQ_BASE), 32'h3000_0000, 1'b1);
+    check_write("RING_SIZE busy", qreg(0, Q_RING_SIZE), 32'd3, 1'b1);
+    check_read("SQ_BASE kept", qreg(0, Q_SQ_BASE), 32'h1000_0000);
+    check_write("CQ_BASE busy", qreg(0, Q_CQ_BASE), 32'h2000_0040, 1'b0);
+
+    // fetch and complete four jobs of queue 0, ring slots wrap at S = 4
+    fetch(0, 4);
+    check_read("in flight", qreg(0, Q_STATUS), 32'h0400);
+    check_read("SQ_CONS", qreg(0, Q_SQ_CONS), 32'd4);
+    for (int i = 0; i < 4; i++) begin
+      post(0, i, 1 % IRQ_GROUPS, i, 16'h100 + i, 32'h2000_0040, 2);
+      posted++;
+      wait_done(posted);
+    end
+    check_read("CQ_PROD", qreg(0, Q_CQ_PROD), 32'd4);
+    check_read("IRQ_STATUS group", R_IRQ_STATUS, 32'(1 << (1 % IRQ_GROUPS)));
+    if (irq !== IRQ_GROUPS'(1 << (1 % IRQ_GROUPS))) begin
+      $error("group interrupt %b", irq);
+      errors++;
+    end
+    wr_reg(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    check_read("IRQ_STATUS clear", R_IRQ_STATUS, 32'h0);
+
+    // consumer rule
+    check_write("CQ_CONS past CQ_PROD", qreg(0, Q_CQ_CONS), 32'd5, 1'b1);
+    check_write("CQ_CONS", qreg(0, Q_CQ_CONS), 32'd3, 1'b0);
+    check_write("doorbell 7", qreg(0, Q_SQ_PROD), 32'd7, 1'b0);
+    check_write("doorbell 8 refused", qreg(0, Q_SQ_PROD), 32'd8, 1'b0);
+    check_read("SQ_PROD 7", qreg(0, Q_SQ_PROD), 32'd7);
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(qreg(0, Q_CMD), 32'h10);
+
+    // failed record write keeps CQ_PROD, the retry lands at the same slot
+    fetch(0, 3);
+    fail_next_write = 1'b1;
+    post(0, 4, 0, 5, 16'h200, 32'h2000_0040, 2);
+    posted++;
+    wait_done(posted);
+    fail_next_write = 1'b0;
+    if (done_errs[$] !== 1'b1 || done_ids[$] !== JOB_ID_W'(5)) begin
+      $error("failed write not reported");
+      errors++;
+    end
+    check_read("CQ_PROD held", qreg(0, Q_CQ_PROD), 32'd4);
+    wr_reg(qreg(0, Q_CQ_BASE), 32'h2800_0000);
+    for (int i = 4; i < 7; i++) begin
+      post(0, i, 0, i, 16'h200 + i, 32'h2800_0000, 2);
+      posted++;
+      wait_done(posted);
+    end
+    check_read("CQ_PROD after retry", qreg(0, Q_CQ_PROD), 32'd7);
+
+    // full 64-entry ring: a jump of 64 back onto CQ_CONS is refused
+    check_write("doorbell 64", qreg(last_q, Q_SQ_PROD), 32'd64, 1'b0);
+    check_write("doorbell wrap", qreg(last_q, Q_SQ_PROD), 32'd0, 1'b0);
+    check_read("SQ_PROD 64", qreg(last_q, Q_SQ_PROD), 32'd64);
+    check_read("DB_REFUSED wrap", qreg(last_q, Q_STATUS), 32'h10);
+    check_read("LOG_INFO wrap", R_LOG_INFO, {16'h0, 8'h0, 4'(last_q), 4'(ERR_DOORBELL)});
+    wr_reg(R_LOG_POP, 32'h0);
+
+    // records of two queues overlap, one at a time within each queue
+    check_write("RING_SIZE 2", qreg(2, Q_RING_SIZE), 32'd3, 1'b0);
+    check_write("doorbell 2", qreg(2, Q_SQ_PROD), 32'd6, 1'b0);
+    fetch(last_q, 6);
+    fetch(2, 6);
+    for (int i = 0; i < 6; i++) begin
+      post(last_q, i, IRQ_GROUPS - 1, 2, 16'h300 + i, 32'h2000_03C0 + 32'(last_q * 'h1000), 6);
+      post(2, i, 0, 3, 16'h380 + i, 32'h2000_23C0, 3);
+      posted += 2;
+      wait_done(posted);
+    end
+    check_read("CQ_PROD last", qreg(last_q, Q_CQ_PROD), 32'd6);
+    check_read("CQ_PROD 2", qreg(2, Q_CQ_PROD), 32'd6);
+    wr_reg(qreg(2, Q_CQ_CONS), 32'd6);
+
+    // ring size change once idle clears the indexes
+    wr_reg(qreg(0, Q_CQ_CONS), 32'd7);
+    check_write("RING_SIZE idle", qreg(0, Q_RING_SIZE), 32'd1, 1'b0);
+    check_read("SQ_PROD cleared", qreg(0, Q_SQ_PROD), 32'd0);
+    check_read("CQ_PROD cleared", qreg(0, Q_CQ_PROD), 32'd0);
+    check_read("CQ_CONS cleared", qreg(0, Q_CQ_CONS), 32'd0);
+
+    // commits and captures
+    for (int n = 1; n <= 3; n++) begin
+      wr_reg(qreg(1, Q_SHADOW), 32'(next_ctx(n)));
+      wr_reg(qreg(1, Q_CMD), 32'h1);
+      check_read("GEN", qreg(1, Q_GEN), 32'(n));
+      check_read("ACTIVE_CTX", qreg(1, Q_ACTIVE), 32'(next_ctx(n)));
+    end
+    wr_reg(qreg(1, Q_SHADOW), 32'(next_ctx(9)));
+    commit_and_capture(1);
+    if (cap_gen_seen !== 16'd4 || cap_ctx_seen !== ctx_t'(next_ctx(9)) || cap_dbl_seen) begin
+      $error("bypass capture: gen %0d ctx %h", cap_gen_seen, cap_ctx_seen);
+      errors++;
+    end
+    capture(2);
+    if (cap_gen_seen !== 16'd0 || cap_ctx_seen !== '0) begin
+      $error("other queue capture changed");
+      errors++;
+    end
+
+    // every single-bit error is corrected and counted
+    for (int b = 0; b < CTX_WORD_W; b++) begin
+      wr_reg(qreg(1, Q_SHADOW), 32'(next_ctx(b + 20)));
+      wr_reg(R_ECC_INJECT, 32'(1 << b));
+      wr_reg(qreg(1, Q_CMD), 32'h1);
+      check_read("ECC_INJECT cleared", R_ECC_INJECT, 32'h0);
+      check_read("ACTIVE_CTX corrected", qreg(1, Q_ACTIVE), 32'(next_ctx(b + 20)));
+      capture(1);
+      if (cap_ctx_seen !== ctx_t'(next_ctx(b + 20)) || cap_dbl_seen) begin
+        $error("single error at bit %0d not corrected", b);
+        errors++;
+      end
+    end
+    check_read("ECC_COUNT single", R_ECC_COUNT, 32'(CTX_WORD_W));
+
+    // double-bit errors are flagged, also through the bypass
+    for (int b = 0; b < CTX_WORD_W - 1; b++) begin
+      wr_reg(R_ECC_INJECT, 32'(3 << b));
+      wr_reg(qreg(1, Q_CMD), 32'h1);
+      capture(1);
+      if (!cap_dbl_seen) begin
+        $error("double error at bits %0d and %0d not flagged", b, b + 1);
+        errors++;
+      end
+    end
+    wr_reg(R_ECC_INJECT, 32'h0020_0001);
+    commit_and_capture(1);
+    if (!cap_dbl_seen) begin
+      $error("double error not flagged on bypass");
+      errors++;
+    end
+    check_read("ECC_COUNT double", R_ECC_COUNT, {16'(CTX_WORD_W), 16'(CTX_WORD_W)});
+    wr_reg(R_ECC_COUNT, 32'h0);
+    check_read("ECC_COUNT clear", R_ECC_COUNT, 32'h0);
+    check_read("GEN total", qreg(1, Q_GEN), 32'(4 + 2 * CTX_WORD_W));
+
+    // error log, three sources in one cycle and overflow
+    @(negedge clk);
+    err_sched.valid      = 1'b1;
+    err_sched.entry      = '0;
+    err_sched.entry.code = ERR_BAD_DESC;
+    err_sched.entry.info = 16'h1111;
+    err_dma.valid        = 1'b1;
+    err_dma.entry        = '0;
+    err_dma.entry.code   = ERR_AXI_READ;
+    err_dma.entry.addr   = 32'hDEAD_BEE0;
+    repeat (5) @(negedge clk);
+    err_sched.valid = 1'b0;
+    err_dma.valid   = 1'b0;
+    check_read("LOG_STATUS full", R_LOG_STATUS, 32'h108);
+    check_read("LOG_INFO sched", R_LOG_INFO, 32'h1111_0006);
+    wr_reg(R_LOG_POP, 32'h0);
+    check_read("LOG_INFO dma", R_LOG_INFO, 32'h0000_0003);
+    check_read("LOG_ADDR dma", R_LOG_ADDR, 32'hDEAD_BEE0);
+    wr_reg(R_LOG_STATUS, 32'h100);
+    check_read("LOG_STATUS overflow cleared", R_LOG_STATUS, 32'h7);
+
+    // pause and abort pulses
+    wr_reg(qreg(2, Q_CMD), 32'h2);
+    check_read("FETCH_STOPPED", qreg(2, Q_STATUS), 32'h2);
+    wr_reg(qreg(2, Q_CMD), 32'h4);
+    check_read("resumed", qreg(2, Q_STATUS), 32'h0);
+
+    // reset in mid-traffic, then an access and a doorbell in the first cycle
+    fetch(last_q, 2);
+    exp_addr.delete();
+    exp_data.delete();
+    post(last_q, 6, 0, 1, 16'h400, 32'h2000_03C0 + 32'(last_q * 'h1000), 6);
+    @(negedge clk);
+    rst_n = 1'b0;
+    exp_addr.delete();
+    exp_data.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    check_write("RING_SIZE after reset", qreg(0, Q_RING_SIZE), 32'd3, 1'b0);
+    check_write("doorbell after reset", qreg(0, Q_SQ_PROD), 32'd2, 1'b0);
+    check_read("SQ_PROD after reset", qreg(0, Q_SQ_PROD), 32'd2);
+    check_read("GEN after reset", qreg(1, Q_GEN), 32'd0);
+    check_read("LOG_STATUS after reset", R_LOG_STATUS, 32'd0);
+
+    // random ring traffic against the index rules
+    wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
+    for (int round = 0; round < 3; round++) begin
+      int log2;
+      log2 = (round == 0) ? 6 : 1 + $urandom % 6;
+      check_write("RING_SIZE random", qreg(last_q, Q_RING_SIZE), 32'(log2), 1'b0);
+      ring_random(last_q, log2, 150);
+      drain_ring(last_q, log2);
+    end
+
+    $display("random rings: %0d doorbells refused (%0d at a step of 64), %0d CQ_CONS refused",
+             doorbells_refused, wraps_refused, cons_refused);
+    repeat (10) @(negedge clk);
+    if (errors == 0) $display("csr tb: done");
+    else $error("tb_csrcpl: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $error("tb_csrcpl: timeout");
+    $finish;
+  end
+
+endmodule

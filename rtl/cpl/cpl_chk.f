@@ -1,0 +1,1 @@
+rtl/cpl/mrn_cpl_chk.sv

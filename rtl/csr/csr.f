@@ -1,0 +1,3 @@
+rtl/csr/mrn_csr_secded_enc.sv
+rtl/csr/mrn_csr_secded_dec.sv
+rtl/csr/mrn_csr.sv

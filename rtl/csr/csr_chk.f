@@ -1,0 +1,1 @@
+rtl/csr/mrn_csr_chk.sv

@@ -1,0 +1,608 @@
+// =============================================================================
+// mrn_csr.sv
+// APB4 registers, queue rings and contexts
+// =============================================================================
+
+module mrn_csr
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // APB4 slave
+  input  logic                  psel_i,
+  input  logic                  penable_i,
+  input  logic                  pwrite_i,
+  input  logic [APB_ADDR_W-1:0] paddr_i,
+  input  logic [APB_DATA_W-1:0] pwdata_i,
+  input  logic [           3:0] pstrb_i,
+  input  logic [           2:0] pprot_i,
+  output logic [APB_DATA_W-1:0] prdata_o,
+  output logic                  pready_o,
+  output logic                  pslverr_o,
+
+  mrn_qctl_if.csr qctl,
+  mrn_cq_if.csr   cq,
+  mrn_comb_if.csr comb,
+  mrn_err_if.src  err
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  // global registers, word index within 0x000-0x3FC
+  // verilog_format: off
+  localparam logic [7:0] G_ID         = 8'h00;
+  localparam logic [7:0] G_ENG_CTRL   = 8'h01;
+  localparam logic [7:0] G_ENG_STATUS = 8'h02;
+  localparam logic [7:0] G_AGE_LIMIT  = 8'h03;
+  localparam logic [7:0] G_COMB_BASE  = 8'h04;
+  localparam logic [7:0] G_COMB_INV   = 8'h05;
+  localparam logic [7:0] G_ECC_INJECT = 8'h06;
+  localparam logic [7:0] G_ECC_COUNT  = 8'h07;
+  localparam logic [7:0] G_IRQ_STATUS = 8'h08;
+  localparam logic [7:0] G_IRQ_ENABLE = 8'h09;
+  localparam logic [7:0] G_LOG_STATUS = 8'h0A;
+  localparam logic [7:0] G_LOG_INFO   = 8'h0B;
+  localparam logic [7:0] G_LOG_ADDR   = 8'h0C;
+  localparam logic [7:0] G_LOG_POP    = 8'h0D;
+  localparam logic [7:0] G_COAL       = 8'h10;
+  // verilog_format: on
+
+  // queue registers, word index within 0x400 + 0x40 * q
+  // verilog_format: off
+  localparam logic [3:0] Q_SQ_BASE   = 4'h0;
+  localparam logic [3:0] Q_CQ_BASE   = 4'h1;
+  localparam logic [3:0] Q_RING_SIZE = 4'h2;
+  localparam logic [3:0] Q_SQ_PROD   = 4'h3;
+  localparam logic [3:0] Q_SQ_CONS   = 4'h4;
+  localparam logic [3:0] Q_CQ_PROD   = 4'h5;
+  localparam logic [3:0] Q_CQ_CONS   = 4'h6;
+  localparam logic [3:0] Q_SHADOW    = 4'h7;
+  localparam logic [3:0] Q_ACTIVE    = 4'h8;
+  localparam logic [3:0] Q_GEN       = 4'h9;
+  localparam logic [3:0] Q_CMD       = 4'hA;
+  localparam logic [3:0] Q_STATUS    = 4'hB;
+  // verilog_format: on
+
+  // CMD bits
+  // verilog_format: off
+  localparam int unsigned CMD_COMMIT   = 0;
+  localparam int unsigned CMD_PAUSE    = 1;
+  localparam int unsigned CMD_RESUME   = 2;
+  localparam int unsigned CMD_ABORT    = 3;
+  localparam int unsigned CMD_CLEAR_DB = 4;
+  // verilog_format: on
+
+  // field positions
+  // verilog_format: off
+  localparam int unsigned SQ_BASE_LSB  = 5;
+  localparam int unsigned CQ_BASE_LSB  = 4;
+  localparam int unsigned COMB_LSB     = 4;
+  localparam int unsigned MAX_RING_LOG = 6;
+  localparam int unsigned ERR_IRQ_BIT  = 16;
+  localparam int unsigned LOG_OVF_BIT  = 8;
+  localparam int unsigned OFFLINE_LSB  = 8;
+  localparam int unsigned FLIGHT_LSB   = 8;
+  localparam int unsigned ECC_CNT_W    = 16;
+  // verilog_format: on
+
+  localparam logic [15:0] AGE_LIMIT_RESET = 16'd2048;
+
+  // ring entries S, 0 while the queue is disabled
+  function automatic logic [RIDX_W:0] ring_entries(logic [2:0] log2);
+    if (log2 == 3'd0 || 32'(log2) > MAX_RING_LOG) return '0;
+    return (RIDX_W + 1)'(1'b1) << log2;
+  endfunction
+
+  // ===========================================================================
+  // APB access
+  // ===========================================================================
+  logic             access;
+  logic             access_done;
+  logic             write_done;
+  logic             is_global;
+  logic             is_queue;
+  logic             is_stat;
+  logic [      7:0] global_word;
+  logic [      3:0] queue_word;
+  logic [      3:0] queue_raw;
+  logic             queue_in_range;
+  logic [QID_W-1:0] queue_sel;
+  logic             stat_wait_q;
+  logic             stat_rd;
+
+  assign access         = psel_i && penable_i;
+  assign is_global      = (paddr_i[11:10] == 2'b00);
+  assign is_queue       = (paddr_i[11:10] == 2'b01);
+  assign is_stat        = paddr_i[11];
+  assign global_word    = paddr_i[9:2];
+  assign queue_word     = paddr_i[5:2];
+  assign queue_raw      = paddr_i[9:6];
+  assign queue_in_range = (32'(queue_raw) < NUM_QUEUES);
+  assign queue_sel      = queue_raw[QID_W-1:0];
+
+  // Statistics reads hold PREADY low for the cycle in which stat_rd is sent.
+  assign stat_rd        = access && !pwrite_i && is_stat && !stat_wait_q;
+  assign pready_o       = rst_ni && !stat_rd;
+  assign access_done    = access && pready_o;
+  assign write_done     = access_done && pwrite_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) stat_wait_q <= 1'b0;
+    else stat_wait_q <= stat_rd;
+  end
+
+  assign cq.stat_rd   = stat_rd;
+  assign cq.stat_addr = paddr_i[11:2];
+
+  // ===========================================================================
+  // Queue state
+  // ===========================================================================
+  logic       [AXI_ADDR_W-1:SQ_BASE_LSB] sq_base_q        [NUM_QUEUES];
+  logic       [AXI_ADDR_W-1:CQ_BASE_LSB] cq_base_q        [NUM_QUEUES];
+  logic       [                     2:0] ring_log2_q      [NUM_QUEUES];
+  logic       [              RIDX_W-1:0] sq_prod_q        [NUM_QUEUES];
+  logic       [              RIDX_W-1:0] cq_cons_q        [NUM_QUEUES];
+  logic       [               CTX_W-1:0] shadow_q         [NUM_QUEUES];
+  logic       [          CTX_WORD_W-1:0] active_q         [NUM_QUEUES];
+  logic       [               GEN_W-1:0] gen_q            [NUM_QUEUES];
+  logic       [                     1:0] prio_q           [NUM_QUEUES];
+  logic       [          NUM_QUEUES-1:0] is_decode_q;
+  logic       [          NUM_QUEUES-1:0] db_refused_q;
+  logic       [          NUM_QUEUES-1:0] stopped_q;
+  logic       [          NUM_QUEUES-1:0] cmd_pause_q;
+  logic       [          NUM_QUEUES-1:0] cmd_resume_q;
+  logic       [          NUM_QUEUES-1:0] cmd_abort_q;
+
+  // ===========================================================================
+  // Global state
+  // ===========================================================================
+  logic       [         NUM_ENGINES-1:0] eng_offline_q;
+  logic       [                    15:0] age_limit_q;
+  logic       [   AXI_ADDR_W-1:COMB_LSB] comb_base_q;
+  logic                                  comb_inv_q;
+  logic       [              CBUF_W-1:0] comb_inv_buf_q;
+  logic       [          CTX_WORD_W-1:0] ecc_inject_q;
+  logic       [           ECC_CNT_W-1:0] ecc_single_q;
+  logic       [           ECC_CNT_W-1:0] ecc_double_q;
+  logic       [          IRQ_GROUPS-1:0] irq_enable_q;
+  logic                                  err_irq_enable_q;
+  logic       [          IRQ_GROUPS-1:0] irq_clear_q;
+  logic                                  err_irq_clear_q;
+  logic                                  log_pop_q;
+  logic                                  log_clear_ovf_q;
+  logic       [                     7:0] coal_count_q     [IRQ_GROUPS];
+  logic       [                    15:0] coal_timer_q     [IRQ_GROUPS];
+  logic                                  err_valid_q;
+  err_entry_t                            err_entry_q;
+
+  // ===========================================================================
+  // Selected queue and write checks
+  // ===========================================================================
+  logic       [              RIDX_W-1:0] sel_sq_prod;
+  logic       [              RIDX_W-1:0] sel_sq_cons;
+  logic       [              RIDX_W-1:0] sel_cq_prod;
+  logic       [              RIDX_W-1:0] sel_cq_cons;
+  logic       [                RIDX_W:0] sel_entries;
+  logic                                  sel_busy;
+  logic       [              RIDX_W-1:0] write_index;
+  logic       [              RIDX_W-1:0] db_count;
+  logic       [              RIDX_W-1:0] db_step;
+  logic                                  db_ok;
+  logic       [              RIDX_W-1:0] cons_step;
+  logic       [              RIDX_W-1:0] cons_avail;
+  logic                                  cons_ok;
+
+  assign sel_sq_prod = sq_prod_q[queue_sel];
+  assign sel_sq_cons = qctl.sq_cons[queue_sel];
+  assign sel_cq_prod = cq.cq_prod[queue_sel];
+  assign sel_cq_cons = cq_cons_q[queue_sel];
+  assign sel_entries = ring_entries(ring_log2_q[queue_sel]);
+  assign write_index = pwdata_i[RIDX_W-1:0];
+
+  assign sel_busy = !qctl.q_idle[queue_sel] || (sel_sq_prod != sel_sq_cons) ||
+                    (sel_sq_cons != sel_cq_prod) || (sel_cq_prod != sel_cq_cons);
+
+  // The advance must not exceed the new count, so that a jump of exactly S on
+  // a full 64-entry ring is not taken as a wrap back to CQ_CONS.
+  assign db_count = write_index - sel_cq_cons;
+  assign db_step = write_index - sel_sq_prod;
+  assign db_ok = ({1'b0, db_count} <= sel_entries) && (db_step <= db_count);
+
+  // same reasoning for the consumer, which may never pass CQ_PROD
+  assign cons_step = write_index - sel_cq_cons;
+  assign cons_avail = sel_cq_prod - sel_cq_cons;
+  assign cons_ok = (cons_step <= cons_avail) && ({1'b0, cons_avail} <= sel_entries);
+
+  // ===========================================================================
+  // Write events
+  // ===========================================================================
+  logic queue_write;
+  logic wr_sq_base;
+  logic wr_cq_base;
+  logic wr_ring_size;
+  logic wr_sq_prod;
+  logic db_refused;
+  logic wr_cq_cons;
+  logic wr_shadow;
+  logic wr_cmd;
+  logic refused;
+  logic global_write;
+
+  assign queue_write = write_done && is_queue && queue_in_range;
+  assign wr_sq_base = queue_write && (queue_word == Q_SQ_BASE) && !sel_busy;
+  assign wr_cq_base = queue_write && (queue_word == Q_CQ_BASE);
+  assign wr_ring_size = queue_write && (queue_word == Q_RING_SIZE) && !sel_busy;
+  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_ok;
+  assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_ok;
+  assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS) && cons_ok;
+  assign wr_shadow = queue_write && (queue_word == Q_SHADOW);
+  assign wr_cmd = queue_write && (queue_word == Q_CMD);
+
+  assign refused = ((queue_word == Q_SQ_BASE || queue_word == Q_RING_SIZE) && sel_busy) ||
+                   ((queue_word == Q_CQ_CONS) && !cons_ok);
+  assign pslverr_o = queue_write && refused;
+  assign global_write = write_done && is_global;
+
+  // ===========================================================================
+  // Commit and capture
+  // ===========================================================================
+  logic                  commit;
+  logic [CTX_WORD_W-1:0] commit_code;
+  logic [CTX_WORD_W-1:0] commit_word;
+  logic                  cap_bypass;
+  logic [CTX_WORD_W-1:0] cap_word;
+  logic [     CTX_W-1:0] cap_data;
+  logic                  cap_single;
+  logic                  cap_double;
+  logic                  count_single;
+  logic                  count_double;
+
+  assign commit = wr_cmd && pwdata_i[CMD_COMMIT];
+
+  mrn_csr_secded_enc u_commit_enc (
+    .data_i(shadow_q[queue_sel]),
+    .word_o(commit_code)
+  );
+
+  assign commit_word = commit_code ^ ecc_inject_q;
+
+  // A commit completing in the capture cycle is forwarded, so that the capture
+  // never waits for the context array write.
+  assign cap_bypass = commit && (queue_sel == qctl.cap_queue);
+  assign cap_word = cap_bypass ? commit_word : active_q[qctl.cap_queue];
+
+  mrn_csr_secded_dec u_cap_dec (
+    .word_i  (cap_word),
+    .data_o  (cap_data),
+    .single_o(cap_single),
+    .double_o(cap_double)
+  );
+
+  assign qctl.cap_ctx     = ctx_t'(cap_data);
+  assign qctl.cap_gen     = gen_q[qctl.cap_queue] + GEN_W'(cap_bypass);
+  assign qctl.cap_ecc_dbl = cap_double;
+
+  assign count_single     = qctl.cap_valid && cap_single;
+  assign count_double     = qctl.cap_valid && cap_double;
+
+  // ===========================================================================
+  // Queue registers
+  // ===========================================================================
+  logic [NUM_QUEUES-1:0] ring_clear;
+  logic [NUM_QUEUES-1:0] commit_pulse;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic selected;
+
+    assign selected        = (queue_sel == QID_W'(unsigned'(q)));
+    assign ring_clear[q]   = wr_ring_size && selected;
+    assign commit_pulse[q] = commit && selected;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        sq_base_q[q]    <= '0;
+        cq_base_q[q]    <= '0;
+        ring_log2_q[q]  <= '0;
+        sq_prod_q[q]    <= '0;
+        cq_cons_q[q]    <= '0;
+        shadow_q[q]     <= '0;
+        active_q[q]     <= '0;
+        gen_q[q]        <= '0;
+        prio_q[q]       <= '0;
+        is_decode_q[q]  <= 1'b0;
+        db_refused_q[q] <= 1'b0;
+        stopped_q[q]    <= 1'b0;
+        cmd_pause_q[q]  <= 1'b0;
+        cmd_resume_q[q] <= 1'b0;
+        cmd_abort_q[q]  <= 1'b0;
+      end else begin
+        cmd_pause_q[q]  <= wr_cmd && selected && pwdata_i[CMD_PAUSE];
+        cmd_resume_q[q] <= wr_cmd && selected && pwdata_i[CMD_RESUME];
+        cmd_abort_q[q]  <= wr_cmd && selected && pwdata_i[CMD_ABORT];
+
+        if (wr_sq_base && selected) sq_base_q[q] <= pwdata_i[AXI_ADDR_W-1:SQ_BASE_LSB];
+        if (wr_cq_base && selected) cq_base_q[q] <= pwdata_i[AXI_ADDR_W-1:CQ_BASE_LSB];
+        if (wr_shadow && selected) shadow_q[q] <= pwdata_i[CTX_W-1:0];
+
+        // ring size, values above 6 disable the queue
+        if (ring_clear[q]) begin
+          ring_log2_q[q] <= (32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0];
+          sq_prod_q[q]   <= '0;
+          cq_cons_q[q]   <= '0;
+        end
+
+        if (wr_sq_prod && selected) sq_prod_q[q] <= write_index;
+        if (wr_cq_cons && selected) cq_cons_q[q] <= write_index;
+
+        // commit
+        if (commit && selected) begin
+          active_q[q]    <= commit_word;
+          gen_q[q]       <= gen_q[q] + 1'b1;
+          prio_q[q]      <= shadow_q[q][8:7];
+          is_decode_q[q] <= shadow_q[q][0];
+        end
+
+        // doorbell refusal flag
+        if (db_refused && selected) begin
+          db_refused_q[q] <= 1'b1;
+        end else if (wr_cmd && selected && pwdata_i[CMD_CLEAR_DB]) begin
+          db_refused_q[q] <= 1'b0;
+        end
+
+        // fetch stop requested by pause or abort
+        if (wr_cmd && selected && (pwdata_i[CMD_PAUSE] || pwdata_i[CMD_ABORT])) begin
+          stopped_q[q] <= 1'b1;
+        end else if (wr_cmd && selected && pwdata_i[CMD_RESUME]) begin
+          stopped_q[q] <= 1'b0;
+        end
+      end
+    end
+
+    assign qctl.sq_base[q]     = {sq_base_q[q], SQ_BASE_LSB'(0)};
+    assign qctl.ring_log2[q]   = ring_log2_q[q];
+    assign qctl.sq_prod[q]     = sq_prod_q[q];
+    assign qctl.q_prio[q]      = prio_q[q];
+    assign qctl.q_is_decode[q] = is_decode_q[q];
+    assign cq.cq_base[q]       = {cq_base_q[q], CQ_BASE_LSB'(0)};
+    assign cq.ring_log2[q]     = ring_log2_q[q];
+    assign cq.cq_cons[q]       = cq_cons_q[q];
+  end
+
+  assign qctl.ring_clear = ring_clear;
+  assign qctl.cmd_commit = commit_pulse;
+  assign cq.ring_clear   = ring_clear;
+  assign qctl.cmd_pause  = cmd_pause_q;
+  assign qctl.cmd_resume = cmd_resume_q;
+  assign qctl.cmd_abort  = cmd_abort_q;
+
+  // ===========================================================================
+  // Global registers
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      eng_offline_q    <= '0;
+      age_limit_q      <= AGE_LIMIT_RESET;
+      comb_base_q      <= '0;
+      comb_inv_q       <= 1'b0;
+      comb_inv_buf_q   <= '0;
+      ecc_inject_q     <= '0;
+      irq_enable_q     <= '0;
+      err_irq_enable_q <= 1'b0;
+      irq_clear_q      <= '0;
+      err_irq_clear_q  <= 1'b0;
+      log_pop_q        <= 1'b0;
+      log_clear_ovf_q  <= 1'b0;
+    end else begin
+      if (global_write && global_word == G_ENG_CTRL) eng_offline_q <= pwdata_i[NUM_ENGINES-1:0];
+      if (global_write && global_word == G_AGE_LIMIT) age_limit_q <= pwdata_i[15:0];
+      if (global_write && global_word == G_COMB_BASE) begin
+        comb_base_q <= pwdata_i[AXI_ADDR_W-1:COMB_LSB];
+      end
+
+      // buffers at or above the build's count are ignored
+      comb_inv_q     <= global_write && (global_word == G_COMB_INV) &&
+                        (32'(pwdata_i[CBUF_W-1:0]) < NUM_COMB_BUFS);
+      comb_inv_buf_q <= pwdata_i[CBUF_W-1:0];
+
+      // injection mask is consumed by the next commit
+      if (global_write && global_word == G_ECC_INJECT) begin
+        ecc_inject_q <= pwdata_i[CTX_WORD_W-1:0];
+      end else if (commit) begin
+        ecc_inject_q <= '0;
+      end
+
+      if (global_write && global_word == G_IRQ_ENABLE) begin
+        irq_enable_q     <= pwdata_i[IRQ_GROUPS-1:0];
+        err_irq_enable_q <= pwdata_i[ERR_IRQ_BIT];
+      end
+
+      // single-cycle pulses to mrn_cpl
+      irq_clear_q <= (global_write && global_word == G_IRQ_STATUS) ? pwdata_i[IRQ_GROUPS-1:0] : '0;
+      err_irq_clear_q <= global_write && (global_word == G_IRQ_STATUS) && pwdata_i[ERR_IRQ_BIT];
+      log_pop_q <= global_write && (global_word == G_LOG_POP);
+      log_clear_ovf_q <= global_write && (global_word == G_LOG_STATUS) && pwdata_i[LOG_OVF_BIT];
+    end
+  end
+
+  // coalescing settings, stored for mrn_cpl
+  for (genvar g = 0; g < IRQ_GROUPS; g++) begin : g_group
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        coal_count_q[g] <= '0;
+        coal_timer_q[g] <= '0;
+      end else begin
+        if (global_write && global_word == G_COAL + 8'(unsigned'(2 * g))) begin
+          coal_count_q[g] <= pwdata_i[7:0];
+        end
+        if (global_write && global_word == G_COAL + 8'(unsigned'(2 * g + 1))) begin
+          coal_timer_q[g] <= pwdata_i[15:0];
+        end
+      end
+    end
+
+    assign cq.coal_count[g] = coal_count_q[g];
+    assign cq.coal_timer[g] = coal_timer_q[g];
+  end
+
+  // ECC counters. The capture flags are registered first to keep the decoder
+  // off the counter path, so a count lands one cycle after its capture. A
+  // clear and a count in one cycle leave a count of one.
+  logic                 count_single_q;
+  logic                 count_double_q;
+  logic [ECC_CNT_W-1:0] ecc_single_base;
+  logic [ECC_CNT_W-1:0] ecc_double_base;
+  logic                 ecc_count_clear;
+
+  assign ecc_count_clear = global_write && (global_word == G_ECC_COUNT);
+  assign ecc_single_base = ecc_count_clear ? '0 : ecc_single_q;
+  assign ecc_double_base = ecc_count_clear ? '0 : ecc_double_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_single_q <= 1'b0;
+      count_double_q <= 1'b0;
+      ecc_single_q   <= '0;
+      ecc_double_q   <= '0;
+    end else begin
+      count_single_q <= count_single;
+      count_double_q <= count_double;
+      ecc_single_q   <= ecc_single_base + ECC_CNT_W'(count_single_q && !(&ecc_single_base));
+      ecc_double_q   <= ecc_double_base + ECC_CNT_W'(count_double_q && !(&ecc_double_base));
+    end
+  end
+
+  // refused doorbell log entry
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_entry_q <= '0;
+    end else begin
+      err_valid_q <= db_refused;
+      if (db_refused) begin
+        err_entry_q                  <= '0;
+        err_entry_q.code             <= ERR_DOORBELL;
+        err_entry_q.queue[QID_W-1:0] <= queue_sel;
+        err_entry_q.info             <= 16'(write_index);
+      end
+    end
+  end
+
+  assign err.valid             = err_valid_q;
+  assign err.entry             = err_entry_q;
+
+  assign qctl.eng_offline      = eng_offline_q;
+  assign qctl.age_limit        = age_limit_q;
+  assign comb.base             = {comb_base_q, COMB_LSB'(0)};
+  assign comb.inv_valid        = comb_inv_q;
+  assign comb.inv_buf          = comb_inv_buf_q;
+  assign cq.irq_enable         = irq_enable_q;
+  assign cq.err_irq_enable     = err_irq_enable_q;
+  assign cq.irq_clear          = irq_clear_q;
+  assign cq.err_irq_clear      = err_irq_clear_q;
+  assign cq.log_pop            = log_pop_q;
+  assign cq.log_clear_overflow = log_clear_ovf_q;
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  logic [     CTX_W-1:0] read_ctx;
+  logic                  read_single;
+  logic                  read_double;
+  logic [    RIDX_W-1:0] in_flight;
+  logic [APB_DATA_W-1:0] read_data;
+
+  mrn_csr_secded_dec u_read_dec (
+    .word_i  (active_q[queue_sel]),
+    .data_o  (read_ctx),
+    .single_o(read_single),
+    .double_o(read_double)
+  );
+
+  assign in_flight = sel_sq_cons - sel_cq_prod;
+
+  always_comb begin
+    read_data = '0;
+    if (is_stat) begin
+      read_data = cq.stat_rdata;
+    end else if (is_global) begin
+      case (global_word)
+        G_ID: begin
+          read_data[7:0]   = 8'(NUM_QUEUES);
+          read_data[11:8]  = 4'(NUM_ENGINES);
+          read_data[15:12] = 4'(MAX_L);
+          read_data[23:16] = 8'(PE_PER_PATH);
+          read_data[31:24] = 8'(JOB_ENTRIES);
+        end
+        G_ENG_CTRL:   read_data[NUM_ENGINES-1:0] = eng_offline_q;
+        G_ENG_STATUS: begin
+          read_data[NUM_ENGINES-1:0]          = ~qctl.eng_idle;
+          read_data[OFFLINE_LSB+:NUM_ENGINES] = eng_offline_q & qctl.eng_idle;
+        end
+        G_AGE_LIMIT:  read_data[15:0] = age_limit_q;
+        G_COMB_BASE:  read_data = {comb_base_q, COMB_LSB'(0)};
+        G_ECC_INJECT: read_data[CTX_WORD_W-1:0] = ecc_inject_q;
+        G_ECC_COUNT:  read_data = {ecc_double_q, ecc_single_q};
+        G_IRQ_STATUS: begin
+          read_data[IRQ_GROUPS-1:0] = cq.irq_pending;
+          read_data[ERR_IRQ_BIT]    = cq.err_irq_pending;
+        end
+        G_IRQ_ENABLE: begin
+          read_data[IRQ_GROUPS-1:0] = irq_enable_q;
+          read_data[ERR_IRQ_BIT]    = err_irq_enable_q;
+        end
+        G_LOG_STATUS: begin
+          read_data[3:0]         = cq.log_count;
+          read_data[LOG_OVF_BIT] = cq.log_overflow;
+        end
+        G_LOG_INFO: begin
+          if (cq.log_valid) read_data = cq.log_head[31:0];
+        end
+        G_LOG_ADDR:   read_data = cq.log_valid ? cq.log_head.addr : '0;
+        default: begin
+          for (int unsigned g = 0; g < IRQ_GROUPS; g++) begin
+            if (global_word == G_COAL + 8'(unsigned'(2 * g))) read_data[7:0] = coal_count_q[g];
+            if (global_word == G_COAL + 8'(unsigned'(2 * g + 1))) read_data[15:0] = coal_timer_q[g];
+          end
+        end
+      endcase
+    end else if (is_queue && queue_in_range) begin
+      case (queue_word)
+        Q_SQ_BASE:   read_data = {sq_base_q[queue_sel], SQ_BASE_LSB'(0)};
+        Q_CQ_BASE:   read_data = {cq_base_q[queue_sel], CQ_BASE_LSB'(0)};
+        Q_RING_SIZE: read_data[2:0] = ring_log2_q[queue_sel];
+        Q_SQ_PROD:   read_data[RIDX_W-1:0] = sel_sq_prod;
+        Q_SQ_CONS:   read_data[RIDX_W-1:0] = sel_sq_cons;
+        Q_CQ_PROD:   read_data[RIDX_W-1:0] = sel_cq_prod;
+        Q_CQ_CONS:   read_data[RIDX_W-1:0] = sel_cq_cons;
+        Q_SHADOW:    read_data[CTX_W-1:0] = shadow_q[queue_sel];
+        Q_ACTIVE:    read_data[CTX_W-1:0] = read_ctx;
+        Q_GEN:       read_data[GEN_W-1:0] = gen_q[queue_sel];
+        Q_STATUS: begin
+          read_data[0] = qctl.q_paused[queue_sel];
+          read_data[1] = stopped_q[queue_sel] || qctl.q_paused[queue_sel] ||
+                         qctl.q_aborting[queue_sel] || qctl.q_cpl_stopped[queue_sel];
+          read_data[2] = qctl.q_aborting[queue_sel];
+          read_data[3] = qctl.q_cpl_stopped[queue_sel];
+          read_data[4] = db_refused_q[queue_sel];
+          read_data[FLIGHT_LSB+:RIDX_W] = in_flight;
+        end
+        default:     read_data = '0;
+      endcase
+    end
+  end
+
+  assign prdata_o = read_data;
+
+  // ===========================================================================
+  // Unused inputs
+  // ===========================================================================
+  // Strobes and protection are ignored by the register map, and the read-port
+  // error flags are not needed because ACTIVE_CTX shows the corrected data.
+  logic unused_inputs;
+  assign unused_inputs = ^{pstrb_i, pprot_i, paddr_i[1:0], read_single, read_double};
+
+endmodule

@@ -1,0 +1,136 @@
+// =============================================================================
+// mrn_csr_chk.sv
+// Bound assertions for mrn_csr
+// =============================================================================
+
+module mrn_csr_chk
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+(
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic                            psel_i,
+  input logic                            penable_i,
+  input logic                            pwrite_i,
+  input logic           [APB_ADDR_W-1:0] paddr_i,
+  input logic           [APB_DATA_W-1:0] pwdata_i,
+  input logic                            pready_o,
+  input logic                            pslverr_o,
+  input logic                            stat_rd,
+  input logic           [     GEN_W-1:0] gen_q      [NUM_QUEUES],
+  input logic           [           2:0] ring_log2_q[NUM_QUEUES],
+  input logic           [    RIDX_W-1:0] sq_prod_q  [NUM_QUEUES],
+  input logic           [    RIDX_W-1:0] cq_cons_q  [NUM_QUEUES],
+        mrn_qctl_if.csr                  qctl,
+        mrn_cq_if.csr                    cq,
+        mrn_comb_if.csr                  comb,
+        mrn_err_if.src                   err
+);
+
+  // ===========================================================================
+  // APB
+  // ===========================================================================
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o);
+
+  a_slverr_on_write :
+  assert property (@(posedge clk_i) pslverr_o |-> psel_i && penable_i && pwrite_i && pready_o);
+
+  a_stat_one_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_rd |=> pready_o);
+
+  a_apb_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i && !pready_o |=>
+      psel_i && penable_i && $stable(
+    paddr_i
+  ) && $stable(
+    pwrite_i
+  ) && $stable(
+    pwdata_i
+  ));
+
+  a_err_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err.valid |=> !err.valid);
+
+  a_inv_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) comb.inv_valid |=> !comb.inv_valid);
+
+  // ===========================================================================
+  // Capture
+  // ===========================================================================
+  // The capture must show what the context and GEN hold after this cycle,
+  // commit included.
+  logic             cap_q;
+  logic [QID_W-1:0] cap_queue_q;
+  logic [GEN_W-1:0] cap_gen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cap_q       <= 1'b0;
+      cap_queue_q <= '0;
+      cap_gen_q   <= '0;
+    end else begin
+      cap_q       <= qctl.cap_valid;
+      cap_queue_q <= qctl.cap_queue;
+      cap_gen_q   <= qctl.cap_gen;
+    end
+  end
+
+  a_cap_gen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_q |-> gen_q[cap_queue_q] == cap_gen_q);
+
+  // ===========================================================================
+  // Per queue
+  // ===========================================================================
+  function automatic logic [RIDX_W:0] entries(logic [2:0] log2);
+    return (log2 == 3'd0 || log2 == 3'd7) ? '0 : (RIDX_W + 1)'(1) << log2;
+  endfunction
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic              commit_here;
+    logic [ GEN_W-1:0] gen;
+    logic [RIDX_W-1:0] cq_done;
+    logic [RIDX_W-1:0] fetched;
+    logic [RIDX_W-1:0] submitted;
+
+    assign commit_here = qctl.cmd_commit[q];
+    assign gen         = gen_q[q];
+    assign cq_done     = cq.cq_prod[q] - cq_cons_q[q];
+    assign fetched     = qctl.sq_cons[q] - cq_cons_q[q];
+    assign submitted   = sq_prod_q[q] - cq_cons_q[q];
+
+    // GEN moves by one on a commit and never otherwise
+    logic [GEN_W-1:0] gen_expect_q;
+    logic             gen_live_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        gen_expect_q <= '0;
+        gen_live_q   <= 1'b0;
+      end else begin
+        gen_expect_q <= gen + GEN_W'(commit_here);
+        gen_live_q   <= 1'b1;
+      end
+    end
+
+    a_gen_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gen_live_q |-> gen == gen_expect_q);
+
+    // CQ_CONS <= CQ_PROD <= SQ_CONS <= SQ_PROD within one ring
+    a_ring_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cq_done <= fetched && fetched <= submitted && {1'b0, submitted} <= entries(
+      ring_log2_q[q]
+    ));
+
+    a_cmd_pulse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (qctl.cmd_pause[q] || qctl.cmd_resume[q] || qctl.cmd_abort[q]) |=>
+        !(qctl.cmd_pause[q] || qctl.cmd_resume[q] || qctl.cmd_abort[q]));
+  end
+
+endmodule
+
+bind mrn_csr mrn_csr_chk u_csr_chk (.*);
