@@ -1,3 +1,6 @@
 rtl/common/mrn_fifo.sv
+rtl/common/mrn_ram_tile_2p.sv
+rtl/common/mrn_ram_tile_1p.sv
 rtl/common/mrn_ram_1r1w.sv
 rtl/common/mrn_ram_1rw.sv
+-f rtl/common/macros/macros.f

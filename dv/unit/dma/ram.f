@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/dma/tb_ram.sv

@@ -1,0 +1,12 @@
+rtl/common/macros/mrn_sram_2p_model.sv
+rtl/common/macros/mrn_sram_1p_model.sv
+rtl/common/macros/RM_IHPSG13_2P_256x16_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_2P_512x16_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_2P_1024x16_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_2P_512x32_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
+rtl/common/macros/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
