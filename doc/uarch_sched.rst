@@ -1,0 +1,278 @@
+======================================
+mrn_sched microarchitecture
+======================================
+
+1. Design
+=========
+
+``mrn_sched`` fetches descriptors for every queue, captures each job's context
+and generation, checks the descriptor, holds the job in the job table until it
+is dispatched and has retired, and hands one completion record a job to
+``mrn_cpl``. It is built from four blocks below a thin top level.
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+mrn_sched_arb       Fetch arbiter: priority levels, round robin, age promotion
+mrn_sched_fetch     Request register, reads in flight, capture, checks
+mrn_sched_table     Job entries, snapshot store, waiting order, dispatch,
+                    engine buffer reservations, report merge
+mrn_sched_retire    Per-queue record order, record register, write results
+mrn_sched           Queue state (SQ_CONS, pause), eligibility, wiring
+=================== ==========================================================
+
+2. Ports
+========
+
+The ports are the interfaces that ``mrn_top`` connects.
+
+=========== ======================= ==========================================
+Port        Modport                 Use
+=========== ======================= ==========================================
+qctl        mrn_qctl_if.sched       Rings, arbitration view, capture, commands,
+                                    queue status
+desc_rd     mrn_rd_if.client        Descriptor reads, 32 bytes each
+job         mrn_job_if.src          Dispatch to mrn_cons
+eng[e]      mrn_eng_if.sched        Input buffer release, busy, offline
+rpt_enc     mrn_rpt_if.dst          Encoder report
+rpt_rrec    mrn_rpt_if.dst          Rate-recovery report of combining jobs
+rpt_eng[e]  mrn_rpt_if.dst          Engine report of every dispatched decode
+cpl         mrn_cpl_if.src          Completion records and their write results
+ctl         mrn_ctl_if.src          Abort broadcast, held low
+lock        mrn_lock_if.sched       Combining locks, never requested
+err         mrn_err_if.src          Error log pushes
+=========== ======================= ==========================================
+
+Every report port and the descriptor data port are ready in every cycle out of
+reset and not ready in reset.
+
+3. Fetch
+========
+
+3.1 Eligibility
+---------------
+
+A queue is waiting when RING_SIZE is not 0, the queue is not paused,
+SQ_PROD differs from SQ_CONS and fewer than two of its jobs are fetched and
+not yet dispatched. A waiting queue is eligible when its class has room, a
+job-table entry is free and the read tracker has room. The class room limits
+are given below, counted over jobs fetched and not yet dispatched.
+
+============ ==============================================
+Class        Room while
+============ ==============================================
+decode       jobs < 2 x online engines
+encode       jobs < 2
+============ ==============================================
+
+The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
+kept for the count until the job leaves the waiting list, even when the
+captured context names the other class.
+
+3.2 Arbitration
+---------------
+
+The highest priority level with an eligible queue wins, round robin inside
+the level (one pointer a level, moved past the winner). Each queue has a
+16-bit saturating age counter that counts every cycle the queue is waiting
+and not served, and clears when it is served or stops waiting. A queue whose
+age exceeds AGE_LIMIT (not 0) is promoted until it is served or stops
+waiting, and promoted eligible queues go ahead of every level in the order
+they were promoted, lower index first on the same cycle. Class room does not
+stop the age counter, so a low-priority queue that keeps losing the room to
+higher priorities is still promoted.
+
+3.3 Reads and capture
+---------------------
+
+The winner is loaded into the request register with its descriptor address
+(SQ_BASE + 32 x (index mod S)) in the pick cycle. SQ_CONS advances and a
+job-table entry is taken in that same cycle, one cycle or more before the
+read request is accepted. A FIFO of 8 entries keeps queue, index, entry and
+address of every read not yet returned, which allows up to 8 reads in flight.
+
+The first beat of a descriptor is held in a register. In the cycle of the
+last beat ``cap_valid`` is raised with the queue at the head of the FIFO, and
+the context, generation and double-error flag are taken from ``qctl`` in the
+same cycle. A capture is never delayed.
+
+4. Descriptor checks
+====================
+
+The checks of rules 1 to 6 are made on the last beat and the captured
+context. A read with ``dat_err`` on either beat gives AXI_ERR with TAG 0, and
+the descriptor is not checked. The results are given below.
+
+============================== ============ ============= ==============
+Case                           Status       Log code      Queue
+============================== ============ ============= ==============
+dat_err on a beat              AXI_ERR      none here     unchanged
+rule 3 (context double error)  BAD_DESC     ECC_DOUBLE    paused
+rules 1, 2, 4, 5 or 6          BAD_DESC     BAD_DESC      unchanged
+============================== ============ ============= ==============
+
+A log entry carries the queue, the descriptor TAG as its information and the
+descriptor address, and is pushed one cycle after the capture. A combining
+job is a decode job whose captured context has COMB_EN set.
+
+5. Job table
+============
+
+5.1 Entries
+-----------
+
+Each of the JOB_ENTRIES entries moves through the states below.
+
+======= ==========================================================
+State   Meaning
+======= ==========================================================
+FREE    Unused
+FETCH   Read issued, descriptor not yet captured
+WAIT    Captured and checked, waiting for dispatch
+RUN     Dispatched, waiting for its reports
+DONE    Status final, waiting for its turn at the retire point
+SENT    Record handed to mrn_cpl, waiting for the write result
+======= ==========================================================
+
+The full ``job_t`` snapshot is written into a one-read one-write RAM at
+capture and read once at dispatch. The fields the record needs (queue, index,
+tag, generation, interrupt group, status, metric, cycles) sit in flip-flops.
+
+5.2 Dispatch
+------------
+
+An allocation matrix records, for every entry, which entries were taken
+before it, and a same-queue matrix is written at allocation. A waiting entry
+is a candidate when no older waiting entry of its queue exists and, for a
+decode job, an online engine has a free input buffer. The oldest candidate is
+dispatched. Its snapshot is read from the RAM and presented on ``job`` in the
+next cycle, held until ``job.ready``. The next choice is made in the
+handshake cycle, so one job a cycle can be dispatched.
+
+A decode job takes an online engine with both buffers free, else one with a
+single free buffer, the lower index on a tie, and the lower free buffer. The
+reservation is set at the choice and cleared by ``rel_valid`` and
+``rel_buf`` of that engine.
+
+5.3 Reports
+-----------
+
+A dispatched job needs the report of its engine (decode) or of the encoder
+(encode), and a combining job also needs the report of rate recovery. The
+reports can arrive in any order and in one cycle. The status is merged with
+the precedence ABORTED > BAD_DESC > AXI_ERR > CRC_FAIL > OK, and metric and
+cycles are taken from the engine or encoder report. The entry is DONE when no
+report is outstanding.
+
+6. Retire point
+===============
+
+Every queue keeps its jobs in a linked list in index order (head, tail and a
+next pointer per entry). A queue offers its head when the head is DONE and
+the queue's completion stream is not stopped, and one queue is chosen round
+robin into the record register. At most one record of a queue is in flight,
+because the head is SENT until its write result returns. The record fields
+are given below.
+
+=========== ===================================================================
+Field       Value
+=========== ===================================================================
+TAG         Descriptor TAG, 0 after a failed read
+STATUS      Merged status
+COMB_VALID  0
+Queue/index Queue and descriptor index
+Generation  Captured GEN
+Metric      Engine metric for a decode that ends OK or CRC_FAIL, else 0
+Cycles      Cycles of the engine or encoder report, 0 for a job never dispatched
+=========== ===================================================================
+
+``cpl.irq_group`` carries the captured IRQ_GROUP. On ``done`` without error
+the entry is freed and the queue's head moves on. On ``done_err`` the entry
+returns to DONE, and the queue is paused with CPL_STOPPED set. Resume clears
+both, and the same record is offered again.
+
+7. Queue status
+===============
+
+The queue state outputs are given below.
+
+============== ============================================================
+Output         Value
+============== ============================================================
+sq_cons        Consumer index, cleared by ``ring_clear``
+q_idle         No job of the queue in the table
+q_paused       Paused and no job of the queue in the table
+q_cpl_stopped  A record write failed and no resume has followed
+q_aborting     0
+eng_idle[e]    Engine not busy and neither of its buffers reserved
+eng[e].offline ``qctl.eng_offline[e]``
+============== ============================================================
+
+A pause is set by CMD pause, by a capture with a context double error and by
+a failed record write, and cleared by resume. A pause and a resume of one
+queue in one cycle leave it paused. A pause does not stop a read that is
+already in the request register, because SQ_CONS has moved for it.
+
+8. Not built
+============
+
+The features below are not built. Their hooks are listed with each one.
+
+* Abort: ``cmd_abort`` is not acted on, ``ctl.abort_q`` and ``q_aborting``
+  are 0. The status merge already ranks ABORTED highest.
+* Engine offline with recall: dispatch avoids offline engines, but a job
+  already dispatched to an engine that goes offline is not recalled. The
+  entry keeps its engine and buffer fields.
+* Combining locks: no acquire or release is requested, and a combining job is
+  dispatched without a lock. The wait for the rate-recovery report is built.
+  COMB_VALID is always 0.
+
+9. Verification
+===============
+
+The bound checker ``mrn_sched_chk`` holds the concurrent assertions below.
+
+===================== =========================================================
+Assertion             Property
+===================== =========================================================
+a_req_hold            A read request holds address and length until accepted
+a_req_len             Every read asks for 32 bytes
+a_dat_ready           Descriptor data is always accepted
+a_capture_now         ``cap_valid`` equals a last beat in the same cycle
+a_job_hold            A dispatched job holds until accepted
+a_cpl_hold            A record holds until accepted
+a_disp_online         A decode job goes to an engine online at its choice
+a_disp_buffer_free    A decode job goes to a free input buffer
+a_disp_once           An entry is dispatched once until it retires
+a_disp_window         A dispatched job lies between retired and issued indexes
+a_disp_order          Jobs of one queue are dispatched in index order
+a_rel_reserved        A buffer release matches a reservation
+a_eng_report          An engine report names a job waiting for it
+a_enc_report          An encoder report names a job waiting for it
+a_rrec_report         A rate-recovery report names a combining job waiting
+a_rec_order           Records of a queue come in index order
+a_rec_accepted        A record belongs to an accepted job
+a_rec_one_per_queue   At most one record of a queue is in flight
+a_rec_after_reports   A record waits for every report of its job
+a_done_sent           A write result belongs to a record in flight
+a_commit_stall        A capture refused while another queue commits counts
+                      at most 16 cycles in a row
+===================== =========================================================
+
+The unit testbench in ``dv/unit/sched`` drives the block with a register
+stand-in that commits contexts and injects double errors, a descriptor memory
+with random latency, backpressure and read errors, stand-ins of the consumer,
+engines, encoder, rate recovery and completion writer with random timing,
+statuses and write errors, and firmware that submits within the ring rule,
+pauses, resumes and takes engines offline. A reference model in the
+testbench predicts every read address, capture, dispatched job and record,
+and every error log entry, and checks the waiting-job limits per queue and
+per class. Each run resets the block in mid-traffic and rings
+a doorbell in the first cycle after reset. ``make test-unit-sched`` runs three
+seeds of each build in the simulator, from a random start state, and in
+Verilator with line coverage.
+
+On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
+priority and round-robin reference. Age promotion runs on odd seeds, where its
+order is not checked beyond the drain of all traffic. The commit stall count
+is checked only by its assertion.

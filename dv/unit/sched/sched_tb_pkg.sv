@@ -1,0 +1,887 @@
+// =============================================================================
+// sched_tb_pkg.sv
+// Stand-in models and reference model of the scheduler testbench
+// =============================================================================
+
+package sched_tb_pkg;
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+
+  localparam int NQ = NUM_QUEUES;
+  localparam int NE = NUM_ENGINES;
+  localparam int JE = JOB_ENTRIES;
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int status_rank(int status);
+    case (status)
+      ST_ABORTED:  return 5;
+      ST_BAD_DESC: return 4;
+      ST_AXI_ERR:  return 3;
+      ST_CRC_FAIL: return 2;
+      default:     return 1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // One submitted descriptor and what is expected of it
+  // ===========================================================================
+  class job_item;
+    int          queue;
+    int          idx;
+    desc_t       desc;
+    bit          fetched;
+    bit          captured;
+    bit          read_err;
+    bit          ecc_dbl;
+    bit          bad;
+    ctx_t        ctx;
+    logic [15:0] gen;
+    bit          dispatched;
+    bit          done;
+    bit          pick_dec;
+    bit          main_done;
+    bit          need_rrec;
+    bit          rrec_done;
+    int          main_status;
+    int          rrec_status;
+    logic [15:0] metric;
+    logic [31:0] cycles;
+
+    function int final_status();
+      int status;
+      if (read_err) return ST_AXI_ERR;
+      if (bad) return ST_BAD_DESC;
+      status = main_status;
+      if (need_rrec && status_rank(rrec_status) > status_rank(status)) status = rrec_status;
+      return status;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Job handed to a stand-in unit
+  // ===========================================================================
+  class unit_job;
+    job_t job;
+    int   ready_at;
+  endclass
+
+  // ===========================================================================
+  // Testbench environment: firmware, stand-ins and reference model
+  // ===========================================================================
+  class sched_env;
+    // knobs
+    int cycle;
+    int err_rate;
+    int bad_rate;
+    int done_err_rate;
+    int flip_rate;
+    bit submit_on;
+    bit churn_on;
+    int errors;
+    int completed;
+    int submitted;
+    int dispatched_count;
+    int rings_cleared;
+
+    // csr stand-in
+    ctx_t        active_ctx [NQ];
+    ctx_t        shadow_ctx [NQ];
+    logic [15:0] gen        [NQ];
+    bit          commit_now [NQ];
+    bit          ecc_dbl    [NQ];
+    logic [31:0] sq_base    [NQ];
+    int          ring_log2  [NQ];
+    int          sq_prod    [NQ];
+    bit          ring_clear [NQ];
+    bit          ring_apply [NQ];
+    int          ring_next  [NQ];
+    int          quiet_until [NQ];
+    bit          cmd_pause  [NQ];
+    bit          cmd_resume [NQ];
+    bit          eng_offline [NE];
+    logic [15:0] age_limit;
+
+    // firmware view
+    job_item     items       [NQ][128];
+    int          fetch_next  [NQ];
+    int          cap_next    [NQ];
+    int          retire_next [NQ];
+    int          outstanding [NQ];
+    bit          fw_paused   [NQ];
+    int          resume_at   [NQ];
+    bit          hold_check  [NQ];
+    int          hold_cons   [NQ];
+    bit          hold_armed  [NQ];
+    int          hold_delay  [NQ];
+    int          offline_until;
+    bit          rec_busy    [NQ];
+    int          last_cons   [NQ];
+    bit          prev_dec    [NQ];
+    int          pend_q      [NQ];
+    int          pend_class  [2];
+    bit          dut_paused  [NQ];
+    bit          snap_elig   [NQ];
+    int          snap_prio   [NQ];
+    int          rr_ptr      [4];
+    bit          arb_valid;
+    int          arb_checks;
+
+    // descriptor memory
+    logic [255:0] memory [logic [31:0]];
+    logic [31:0]  rd_addr [$];
+    int           rd_ready_at [$];
+    bit           rd_err [$];
+    int           beat;
+    bit           req_ready;
+    bit           dat_valid;
+    logic [127:0] dat_data;
+    bit           dat_last;
+    bit           dat_err;
+
+    // consumer, engines, encoder, rate recovery
+    bit           job_ready;
+    unit_job      eng_fifo [NE][$];
+    int           eng_busy_until [NE];
+    bit           eng_rpt_valid [NE];
+    job_t         eng_rpt_job [NE];
+    int           eng_rpt_status [NE];
+    logic [15:0]  eng_rpt_metric [NE];
+    logic [31:0]  eng_rpt_cycles [NE];
+    bit           eng_rel [NE];
+    bit           eng_rel_buf [NE];
+    bit           resv [NE][2];
+    unit_job      enc_fifo [$];
+    bit           enc_rpt_valid;
+    job_t         enc_rpt_job;
+    int           enc_rpt_status;
+    logic [15:0]  enc_rpt_metric;
+    logic [31:0]  enc_rpt_cycles;
+    unit_job      rrec_list [$];
+    bit           rrec_rpt_valid;
+    job_t         rrec_rpt_job;
+    int           rrec_rpt_status;
+
+    // error log expectations
+    err_entry_t   err_expect [$];
+
+    // completion stand-in
+    bit           cpl_ready;
+    int           cpl_done_at [$];
+    int           cpl_done_id [$];
+    int           cpl_done_q [$];
+    bit           cpl_done;
+    int           cpl_done_job;
+    bit           cpl_done_err;
+
+    // sampled DUT outputs
+    bit           s_req_valid;
+    logic [31:0]  s_req_addr;
+    bit           s_cap_valid;
+    int           s_cap_queue;
+    bit           s_job_valid;
+    job_t         s_job;
+    bit           s_cpl_valid;
+    int           s_cpl_job_id;
+    int           s_cpl_group;
+    cpl_rec_t     s_cpl_rec;
+    int           s_sq_cons [NQ];
+    bit           s_q_paused [NQ];
+    bit           s_q_idle [NQ];
+    bit           s_q_cpl_stopped [NQ];
+    bit           s_err_valid;
+    err_entry_t   s_err_entry;
+    bit           s_offline [NE];
+    bit           prev_offline [NE];
+    bit           sel_offline [NE];
+    bit           job_taken;
+
+    function new();
+      err_rate      = 3;
+      bad_rate      = 4;
+      done_err_rate = 2;
+      flip_rate     = 3;
+      submit_on     = 1'b1;
+      job_taken     = 1'b1;
+      churn_on      = 1'b1;
+      age_limit     = 16'(urand(0, 1) ? urand(16, 400) : 0);
+      for (int q = 0; q < NQ; q++) begin
+        active_ctx[q]           = '0;
+        active_ctx[q].is_decode = urand(0, 1);
+        active_ctx[q].list_log2 = 2'(urand(0, 2));
+        active_ctx[q].comb_en   = chance(30);
+        active_ctx[q].prio      = 2'(urand(0, 3));
+        active_ctx[q].irq_group = 2'(urand(0, IRQ_GROUPS - 1));
+        shadow_ctx[q]           = active_ctx[q];
+        gen[q]                  = 16'(urand(0, 65535));
+        sq_base[q]              = 32'h1000_0000 + 32'(q) * 32'h1_0000;
+        ring_log2[q]            = urand(1, 6);
+        ring_clear[q]           = 1'b1;
+        resume_at[q]            = 0;
+      end
+      for (int e = 0; e < NE; e++) eng_busy_until[e] = 0;
+    endfunction
+
+    function void fail(string msg);
+      $error("[%0d] %s", cycle, msg);
+      errors++;
+    endfunction
+
+    // =========================================================================
+    // Descriptor checks, written from the specification
+    // =========================================================================
+    function bit desc_bad(desc_t d, ctx_t c, bit ecc);
+      bit op_ok;
+      bit is_dec;
+      op_ok  = d.op inside {4'h1, 4'h2, 4'h3, 4'h9, 4'hA};
+      is_dec = d.op[3];
+      if (!op_ok) return 1;
+      if (is_dec != c.is_decode) return 1;
+      if (ecc) return 1;
+      if (d.out_addr[3:0] != 0) return 1;
+      if (is_dec && ((1 << c.list_log2) > MAX_L)) return 1;
+      if (is_dec && c.comb_en && (d.comb_buf >= NUM_COMB_BUFS)) return 1;
+      return 0;
+    endfunction
+
+    // =========================================================================
+    // Firmware
+    // =========================================================================
+    function void submit(int q);
+      job_item it;
+      desc_t   d;
+      int      slot;
+      bit      dec;
+      it   = new();
+      d    = '0;
+      dec  = active_ctx[q].is_decode;
+      if (dec) d.op = chance(50) ? 4'h9 : 4'hA;
+      else d.op = 4'(urand(1, 3));
+      if (chance(bad_rate)) d.op = 4'(urand(0, 15));
+      if (chance(bad_rate)) d.op = dec ? 4'h1 : 4'h9;
+      d.comb_first = chance(50);
+      d.comb_last  = chance(50);
+      d.comb_buf   = 6'(urand(0, 63));
+      d.tag        = 16'($urandom);
+      d.rnti       = 16'($urandom);
+      d.a_len      = 11'(urand(12, 1012));
+      d.e_len      = 14'(urand(32, 8192));
+      d.in_addr    = $urandom;
+      d.out_addr   = {$urandom, 4'h0} >> 4 << 4;
+      if (chance(bad_rate)) d.out_addr[3:0] = 4'(urand(1, 15));
+      d.word3      = $urandom;
+      d.word6      = $urandom;
+      d.word7      = $urandom;
+      it.queue = q;
+      it.idx   = sq_prod[q];
+      it.desc  = d;
+      slot     = sq_prod[q] % (1 << ring_log2[q]);
+      memory[sq_base[q] + 32'(32 * slot)] = d;
+      items[q][sq_prod[q]] = it;
+      sq_prod[q] = (sq_prod[q] + 1) % 128;
+      outstanding[q]++;
+      submitted++;
+    endfunction
+
+    function void firmware();
+      for (int q = 0; q < NQ; q++) begin
+        ring_clear[q] = 1'b0;
+        cmd_pause[q]  = 1'b0;
+        cmd_resume[q] = 1'b0;
+        commit_now[q] = 1'b0;
+      end
+      for (int q = 0; q < NQ; q++) begin
+        // a RING_SIZE write on an idle queue: SQ_PROD and the size change in
+        // the cycle after the clear pulse, as the register block does
+        if (ring_apply[q]) begin
+          ring_apply[q]  = 1'b0;
+          ring_log2[q]   = ring_next[q];
+          sq_prod[q]     = 0;
+          fetch_next[q]  = 0;
+          cap_next[q]    = 0;
+          retire_next[q] = 0;
+          last_cons[q]   = 0;
+          foreach (items[q][i]) items[q][i] = null;
+          continue;
+        end
+        if (churn_on && outstanding[q] == 0 && fetch_next[q] == sq_prod[q] && !fw_paused[q] &&
+            !rec_busy[q] && cycle < quiet_until[q] && ($urandom % 50) == 0) begin
+          ring_clear[q] = 1'b1;
+          ring_apply[q] = 1'b1;
+          ring_next[q]  = urand(1, 6);
+          rings_cleared++;
+          continue;
+        end
+
+        // doorbell inside the ring rule, with quiet spells that let a queue
+        // drain for a ring change
+        if (churn_on && cycle >= quiet_until[q] && ($urandom % 3000) == 0) begin
+          quiet_until[q] = cycle + 600;
+        end
+        if (submit_on && cycle >= quiet_until[q] && outstanding[q] < (1 << ring_log2[q]) &&
+            chance(6)) begin
+          submit(q);
+        end
+
+        // commits, mostly with the same class
+        if (churn_on && chance(1)) begin
+          shadow_ctx[q] = active_ctx[q];
+          shadow_ctx[q].list_log2 = 2'(urand(0, 3));
+          shadow_ctx[q].comb_en   = chance(30);
+          shadow_ctx[q].llr_shift = 3'(urand(0, 7));
+          shadow_ctx[q].prio      = 2'(urand(0, 3));
+          shadow_ctx[q].irq_group = 2'(urand(0, IRQ_GROUPS - 1));
+          if (chance(flip_rate)) shadow_ctx[q].is_decode = !active_ctx[q].is_decode;
+          commit_now[q] = 1'b1;
+        end
+
+        // double errors on the stored context
+        if (churn_on && !ecc_dbl[q] && !commit_now[q] && ($urandom % 4000) == 0) ecc_dbl[q] = 1'b1;
+
+        // pause and resume
+        if (churn_on && !fw_paused[q] && chance(1) && ($urandom % 4 == 0)) begin
+          cmd_pause[q]  = 1'b1;
+          fw_paused[q]  = 1'b1;
+          resume_at[q]  = cycle + urand(20, 600);
+          hold_check[q] = 1'b1;
+          hold_armed[q] = 1'b0;
+          hold_delay[q] = 2;
+        end else if (fw_paused[q] && cycle >= resume_at[q]) begin
+          if (ecc_dbl[q]) begin
+            // rewrite the context before resuming
+            shadow_ctx[q] = active_ctx[q];
+            commit_now[q] = 1'b1;
+            ecc_dbl[q]    = 1'b0;
+          end
+          cmd_resume[q] = 1'b1;
+          fw_paused[q]  = 1'b0;
+          hold_check[q] = 1'b0;
+        end
+      end
+
+      // engines offline now and then
+      if (churn_on && cycle >= offline_until && chance(1)) begin
+        for (int e = 0; e < NE; e++) eng_offline[e] = chance(40);
+        offline_until = cycle + urand(50, 800);
+      end else if (!churn_on) begin
+        for (int e = 0; e < NE; e++) eng_offline[e] = 1'b0;
+      end
+    endfunction
+
+    // =========================================================================
+    // Descriptor memory behind the read channel
+    // =========================================================================
+    function void memory_drive();
+      req_ready = chance(70);
+      dat_valid = 1'b0;
+      dat_last  = 1'b0;
+      dat_err   = 1'b0;
+      dat_data  = '0;
+      if (rd_addr.size() > 0 && cycle >= rd_ready_at[0] && chance(75)) begin
+        logic [255:0] raw;
+        raw       = memory.exists(rd_addr[0]) ? memory[rd_addr[0]] : '0;
+        dat_valid = 1'b1;
+        dat_last  = (beat == 1);
+        dat_data  = beat == 0 ? raw[127:0] : raw[255:128];
+        dat_err   = rd_err[0] && (beat == 1 || chance(50));
+        if (rd_err[0]) dat_data = 128'($urandom);
+      end
+    endfunction
+
+    function int addr_queue(logic [31:0] addr);
+      for (int q = 0; q < NQ; q++) begin
+        if (addr >= sq_base[q] && addr < sq_base[q] + 32'h800) return q;
+      end
+      return -1;
+    endfunction
+
+    // =========================================================================
+    // Posedge: sample the DUT and check against the reference model
+    // =========================================================================
+    function void sample_fetch(bit req_hs, bit beat_hs);
+      // read request, ring order per queue
+      if (req_hs) begin
+        int q;
+        int slot;
+        q = addr_queue(s_req_addr);
+        if (q < 0) begin
+          fail($sformatf("read of unknown address %h", s_req_addr));
+        end else begin
+          slot = fetch_next[q] % (1 << ring_log2[q]);
+          if (s_req_addr != sq_base[q] + 32'(32 * slot)) begin
+            fail($sformatf("queue %0d read %h, expected slot %0d", q, s_req_addr, slot));
+          end
+          if (items[q][fetch_next[q]] == null || fetch_next[q] == sq_prod[q]) begin
+            fail($sformatf("queue %0d read beyond SQ_PROD", q));
+          end else begin
+            items[q][fetch_next[q]].fetched = 1'b1;
+          end
+          fetch_next[q] = (fetch_next[q] + 1) % 128;
+          rd_addr.push_back(s_req_addr);
+          rd_ready_at.push_back(cycle + urand(2, 40));
+          rd_err.push_back(chance(err_rate));
+        end
+      end
+
+      // last beat: capture in this very cycle
+      if (beat_hs) begin
+        if (dat_last) begin
+          int      q;
+          int      idx;
+          job_item it;
+          q   = addr_queue(rd_addr[0]);
+          idx = cap_next[q];
+          if (items[q][idx] == null || !items[q][idx].fetched || idx == fetch_next[q]) idx = -1;
+          cap_next[q] = (cap_next[q] + 1) % 128;
+          if (!s_cap_valid || s_cap_queue != q) fail($sformatf("capture of queue %0d missing", q));
+          if (idx < 0) begin
+            fail("capture with no fetched descriptor");
+          end else begin
+            it          = items[q][idx];
+            it.captured = 1'b1;
+            it.read_err = rd_err[0];
+            it.ctx      = commit_now[q] ? shadow_ctx[q] : active_ctx[q];
+            it.gen      = commit_now[q] ? gen[q] + 16'd1 : gen[q];
+            it.ecc_dbl  = ecc_dbl[q] && !commit_now[q];
+            it.bad      = !it.read_err && desc_bad(it.desc, it.ctx, it.ecc_dbl);
+            if (it.bad || it.read_err) leave(it);
+            if (it.bad) begin
+              err_entry_t ee;
+              ee       = '0;
+              ee.code  = it.ecc_dbl ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
+              ee.queue = 4'(q);
+              ee.info  = it.desc.tag;
+              ee.addr  = rd_addr[0];
+              err_expect.push_back(ee);
+            end
+            if (!it.read_err && it.ecc_dbl) begin
+              dut_paused[q] = 1'b1;
+              fw_paused[q] = 1'b1;
+              resume_at[q] = cycle + urand(50, 400);
+              hold_check[q] = 1'b1;
+              hold_armed[q] = 1'b0;
+              hold_delay[q] = 1;
+            end
+          end
+          rd_addr.pop_front();
+          rd_ready_at.pop_front();
+          rd_err.pop_front();
+          beat = 0;
+        end else begin
+          beat = 1;
+        end
+      end else if (s_cap_valid) begin
+        fail("capture without a last beat");
+      end
+    endfunction
+
+    // a job leaves the waiting count when it is presented, and its engine was
+    // chosen one cycle before
+    function void sample_present(bit job_hs);
+      if (s_job_valid && job_taken) begin
+        sel_offline = prev_offline;
+        if (items[s_job.queue][s_job.ring_idx] != null) leave(items[s_job.queue][s_job.ring_idx]);
+      end
+      job_taken    = !s_job_valid || job_hs;
+      prev_offline = s_offline;
+    endfunction
+
+    // =========================================================================
+    // Fetch arbitration reference, without age promotion
+    // =========================================================================
+    function void snapshot_arb();
+      int online;
+      online = 0;
+      for (int e = 0; e < NE; e++) online += s_offline[e] ? 0 : 1;
+      for (int q = 0; q < NQ; q++) begin
+        bit room;
+        room = active_ctx[q].is_decode ? (pend_class[1] < 2 * online) : (pend_class[0] < 2);
+        snap_elig[q] = !dut_paused[q] && (sq_prod[q] != s_sq_cons[q]) && (pend_q[q] < 2) && room;
+        snap_prio[q] = int'(active_ctx[q].prio);
+        if (cmd_pause[q]) dut_paused[q] = 1'b1;
+        else if (cmd_resume[q]) dut_paused[q] = 1'b0;
+      end
+      arb_valid = 1'b1;
+    endfunction
+
+    function void check_pick(int q);
+      int level;
+      int expect_q;
+      if (age_limit != 0 || !arb_valid) return;
+      level    = snap_prio[q];
+      expect_q = -1;
+      arb_checks++;
+      if (!snap_elig[q]) fail($sformatf("queue %0d fetched while not eligible", q));
+      for (int k = 0; k < NQ; k++) begin
+        int r;
+        r = (rr_ptr[level] + k) % NQ;
+        if (expect_q < 0 && snap_elig[r] && snap_prio[r] == level) expect_q = r;
+      end
+      for (int r = 0; r < NQ; r++) begin
+        if (snap_elig[r] && snap_prio[r] > level) begin
+          fail($sformatf("queue %0d fetched ahead of queue %0d of higher priority", q, r));
+        end
+      end
+      if (expect_q >= 0 && expect_q != q) begin
+        fail($sformatf("queue %0d fetched, round robin gives %0d", q, expect_q));
+      end
+      rr_ptr[level] = (q + 1) % NQ;
+    endfunction
+
+    function void sample_dispatch(bit job_hs);
+      job_item it;
+      unit_job uj;
+      if (!job_hs) return;
+      it = items[s_job.queue][s_job.ring_idx];
+      dispatched_count++;
+      if (it == null || !it.captured || it.bad || it.read_err || it.dispatched) begin
+        fail($sformatf("dispatch of queue %0d index %0d not expected", s_job.queue, s_job.ring_idx));
+        return;
+      end
+      for (int k = 1; k < 64; k++) begin
+        job_item older;
+        older = items[s_job.queue][(s_job.ring_idx - k + 128) % 128];
+        if (older == null || older.done) break;
+        if (!older.captured || (!older.bad && !older.read_err && !older.dispatched)) begin
+          fail($sformatf("queue %0d index %0d dispatched ahead of %0d", s_job.queue,
+                         s_job.ring_idx, older.idx));
+          break;
+        end
+      end
+      if (s_job.tag != it.desc.tag || s_job.op != it.desc.op || s_job.rnti != it.desc.rnti ||
+          s_job.a_len != it.desc.a_len || s_job.e_len != it.desc.e_len ||
+          s_job.in_addr != it.desc.in_addr || s_job.out_addr != it.desc.out_addr ||
+          s_job.comb_first != it.desc.comb_first || s_job.comb_last != it.desc.comb_last ||
+          s_job.comb_buf != it.desc.comb_buf) begin
+        fail($sformatf("queue %0d index %0d descriptor fields differ", it.queue, it.idx));
+      end
+      if (s_job.ctx != it.ctx || s_job.gen != it.gen) begin
+        fail($sformatf("queue %0d index %0d context %h gen %h, expected %h %h", it.queue, it.idx,
+                       s_job.ctx, s_job.gen, it.ctx, it.gen));
+      end
+      it.dispatched = 1'b1;
+      it.need_rrec  = it.desc.op[3] && it.ctx.comb_en;
+      uj            = new();
+      uj.job        = s_job;
+      if (it.desc.op[3]) begin
+        if (sel_offline[s_job.engine]) fail($sformatf("dispatch to offline engine %0d", s_job.engine));
+        if (resv[s_job.engine][s_job.ibuf]) fail("dispatch to a reserved input buffer");
+        resv[s_job.engine][s_job.ibuf] = 1'b1;
+        eng_fifo[s_job.engine].push_back(uj);
+        if (it.need_rrec) begin
+          unit_job rj;
+          rj = new();
+          rj.job = s_job;
+          rj.ready_at = cycle + urand(5, 300);
+          rrec_list.push_back(rj);
+        end
+      end else begin
+        enc_fifo.push_back(uj);
+      end
+    endfunction
+
+    function void sample_record(bit cpl_hs);
+      job_item it;
+      int      q;
+      if (!cpl_hs) return;
+      q = int'(s_cpl_rec.queue);
+      if (q >= NQ) begin
+        fail("record of unknown queue");
+        return;
+      end
+      if (rec_busy[q]) fail($sformatf("second record of queue %0d in flight", q));
+      rec_busy[q] = 1'b1;
+      if (int'(s_cpl_rec.ring_idx) != retire_next[q]) begin
+        fail($sformatf("queue %0d record index %0d, expected %0d", q, s_cpl_rec.ring_idx,
+                       retire_next[q]));
+      end
+      it = items[q][retire_next[q]];
+      if (it == null || !it.captured) begin
+        fail($sformatf("queue %0d record %0d before capture", q, retire_next[q]));
+      end else begin
+        logic [15:0] exp_tag;
+        logic [15:0] exp_metric;
+        logic [31:0] exp_cycles;
+        int          exp_status;
+        if (!it.read_err && !it.bad && (!it.main_done || (it.need_rrec && !it.rrec_done))) begin
+          fail($sformatf("queue %0d record %0d before its reports", q, it.idx));
+        end
+        exp_status = it.final_status();
+        exp_tag    = it.read_err ? 16'd0 : it.desc.tag;
+        exp_metric = (it.dispatched && it.desc.op[3] &&
+                      (exp_status == ST_OK || exp_status == ST_CRC_FAIL)) ? it.metric : 16'd0;
+        exp_cycles = it.dispatched ? it.cycles : 32'd0;
+        if (s_cpl_rec.tag != exp_tag || int'(s_cpl_rec.status) != exp_status ||
+            s_cpl_rec.gen != it.gen || s_cpl_rec.metric != exp_metric ||
+            s_cpl_rec.cycles != exp_cycles || s_cpl_rec.comb_valid != 1'b0 ||
+            s_cpl_rec.word3 != '0 || s_cpl_rec.rsvd0 != 1'b0) begin
+          fail($sformatf("queue %0d record %0d: got tag %h status %0d gen %h metric %h cycles %0d, expected %h %0d %h %h %0d",
+                         q, it.idx, s_cpl_rec.tag, s_cpl_rec.status, s_cpl_rec.gen,
+                         s_cpl_rec.metric, s_cpl_rec.cycles, exp_tag, exp_status, it.gen,
+                         exp_metric, exp_cycles));
+        end
+        if (s_cpl_group != int'(it.ctx.irq_group) % IRQ_GROUPS && !it.read_err) begin
+          fail($sformatf("queue %0d record %0d interrupt group %0d", q, it.idx, s_cpl_group));
+        end
+      end
+      cpl_done_at.push_back(cycle + urand(1, 60));
+      cpl_done_id.push_back(s_cpl_job_id);
+      cpl_done_q.push_back(q);
+    endfunction
+
+    function void sample_units(bit [NE-1:0] eng_hs, bit enc_hs, bit rrec_hs);
+      for (int e = 0; e < NE; e++) begin
+        if (eng_hs[e]) begin
+          job_item it;
+          it = items[eng_rpt_job[e].queue][eng_rpt_job[e].ring_idx];
+          it.main_done   = 1'b1;
+          it.main_status = eng_rpt_status[e];
+          it.metric      = eng_rpt_metric[e];
+          it.cycles      = eng_rpt_cycles[e];
+          eng_rpt_valid[e] = 1'b0;
+        end
+      end
+      if (enc_hs) begin
+        job_item it;
+        it = items[enc_rpt_job.queue][enc_rpt_job.ring_idx];
+        it.main_done   = 1'b1;
+        it.main_status = enc_rpt_status;
+        it.metric      = enc_rpt_metric;
+        it.cycles      = enc_rpt_cycles;
+        enc_rpt_valid  = 1'b0;
+      end
+      if (rrec_hs) begin
+        job_item it;
+        it = items[rrec_rpt_job.queue][rrec_rpt_job.ring_idx];
+        it.rrec_done   = 1'b1;
+        it.rrec_status = rrec_rpt_status;
+        rrec_rpt_valid = 1'b0;
+      end
+    endfunction
+
+    function void sample_done();
+      if (!cpl_done) return;
+      begin
+        int q;
+        q = cpl_done_q[0];
+        rec_busy[q] = 1'b0;
+        if (cpl_done_err) begin
+          dut_paused[q] = 1'b1;
+          fw_paused[q]  = 1'b1;
+          resume_at[q]  = cycle + urand(20, 300);
+          hold_check[q] = 1'b1;
+          hold_armed[q] = 1'b0;
+          hold_delay[q] = 1;
+        end else begin
+          items[q][retire_next[q]].done = 1'b1;
+          retire_next[q] = (retire_next[q] + 1) % 128;
+          outstanding[q]--;
+          completed++;
+        end
+        cpl_done_at.pop_front();
+        cpl_done_id.pop_front();
+        cpl_done_q.pop_front();
+      end
+    endfunction
+
+    // jobs fetched and not yet dispatched, per queue and per class
+    function void leave(job_item it);
+      pend_q[it.queue]--;
+      pend_class[it.pick_dec]--;
+    endfunction
+
+    function void sample_occupancy();
+      for (int q = 0; q < NQ; q++) begin
+        if (s_sq_cons[q] != last_cons[q]) begin
+          if (items[q][last_cons[q]] != null) items[q][last_cons[q]].pick_dec = prev_dec[q];
+          check_pick(q);
+          pend_q[q]++;
+          pend_class[prev_dec[q]]++;
+          last_cons[q] = s_sq_cons[q];
+        end
+        prev_dec[q] = active_ctx[q].is_decode;
+        if (pend_q[q] > 2) fail($sformatf("queue %0d has %0d jobs waiting", q, pend_q[q]));
+      end
+      if (pend_class[1] > 2 * NE) fail($sformatf("%0d decode jobs waiting", pend_class[1]));
+      if (pend_class[0] > 2) fail($sformatf("%0d encode jobs waiting", pend_class[0]));
+    endfunction
+
+    function void sample_status();
+      sample_occupancy();
+      for (int q = 0; q < NQ; q++) begin
+        int inflight;
+        inflight = (s_sq_cons[q] - retire_next[q] + 128) % 128;
+        if (s_q_idle[q] != (inflight == 0)) begin
+          fail($sformatf("queue %0d idle %0d with %0d in flight", q, s_q_idle[q], inflight));
+        end
+        if (s_q_paused[q] && inflight != 0) fail($sformatf("queue %0d paused with jobs in flight", q));
+
+        // no fetch while paused, after the reads already issued
+        if (hold_check[q]) begin
+          if (hold_delay[q] > 0) begin
+            hold_delay[q]--;
+          end else if (!hold_armed[q]) begin
+            hold_cons[q]  = s_sq_cons[q];
+            hold_armed[q] = 1'b1;
+          end else begin
+            if (s_sq_cons[q] != hold_cons[q]) begin
+              fail($sformatf("queue %0d fetched while paused", q));
+              hold_check[q] = 1'b0;
+            end
+            if (inflight == 0 && !s_q_paused[q]) fail($sformatf("queue %0d idle but not PAUSED", q));
+          end
+        end
+
+        // SQ_CONS moves at pick, at most one read ahead of the read channel
+        if ((s_sq_cons[q] - fetch_next[q] + 128) % 128 > 1) begin
+          fail($sformatf("queue %0d SQ_CONS %0d, reads %0d", q, s_sq_cons[q], fetch_next[q]));
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // Negedge: stand-in outputs for the next cycle
+    // =========================================================================
+    function void drive_units();
+      job_ready = chance(70);
+
+      // engines, one job at a time in dispatch order
+      for (int e = 0; e < NE; e++) begin
+        eng_rel[e] = 1'b0;
+        if (!eng_rpt_valid[e] && eng_fifo[e].size() > 0) begin
+          if (eng_fifo[e][0].ready_at == 0) eng_fifo[e][0].ready_at = cycle + urand(3, 120);
+          if (cycle >= eng_fifo[e][0].ready_at) begin
+            unit_job uj;
+            uj = eng_fifo[e].pop_front();
+            eng_rpt_valid[e]  = 1'b1;
+            eng_rpt_job[e]    = uj.job;
+            eng_rpt_status[e] = chance(70) ? ST_OK : (chance(60) ? ST_CRC_FAIL :
+                                (chance(50) ? ST_BAD_DESC : ST_AXI_ERR));
+            eng_rpt_metric[e] = 16'($urandom);
+            eng_rpt_cycles[e] = 32'(urand(1, 3000));
+            eng_rel[e]        = 1'b1;
+            eng_rel_buf[e]    = uj.job.ibuf;
+            resv[e][uj.job.ibuf] = 1'b0;
+          end
+        end
+      end
+
+      // encoder
+      if (!enc_rpt_valid && enc_fifo.size() > 0) begin
+        if (enc_fifo[0].ready_at == 0) enc_fifo[0].ready_at = cycle + urand(2, 80);
+        if (cycle >= enc_fifo[0].ready_at) begin
+          unit_job uj;
+          uj = enc_fifo.pop_front();
+          enc_rpt_valid  = 1'b1;
+          enc_rpt_job    = uj.job;
+          enc_rpt_status = chance(90) ? ST_OK : (chance(50) ? ST_BAD_DESC : ST_AXI_ERR);
+          enc_rpt_metric = 16'($urandom);
+          enc_rpt_cycles = 32'(urand(1, 800));
+        end
+      end
+
+      // rate recovery reports of combining jobs, any order
+      if (!rrec_rpt_valid) begin
+        foreach (rrec_list[k]) begin
+          if (cycle >= rrec_list[k].ready_at) begin
+            rrec_rpt_valid  = 1'b1;
+            rrec_rpt_job    = rrec_list[k].job;
+            rrec_rpt_status = chance(85) ? ST_OK : ST_AXI_ERR;
+            rrec_list.delete(k);
+            break;
+          end
+        end
+      end
+
+      // completion writes
+      cpl_ready = chance(60);
+      cpl_done  = 1'b0;
+      if (cpl_done_at.size() > 0 && cycle >= cpl_done_at[0]) begin
+        cpl_done     = 1'b1;
+        cpl_done_job = cpl_done_id[0];
+        cpl_done_err = chance(done_err_rate);
+      end
+    endfunction
+
+    function void sample_error_log();
+      if (!s_err_valid) return;
+      if (err_expect.size() == 0) begin
+        fail($sformatf("unexpected error log entry %p", s_err_entry));
+      end else begin
+        if (s_err_entry != err_expect[0]) begin
+          fail($sformatf("error log entry %p, expected %p", s_err_entry, err_expect[0]));
+        end
+        void'(err_expect.pop_front());
+      end
+    endfunction
+
+    function void apply_commits();
+      for (int q = 0; q < NQ; q++) begin
+        if (commit_now[q]) begin
+          active_ctx[q] = shadow_ctx[q];
+          gen[q]        = gen[q] + 16'd1;
+          ecc_dbl[q]    = 1'b0;
+        end
+      end
+    endfunction
+
+    function void idle_outputs();
+      for (int q = 0; q < NQ; q++) begin
+        cmd_pause[q]  = 1'b0;
+        cmd_resume[q] = 1'b0;
+        commit_now[q] = 1'b0;
+      end
+      req_ready      = 1'b0;
+      dat_valid      = 1'b0;
+      dat_last       = 1'b0;
+      dat_err        = 1'b0;
+      job_ready      = 1'b0;
+      cpl_ready      = 1'b0;
+      cpl_done       = 1'b0;
+      enc_rpt_valid  = 1'b0;
+      rrec_rpt_valid = 1'b0;
+      for (int e = 0; e < NE; e++) begin
+        eng_rpt_valid[e] = 1'b0;
+        eng_rel[e]       = 1'b0;
+      end
+    endfunction
+
+    function void first_doorbell();
+      submit(0);
+    endfunction
+
+    function void check_idle();
+      for (int q = 0; q < NQ; q++) begin
+        if (!s_q_idle[q]) fail($sformatf("queue %0d not idle after drain", q));
+      end
+      if (err_expect.size() != 0) fail("error log entries missing");
+    endfunction
+
+    function void dump();
+      $display("completed %0d submitted %0d dispatched %0d rd %0d enc %0d rrec %0d cpl %0d",
+               completed, submitted, dispatched_count, rd_addr.size(), enc_fifo.size(),
+               rrec_list.size(), cpl_done_at.size());
+      for (int q = 0; q < NQ; q++) begin
+        $display("q%0d prod %0d fetch %0d cap %0d retire %0d out %0d paused %0d ecc %0d cons %0d idle %0d stop %0d",
+                 q, sq_prod[q], fetch_next[q], cap_next[q], retire_next[q], outstanding[q],
+                 fw_paused[q], ecc_dbl[q], s_sq_cons[q], s_q_idle[q], s_q_cpl_stopped[q]);
+      end
+      for (int e = 0; e < NE; e++) $display("eng%0d fifo %0d", e, eng_fifo[e].size());
+    endfunction
+
+    function bit drained();
+      if (rd_addr.size() > 0) return 0;
+      for (int q = 0; q < NQ; q++) begin
+        if (outstanding[q] != 0 || fetch_next[q] != sq_prod[q]) return 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+endpackage

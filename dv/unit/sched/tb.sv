@@ -1,0 +1,310 @@
+// =============================================================================
+// tb.sv
+// Unit testbench of mrn_sched
+// =============================================================================
+
+module tb;
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+  import sched_tb_pkg::*;
+
+  localparam int RUN_CYCLES   = 30000;
+  localparam int RESET_AT     = 12000;
+  localparam int DRAIN_CYCLES = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // ===========================================================================
+  // Interfaces and DUT
+  // ===========================================================================
+  mrn_qctl_if qctl ();
+  mrn_rd_if   desc_rd ();
+  mrn_job_if  job ();
+  mrn_eng_if  eng [NUM_ENGINES] ();
+  mrn_rpt_if  rpt_enc ();
+  mrn_rpt_if  rpt_rrec ();
+  mrn_rpt_if  rpt_eng [NUM_ENGINES] ();
+  mrn_cpl_if  cpl ();
+  mrn_ctl_if  ctl ();
+  mrn_lock_if lock ();
+  mrn_err_if  err ();
+
+  mrn_sched u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .qctl     (qctl),
+    .desc_rd  (desc_rd),
+    .job      (job),
+    .eng      (eng),
+    .rpt_enc  (rpt_enc),
+    .rpt_rrec (rpt_rrec),
+    .rpt_eng  (rpt_eng),
+    .cpl      (cpl),
+    .ctl      (ctl),
+    .lock     (lock),
+    .err      (err)
+  );
+
+  sched_env env;
+
+  // ===========================================================================
+  // Context port of the register stand-in
+  // ===========================================================================
+  ctx_t              active_ctx [NUM_QUEUES];
+  ctx_t              shadow_ctx [NUM_QUEUES];
+  logic [15:0]       gen        [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] commit_vec;
+  logic [NUM_QUEUES-1:0] ecc_vec;
+
+  always_comb begin
+    qctl.cap_ctx     = commit_vec[qctl.cap_queue] ? shadow_ctx[qctl.cap_queue]
+                                                  : active_ctx[qctl.cap_queue];
+    qctl.cap_gen     = gen[qctl.cap_queue] + 16'(commit_vec[qctl.cap_queue]);
+    qctl.cap_ecc_dbl = ecc_vec[qctl.cap_queue] && !commit_vec[qctl.cap_queue];
+  end
+
+  assign lock.acq_done        = 1'b0;
+  assign lock.acq_granted     = 1'b0;
+  assign lock.acq_bad         = 1'b0;
+  assign lock.rel_valid_after = 1'b0;
+  assign desc_rd.dat_bytes    = 5'd16;
+
+  // ===========================================================================
+  // Engine stand-in signals
+  // ===========================================================================
+  logic [NUM_ENGINES-1:0] rel_vec;
+  logic [NUM_ENGINES-1:0] rel_buf_vec;
+  logic [NUM_ENGINES-1:0] busy_vec;
+  logic [NUM_ENGINES-1:0] rpt_vec;
+  job_t                   rpt_job    [NUM_ENGINES];
+  status_e                rpt_status [NUM_ENGINES];
+  logic [15:0]            rpt_metric [NUM_ENGINES];
+  logic [31:0]            rpt_cycles [NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] eng_hs_vec;
+  logic [NUM_ENGINES-1:0] offline_vec;
+
+  // ===========================================================================
+  // Drive stand-in outputs on the falling edge
+  // ===========================================================================
+  task automatic drive();
+    if (rst_n) begin
+      env.firmware();
+      env.memory_drive();
+      env.drive_units();
+    end else begin
+      env.idle_outputs();
+    end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      rel_vec[e]     = env.eng_rel[e];
+      rel_buf_vec[e] = env.eng_rel_buf[e];
+      busy_vec[e]    = env.eng_fifo[e].size() > 0;
+      rpt_vec[e]     = env.eng_rpt_valid[e];
+      rpt_job[e]     = env.eng_rpt_job[e];
+      rpt_status[e]  = status_e'(env.eng_rpt_status[e]);
+      rpt_metric[e]  = env.eng_rpt_metric[e];
+      rpt_cycles[e]  = env.eng_rpt_cycles[e];
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      qctl.sq_base[q]     = env.sq_base[q];
+      qctl.ring_log2[q]   = 3'(env.ring_log2[q]);
+      qctl.sq_prod[q]     = 7'(env.sq_prod[q]);
+      qctl.q_prio[q]      = env.active_ctx[q].prio;
+      qctl.q_is_decode[q] = env.active_ctx[q].is_decode;
+      qctl.ring_clear[q]  = env.ring_clear[q];
+      qctl.cmd_pause[q]   = env.cmd_pause[q];
+      qctl.cmd_resume[q]  = env.cmd_resume[q];
+      qctl.cmd_commit[q]  = env.commit_now[q];
+      active_ctx[q]       = env.active_ctx[q];
+      shadow_ctx[q]       = env.shadow_ctx[q];
+      gen[q]              = env.gen[q];
+      commit_vec[q]       = env.commit_now[q];
+      ecc_vec[q]          = env.ecc_dbl[q];
+    end
+    qctl.cmd_abort   = '0;
+    qctl.age_limit   = env.age_limit;
+    for (int e = 0; e < NUM_ENGINES; e++) qctl.eng_offline[e] = env.eng_offline[e];
+
+    desc_rd.req_ready = env.req_ready;
+    desc_rd.dat_valid = env.dat_valid;
+    desc_rd.dat_data  = env.dat_data;
+    desc_rd.dat_last  = env.dat_last;
+    desc_rd.dat_err   = env.dat_err;
+
+    job.ready = env.job_ready;
+
+    rpt_enc.valid  = env.enc_rpt_valid;
+    rpt_enc.job_id = env.enc_rpt_job.job_id;
+    rpt_enc.status = status_e'(env.enc_rpt_status);
+    rpt_enc.metric = env.enc_rpt_metric;
+    rpt_enc.cycles = env.enc_rpt_cycles;
+
+    rpt_rrec.valid  = env.rrec_rpt_valid;
+    rpt_rrec.job_id = env.rrec_rpt_job.job_id;
+    rpt_rrec.status = status_e'(env.rrec_rpt_status);
+    rpt_rrec.metric = 16'hDEAD;
+    rpt_rrec.cycles = 32'hDEAD;
+
+    cpl.ready       = env.cpl_ready;
+    cpl.done        = env.cpl_done;
+    cpl.done_job_id = JOB_ID_W'(env.cpl_done_job);
+    cpl.done_err    = env.cpl_done_err;
+  endtask
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_eng
+    assign eng[e].rel_valid  = rel_vec[e];
+    assign eng[e].rel_buf    = rel_buf_vec[e];
+    assign eng[e].busy       = busy_vec[e];
+    assign rpt_eng[e].valid  = rpt_vec[e];
+    assign rpt_eng[e].job_id = rpt_job[e].job_id;
+    assign rpt_eng[e].status = rpt_status[e];
+    assign rpt_eng[e].metric = rpt_metric[e];
+    assign rpt_eng[e].cycles = rpt_cycles[e];
+    assign eng_hs_vec[e]     = rpt_eng[e].valid && rpt_eng[e].ready;
+    assign offline_vec[e]    = eng[e].offline;
+  end
+
+  // ===========================================================================
+  // Sample the DUT on the rising edge
+  // ===========================================================================
+  task automatic sample();
+    bit req_hs;
+    bit beat_hs;
+    bit job_hs;
+    bit cpl_hs;
+    bit enc_hs;
+    bit rrec_hs;
+
+    env.s_req_valid  = desc_rd.req_valid;
+    env.s_req_addr   = desc_rd.req_addr;
+    env.s_cap_valid  = qctl.cap_valid;
+    env.s_cap_queue  = int'(qctl.cap_queue);
+    env.s_job_valid  = job.valid;
+    env.s_job        = job.job;
+    env.s_cpl_valid  = cpl.valid;
+    env.s_cpl_job_id = int'(cpl.job_id);
+    env.s_cpl_group  = int'(cpl.irq_group);
+    env.s_cpl_rec    = cpl.rec;
+    env.s_err_valid  = err.valid;
+    env.s_err_entry  = err.entry;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      env.s_sq_cons[q]       = int'(qctl.sq_cons[q]);
+      env.s_q_paused[q]      = qctl.q_paused[q];
+      env.s_q_idle[q]        = qctl.q_idle[q];
+      env.s_q_cpl_stopped[q] = qctl.q_cpl_stopped[q];
+    end
+
+    req_hs  = desc_rd.req_valid && desc_rd.req_ready;
+    beat_hs = desc_rd.dat_valid && desc_rd.dat_ready;
+    job_hs  = job.valid && job.ready;
+    cpl_hs  = cpl.valid && cpl.ready;
+    enc_hs  = rpt_enc.valid && rpt_enc.ready;
+    rrec_hs = rpt_rrec.valid && rpt_rrec.ready;
+
+    if (ctl.abort_q != '0 || qctl.q_aborting != '0 || lock.acq_valid || lock.rel_valid) begin
+      env.fail("abort or lock port active");
+    end
+
+    for (int e = 0; e < NUM_ENGINES; e++) env.s_offline[e] = offline_vec[e];
+    env.sample_status();
+    env.sample_present(job_hs);
+    env.snapshot_arb();
+    env.sample_units(eng_hs_vec, enc_hs, rrec_hs);
+    env.sample_fetch(req_hs, beat_hs);
+    env.sample_dispatch(job_hs);
+    env.sample_record(cpl_hs);
+    env.sample_done();
+    env.sample_error_log();
+    env.apply_commits();
+    env.cycle++;
+  endtask
+
+  always @(posedge clk) begin
+    if (env != null && rst_n) sample();
+  end
+
+  always @(negedge clk) begin
+    if (env != null) drive();
+  end
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  int total_completed;
+  int total_errors;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // traffic, then a reset in mid-traffic
+    env = new();
+    set_age_limit(seed);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (env.cycle < RESET_AT) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    total_completed = env.completed;
+    total_errors    = env.errors;
+    repeat (3) @(posedge clk);
+    check_reset_state();
+
+    // a fresh firmware and memory side, doorbell in the first cycle
+    env = new();
+    set_age_limit(seed);
+    env.first_doorbell();
+
+    // every third seed changes queue classes often, so that jobs of one
+    // queue wait for different resources
+    if (seed % 3 == 0) env.flip_rate = 50;
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (env.cycle < RUN_CYCLES) @(posedge clk);
+
+    // drain
+    env.submit_on = 1'b0;
+    env.churn_on  = 1'b0;
+    while (!env.drained() && env.cycle < RUN_CYCLES + DRAIN_CYCLES) @(posedge clk);
+    if (!env.drained()) begin
+      env.dump();
+      for (int i = 0; i < JOB_ENTRIES; i++) begin
+        $display("entry %0d state %0d queue %0d idx %0d opdec %0d", i,
+                 u_dut.u_table.state_q[i], u_dut.u_table.queue_q[i], u_dut.u_table.ring_idx_q[i],
+                 u_dut.u_table.op_dec_q[i]);
+      end
+      $display("resv %b %b dec_pend %0d enc_pend %0d", u_dut.u_table.resv_q[0],
+               u_dut.u_table.resv_q[NUM_ENGINES-1], u_dut.u_table.dec_pend_q, u_dut.u_table.enc_pend_q);
+      env.fail("traffic did not drain");
+    end
+    repeat (20) @(posedge clk);
+    if (env.errors == 0) env.check_idle();
+
+    total_completed += env.completed;
+    total_errors    += env.errors;
+    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d ring clears, %0d errors",
+             total_completed, env.dispatched_count, env.arb_checks, env.rings_cleared, total_errors);
+    if (total_errors != 0) $fatal(1, "sched unit: FAILED");
+    $display("1 passed, 0 failed");
+    $finish;
+  end
+
+  // Even seeds run without age promotion, so that every fetch pick can be
+  // checked against the priority and round-robin reference.
+  task automatic set_age_limit(int seed);
+    env.age_limit = (seed % 2 == 0) ? 16'd0 : 16'(urand(16, 400));
+  endtask
+
+  // outputs held idle in reset
+  task automatic check_reset_state();
+    if (desc_rd.req_valid || job.valid || cpl.valid || err.valid) begin
+      env.fail("request driven in reset");
+      total_errors++;
+    end
+  endtask
+
+endmodule

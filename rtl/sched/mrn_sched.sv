@@ -1,0 +1,340 @@
+// =============================================================================
+// mrn_sched.sv
+// Scheduler, job table and single retire point
+// =============================================================================
+
+module mrn_sched
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+(
+  input  logic   clk_i,
+  input  logic   rst_ni,
+
+  mrn_qctl_if.sched qctl,
+  mrn_rd_if.client  desc_rd,
+  mrn_job_if.src    job,
+  mrn_eng_if.sched  eng      [NUM_ENGINES],
+  mrn_rpt_if.dst    rpt_enc,
+  mrn_rpt_if.dst    rpt_rrec,
+  mrn_rpt_if.dst    rpt_eng  [NUM_ENGINES],
+  mrn_cpl_if.src    cpl,
+  mrn_ctl_if.src    ctl,
+  mrn_lock_if.sched lock,
+  mrn_err_if.src    err
+);
+
+  localparam int unsigned NQ     = NUM_QUEUES;
+  localparam int unsigned NE     = NUM_ENGINES;
+  localparam int unsigned JE     = JOB_ENTRIES;
+  localparam int unsigned QW     = QID_W;
+  localparam int unsigned JW     = JOB_ID_W;
+  localparam int unsigned PEND_W = $clog2(JE + 1);
+  localparam int unsigned ENG_CNT_W = $clog2(NE + 1);
+
+  // per-queue waiting jobs and per-class room
+  localparam int unsigned Q_PEND_MAX   = 2;
+  localparam int unsigned ENC_PEND_MAX = 2;
+  localparam int unsigned DEC_PER_ENG  = 2;
+
+  // ===========================================================================
+  // Engine and report ports, flattened
+  // ===========================================================================
+  logic [NE-1:0]       rel_valid;
+  logic [NE-1:0]       rel_buf;
+  logic [NE-1:0]       eng_busy;
+  logic [NE-1:0]       eng_rpt_valid;
+  logic [JW-1:0]       eng_rpt_id     [NE];
+  status_e             eng_rpt_status [NE];
+  logic [METRIC_W-1:0] eng_rpt_metric [NE];
+  logic [CYCLE_W-1:0]  eng_rpt_cycles [NE];
+  logic [1:0]          resv           [NE];
+
+  for (genvar e = 0; e < NE; e++) begin : g_eng
+    assign eng[e].offline     = qctl.eng_offline[e];
+    assign rel_valid[e]       = eng[e].rel_valid;
+    assign rel_buf[e]         = eng[e].rel_buf;
+    assign eng_busy[e]        = eng[e].busy;
+    assign rpt_eng[e].ready   = rst_ni;
+    assign eng_rpt_valid[e]   = rpt_eng[e].valid;
+    assign eng_rpt_id[e]      = rpt_eng[e].job_id;
+    assign eng_rpt_status[e]  = rpt_eng[e].status;
+    assign eng_rpt_metric[e]  = rpt_eng[e].metric;
+    assign eng_rpt_cycles[e]  = rpt_eng[e].cycles;
+    assign qctl.eng_idle[e]   = !eng_busy[e] && (resv[e] == 2'b00);
+  end
+
+  // every report is taken in its first cycle, and none in reset
+  assign rpt_enc.ready  = rst_ni;
+  assign rpt_rrec.ready = rst_ni;
+
+  // ===========================================================================
+  // Queue state
+  // ===========================================================================
+  logic [RIDX_W-1:0] sq_cons_q     [NQ];
+  logic [NQ-1:0]     paused_q;
+  logic [NQ-1:0]     cpl_stopped_q;
+  logic [NQ-1:0]     stop;
+  logic [PEND_W-1:0] inflight      [NQ];
+
+  logic              cap_pause;
+  logic [QW-1:0]     cap_queue;
+
+  // ===========================================================================
+  // Fetch eligibility
+  // ===========================================================================
+  logic [PEND_W-1:0]    q_pend [NQ];
+  logic [PEND_W-1:0]    dec_pend;
+  logic [PEND_W-1:0]    enc_pend;
+  logic [ENG_CNT_W-1:0] online_count;
+  logic                 dec_room;
+  logic                 enc_room;
+  logic                 free_valid;
+  logic [JW-1:0]        free_entry;
+  logic                 fetch_room;
+  logic                 fetch_take;
+  logic [NQ-1:0]        waiting;
+  logic [NQ-1:0]        eligible;
+  logic                 grant_valid;
+  logic [QW-1:0]        grant_queue;
+  logic                 pick;
+
+  always_comb begin
+    online_count = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (!qctl.eng_offline[e]) online_count = online_count + 1'b1;
+    end
+  end
+
+  assign dec_room = 32'(dec_pend) < DEC_PER_ENG * 32'(online_count);
+  assign enc_room = 32'(enc_pend) < ENC_PEND_MAX;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      waiting[q]  = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
+                    (qctl.sq_prod[q] != sq_cons_q[q]) && (32'(q_pend[q]) < Q_PEND_MAX);
+      eligible[q] = waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
+                    free_valid && fetch_room;
+    end
+  end
+
+  mrn_sched_arb #(
+    .NQ (NQ)
+  ) u_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .waiting_i     (waiting),
+    .eligible_i    (eligible),
+    .prio_i        (qctl.q_prio),
+    .age_limit_i   (qctl.age_limit),
+    .take_i        (fetch_take),
+    .grant_valid_o (grant_valid),
+    .grant_queue_o (grant_queue)
+  );
+
+  assign pick = grant_valid && fetch_take;
+
+  // ===========================================================================
+  // Descriptor fetch and capture
+  // ===========================================================================
+  logic       cap_fire;
+  logic [JW-1:0] cap_entry;
+  job_t       cap_job;
+  status_e    cap_status;
+
+  mrn_sched_fetch #(
+    .NQ (NQ)
+  ) u_fetch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pick_valid_i  (pick),
+    .pick_queue_i  (grant_queue),
+    .pick_idx_i    (sq_cons_q[grant_queue]),
+    .pick_entry_i  (free_entry),
+    .take_o        (fetch_take),
+    .room_o        (fetch_room),
+    .sq_base_i     (qctl.sq_base),
+    .ring_log2_i   (qctl.ring_log2),
+    .req_valid_o   (desc_rd.req_valid),
+    .req_ready_i   (desc_rd.req_ready),
+    .req_addr_o    (desc_rd.req_addr),
+    .req_len_o     (desc_rd.req_len),
+    .dat_valid_i   (desc_rd.dat_valid && rst_ni),
+    .dat_data_i    (desc_rd.dat_data),
+    .dat_last_i    (desc_rd.dat_last),
+    .dat_err_i     (desc_rd.dat_err),
+    .cap_valid_o   (qctl.cap_valid),
+    .cap_queue_o   (cap_queue),
+    .cap_ctx_i     (qctl.cap_ctx),
+    .cap_gen_i     (qctl.cap_gen),
+    .cap_ecc_dbl_i (qctl.cap_ecc_dbl),
+    .cap_fire_o    (cap_fire),
+    .cap_entry_o   (cap_entry),
+    .cap_job_o     (cap_job),
+    .cap_status_o  (cap_status),
+    .cap_pause_o   (cap_pause),
+    .err_valid_o   (err.valid),
+    .err_entry_o   (err.entry)
+  );
+
+  assign qctl.cap_queue = cap_queue;
+  assign desc_rd.dat_ready = rst_ni;
+
+  // ===========================================================================
+  // Job table and dispatch
+  // ===========================================================================
+  logic                send;
+  logic [JW-1:0]       send_entry;
+  logic                done_ok;
+  logic                done_err;
+  logic [JW-1:0]       done_entry;
+  logic [JE-1:0]       ready_vec;
+  logic [QW-1:0]       ent_queue [JE];
+  cpl_rec_t            ent_rec   [JE];
+  logic [GRP_W-1:0]    ent_group [JE];
+
+  mrn_sched_table #(
+    .NQ (NQ),
+    .NE (NE),
+    .JE (JE)
+  ) u_table (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (pick),
+    .alloc_queue_i (grant_queue),
+    .alloc_idx_i   (sq_cons_q[grant_queue]),
+    .alloc_dec_i   (qctl.q_is_decode[grant_queue]),
+    .free_valid_o  (free_valid),
+    .free_entry_o  (free_entry),
+    .cap_fire_i    (cap_fire),
+    .cap_entry_i   (cap_entry),
+    .cap_job_i     (cap_job),
+    .cap_status_i  (cap_status),
+    .job_valid_o   (job.valid),
+    .job_ready_i   (job.ready),
+    .job_o         (job.job),
+    .eng_offline_i (qctl.eng_offline),
+    .rel_valid_i   (rel_valid),
+    .rel_buf_i     (rel_buf),
+    .resv_o        (resv),
+    .enc_valid_i   (rpt_enc.valid),
+    .enc_id_i      (rpt_enc.job_id),
+    .enc_status_i  (rpt_enc.status),
+    .enc_metric_i  (rpt_enc.metric),
+    .enc_cycles_i  (rpt_enc.cycles),
+    .rrec_valid_i  (rpt_rrec.valid),
+    .rrec_id_i     (rpt_rrec.job_id),
+    .rrec_status_i (rpt_rrec.status),
+    .eng_valid_i   (eng_rpt_valid),
+    .eng_id_i      (eng_rpt_id),
+    .eng_status_i  (eng_rpt_status),
+    .eng_metric_i  (eng_rpt_metric),
+    .eng_cycles_i  (eng_rpt_cycles),
+    .send_i        (send),
+    .send_entry_i  (send_entry),
+    .done_ok_i     (done_ok),
+    .done_err_i    (done_err),
+    .done_entry_i  (done_entry),
+    .ready_vec_o   (ready_vec),
+    .ent_queue_o   (ent_queue),
+    .ent_rec_o     (ent_rec),
+    .ent_group_o   (ent_group),
+    .q_pend_o      (q_pend),
+    .dec_pend_o    (dec_pend),
+    .enc_pend_o    (enc_pend)
+  );
+
+  // ===========================================================================
+  // Retire point
+  // ===========================================================================
+  mrn_sched_retire #(
+    .NQ (NQ),
+    .JE (JE)
+  ) u_retire (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_i        (pick),
+    .alloc_queue_i  (grant_queue),
+    .alloc_entry_i  (free_entry),
+    .ready_vec_i    (ready_vec),
+    .ent_queue_i    (ent_queue),
+    .ent_rec_i      (ent_rec),
+    .ent_group_i    (ent_group),
+    .cpl_stopped_i  (cpl_stopped_q),
+    .cpl_valid_o    (cpl.valid),
+    .cpl_ready_i    (cpl.ready),
+    .cpl_job_id_o   (cpl.job_id),
+    .cpl_group_o    (cpl.irq_group),
+    .cpl_rec_o      (cpl.rec),
+    .cpl_done_i     (cpl.done),
+    .cpl_done_id_i  (cpl.done_job_id),
+    .cpl_done_err_i (cpl.done_err),
+    .send_o         (send),
+    .send_entry_o   (send_entry),
+    .done_ok_o      (done_ok),
+    .done_err_o     (done_err),
+    .done_entry_o   (done_entry),
+    .stop_o         (stop),
+    .inflight_o     (inflight)
+  );
+
+  // ===========================================================================
+  // Consumer index, pause and stopped completion stream
+  // ===========================================================================
+  // Pause and resume of one queue in the same cycle leave it paused.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      paused_q      <= '0;
+      cpl_stopped_q <= '0;
+      for (int unsigned q = 0; q < NQ; q++) sq_cons_q[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (qctl.ring_clear[q]) sq_cons_q[q] <= '0;
+        else if (pick && (grant_queue == QW'(q))) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
+
+        if (qctl.cmd_pause[q] || stop[q] || (cap_pause && (cap_queue == QW'(q)))) begin
+          paused_q[q] <= 1'b1;
+        end else if (qctl.cmd_resume[q]) begin
+          paused_q[q] <= 1'b0;
+        end
+
+        if (stop[q]) cpl_stopped_q[q] <= 1'b1;
+        else if (qctl.cmd_resume[q]) cpl_stopped_q[q] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      qctl.sq_cons[q]       = sq_cons_q[q];
+      qctl.q_idle[q]        = (inflight[q] == '0);
+      qctl.q_paused[q]      = paused_q[q] && (inflight[q] == '0);
+      qctl.q_cpl_stopped[q] = cpl_stopped_q[q];
+    end
+  end
+
+  // ===========================================================================
+  // Abort and combining locks, not built yet
+  // ===========================================================================
+  // Abort requests are not acted on and no combining lock is requested, so
+  // the broadcast and the lock port stay idle.
+  assign qctl.q_aborting = '0;
+  assign ctl.abort_q     = '0;
+
+  assign lock.acq_valid  = 1'b0;
+  assign lock.acq_job_id = '0;
+  assign lock.acq_buf    = '0;
+  assign lock.acq_op     = '0;
+  assign lock.acq_a_len  = '0;
+  assign lock.acq_e_len  = '0;
+  assign lock.acq_first  = 1'b0;
+  assign lock.rel_valid  = 1'b0;
+  assign lock.rel_buf    = '0;
+  assign lock.rel_flip   = 1'b0;
+  assign lock.rel_last   = 1'b0;
+  assign lock.rel_first  = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = (^qctl.cmd_abort) ^ lock.acq_done ^ lock.acq_granted ^
+                         lock.acq_bad ^ lock.rel_valid_after ^ (^qctl.cmd_commit);
+
+endmodule

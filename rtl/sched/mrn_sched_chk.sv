@@ -1,0 +1,282 @@
+// =============================================================================
+// mrn_sched_chk.sv
+// Bound assertions of the scheduler and retire point
+// =============================================================================
+
+module mrn_sched_chk
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // descriptor read and capture
+  input  logic                  req_valid,
+  input  logic                  req_ready,
+  input  logic [AXI_ADDR_W-1:0] req_addr,
+  input  logic [15:0]           req_len,
+  input  logic                  dat_valid,
+  input  logic                  dat_ready,
+  input  logic                  dat_last,
+  input  logic                  cap_valid,
+  input  logic [QID_W-1:0]      cap_queue,
+  input  logic [NUM_QUEUES-1:0] cmd_commit,
+  input  logic [NUM_QUEUES-1:0] ring_clear,
+  input  logic [RIDX_W-1:0]     sq_cons [NUM_QUEUES],
+
+  // dispatch and engines
+  input  logic                  job_valid,
+  input  logic                  job_ready,
+  input  job_t                  job,
+  input  logic [NUM_ENGINES-1:0] eng_offline,
+  input  logic [NUM_ENGINES-1:0] rel_valid,
+  input  logic [NUM_ENGINES-1:0] rel_buf,
+
+  // reports
+  input  logic                  enc_valid,
+  input  logic [JOB_ID_W-1:0]   enc_id,
+  input  logic                  rrec_valid,
+  input  logic [JOB_ID_W-1:0]   rrec_id,
+  input  logic [NUM_ENGINES-1:0] eng_valid,
+  input  logic [JOB_ID_W-1:0]   eng_id [NUM_ENGINES],
+
+  // completion hand-off
+  input  logic                  cpl_valid,
+  input  logic                  cpl_ready,
+  input  logic [JOB_ID_W-1:0]   cpl_job_id,
+  input  cpl_rec_t              cpl_rec,
+  input  logic                  cpl_done,
+  input  logic [JOB_ID_W-1:0]   cpl_done_id,
+  input  logic                  cpl_done_err
+);
+
+  localparam int unsigned NQ = NUM_QUEUES;
+  localparam int unsigned NE = NUM_ENGINES;
+  localparam int unsigned JE = JOB_ENTRIES;
+  localparam int unsigned COMMIT_STALL_MAX = 16;
+
+  logic                  job_fire;
+  logic                  cpl_fire;
+  logic                  job_new;
+  logic                  job_taken_q;
+  logic [NUM_ENGINES-1:0] offline_q;
+  logic [QID_W-1:0]      rec_queue;
+
+  logic [RIDX_W-1:0]     issue_next  [NQ];
+  logic [RIDX_W-1:0]     retire_next [NQ];
+  logic [NQ-1:0]         rec_busy;
+  logic [JE-1:0]         sent;
+  logic [QID_W-1:0]      sent_queue  [JE];
+  logic [JE-1:0]         main_pend;
+  logic [JE-1:0]         rrec_pend;
+  logic [JE-1:0]         dispatched;
+  logic [1:0]            resv        [NE];
+  logic [NQ-1:0]         disp_seen;
+  logic [RIDX_W-1:0]     disp_last   [NQ];
+  logic [RIDX_W-1:0]     span;
+  logic [RIDX_W-1:0]     dist_new;
+  logic [RIDX_W-1:0]     dist_last;
+  logic [5:0]            stall_count;
+  logic                  commit_stall;
+
+  assign job_fire  = job_valid && job_ready;
+  assign cpl_fire  = cpl_valid && cpl_ready;
+  assign job_new   = job_valid && job_taken_q;
+  assign rec_queue = cpl_rec.queue[QID_W-1:0];
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_req_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid && !req_ready |=> req_valid && $stable(req_addr) && $stable(req_len));
+
+  a_req_len : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid |-> req_len == 16'(DESC_BYTES));
+
+  a_dat_ready : assert property (@(posedge clk_i) disable iff (!rst_ni) dat_ready);
+
+  a_capture_now : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_valid == (dat_valid && dat_last));
+
+  a_job_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid && !job_ready |=> job_valid && $stable(job));
+
+  a_cpl_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_rec) && $stable(cpl_job_id));
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  // the engine is chosen in the cycle before the job is presented
+  a_disp_online : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_new && op_is_decode(job.op) |-> !offline_q[job.engine]);
+
+  a_disp_buffer_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire && op_is_decode(job.op) |-> !resv[job.engine][job.ibuf]);
+
+  a_disp_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire |-> !dispatched[job.job_id]);
+
+  // distances from the oldest job of the queue that has not retired
+  assign span      = issue_next[job.queue] - retire_next[job.queue];
+  assign dist_new  = job.ring_idx - retire_next[job.queue];
+  assign dist_last = disp_last[job.queue] - retire_next[job.queue];
+
+  a_disp_window : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire |-> dist_new < span);
+
+  a_disp_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire && disp_seen[job.queue] && (dist_last < span) |-> dist_new > dist_last);
+
+  for (genvar e = 0; e < NE; e++) begin : g_eng
+    a_rel_reserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid[e] |-> resv[e][rel_buf[e]]);
+
+    a_eng_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_valid[e] |-> main_pend[eng_id[e]]);
+  end
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+  a_enc_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_valid |-> main_pend[enc_id]);
+
+  a_rrec_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rrec_valid |-> rrec_pend[rrec_id]);
+
+  // ===========================================================================
+  // Retirement, once and in index order per queue
+  // ===========================================================================
+  a_rec_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire |-> cpl_rec.ring_idx == retire_next[rec_queue]);
+
+  a_rec_accepted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire |-> retire_next[rec_queue] != issue_next[rec_queue]);
+
+  a_rec_one_per_queue : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire |-> !rec_busy[rec_queue] && !sent[cpl_job_id]);
+
+  a_rec_after_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire |-> !main_pend[cpl_job_id] && !rrec_pend[cpl_job_id]);
+
+  a_done_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_done |-> sent[cpl_done_id]);
+
+  // ===========================================================================
+  // Commit isolation
+  // ===========================================================================
+  // A capture that is asked for while another queue commits and is not served
+  // counts as a stall. The count must stay within the isolation target.
+  assign commit_stall = dat_valid && dat_last && !cap_valid &&
+                        ((cmd_commit & ~(NQ'(1'b1) << cap_queue)) != '0);
+
+  a_commit_stall : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stall_count <= 6'(COMMIT_STALL_MAX));
+
+  // ===========================================================================
+  // Shadow state
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rec_busy    <= '0;
+      sent        <= '0;
+      main_pend   <= '0;
+      rrec_pend   <= '0;
+      dispatched  <= '0;
+      disp_seen   <= '0;
+      stall_count <= '0;
+      job_taken_q <= 1'b1;
+      offline_q   <= '0;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        issue_next[q]  <= '0;
+        retire_next[q] <= '0;
+        disp_last[q]   <= '0;
+      end
+      for (int unsigned e = 0; e < NE; e++) resv[e] <= 2'b00;
+    end else begin
+      if (commit_stall) stall_count <= stall_count + 1'b1;
+      else stall_count <= '0;
+
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (ring_clear[q]) begin
+          issue_next[q]  <= '0;
+          retire_next[q] <= '0;
+          disp_seen[q]   <= 1'b0;
+        end else begin
+          issue_next[q] <= sq_cons[q];
+        end
+      end
+
+      // dispatch
+      job_taken_q <= !job_valid || job_ready;
+      offline_q   <= eng_offline;
+      if (job_fire) begin
+        dispatched[job.job_id] <= 1'b1;
+        main_pend[job.job_id]  <= 1'b1;
+        rrec_pend[job.job_id]  <= op_is_decode(job.op) && job.ctx.comb_en;
+        disp_seen[job.queue]   <= 1'b1;
+        disp_last[job.queue]   <= job.ring_idx;
+        if (op_is_decode(job.op)) resv[job.engine][job.ibuf] <= 1'b1;
+      end
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (rel_valid[e]) resv[e][rel_buf[e]] <= 1'b0;
+        if (eng_valid[e]) main_pend[eng_id[e]] <= 1'b0;
+      end
+      if (enc_valid) main_pend[enc_id] <= 1'b0;
+      if (rrec_valid) rrec_pend[rrec_id] <= 1'b0;
+
+      // records
+      if (cpl_fire) begin
+        rec_busy[rec_queue]    <= 1'b1;
+        sent[cpl_job_id]       <= 1'b1;
+        sent_queue[cpl_job_id] <= rec_queue;
+      end
+      if (cpl_done) begin
+        rec_busy[sent_queue[cpl_done_id]] <= 1'b0;
+        sent[cpl_done_id]                 <= 1'b0;
+        if (!cpl_done_err) begin
+          dispatched[cpl_done_id] <= 1'b0;
+          retire_next[sent_queue[cpl_done_id]] <= retire_next[sent_queue[cpl_done_id]] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind mrn_sched mrn_sched_chk u_sched_chk (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .req_valid    (desc_rd.req_valid),
+  .req_ready    (desc_rd.req_ready),
+  .req_addr     (desc_rd.req_addr),
+  .req_len      (desc_rd.req_len),
+  .dat_valid    (desc_rd.dat_valid),
+  .dat_ready    (desc_rd.dat_ready),
+  .dat_last     (desc_rd.dat_last),
+  .cap_valid    (qctl.cap_valid),
+  .cap_queue    (cap_queue),
+  .cmd_commit   (qctl.cmd_commit),
+  .ring_clear   (qctl.ring_clear),
+  .sq_cons      (sq_cons_q),
+  .job_valid    (job.valid),
+  .job_ready    (job.ready),
+  .job          (job.job),
+  .eng_offline  (qctl.eng_offline),
+  .rel_valid    (rel_valid),
+  .rel_buf      (rel_buf),
+  .enc_valid    (rpt_enc.valid),
+  .enc_id       (rpt_enc.job_id),
+  .rrec_valid   (rpt_rrec.valid),
+  .rrec_id      (rpt_rrec.job_id),
+  .eng_valid    (eng_rpt_valid),
+  .eng_id       (eng_rpt_id),
+  .cpl_valid    (cpl.valid),
+  .cpl_ready    (cpl.ready),
+  .cpl_job_id   (cpl.job_id),
+  .cpl_rec      (cpl.rec),
+  .cpl_done     (cpl.done),
+  .cpl_done_id  (cpl.done_job_id),
+  .cpl_done_err (cpl.done_err)
+);

@@ -1,0 +1,242 @@
+// =============================================================================
+// mrn_sched_fetch.sv
+// Descriptor read, capture and descriptor checks
+// =============================================================================
+
+module mrn_sched_fetch
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+#(
+  parameter int unsigned NQ          = NUM_QUEUES,
+  parameter int unsigned FETCH_DEPTH = 8,
+  localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
+  localparam int unsigned CNT_W = $clog2(FETCH_DEPTH + 1)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // pick from the arbiter
+  input  logic                  pick_valid_i,
+  input  logic [QW-1:0]         pick_queue_i,
+  input  logic [RIDX_W-1:0]     pick_idx_i,
+  input  logic [JOB_ID_W-1:0]   pick_entry_i,
+  output logic                  take_o,
+  output logic                  room_o,
+
+  // rings
+  input  logic [AXI_ADDR_W-1:0] sq_base_i   [NQ],
+  input  logic [2:0]            ring_log2_i [NQ],
+
+  // descriptor read channel
+  output logic                  req_valid_o,
+  input  logic                  req_ready_i,
+  output logic [AXI_ADDR_W-1:0] req_addr_o,
+  output logic [15:0]           req_len_o,
+  input  logic                  dat_valid_i,
+  input  logic [AXI_DATA_W-1:0] dat_data_i,
+  input  logic                  dat_last_i,
+  input  logic                  dat_err_i,
+
+  // context capture
+  output logic                  cap_valid_o,
+  output logic [QW-1:0]         cap_queue_o,
+  input  ctx_t                  cap_ctx_i,
+  input  logic [GEN_W-1:0]      cap_gen_i,
+  input  logic                  cap_ecc_dbl_i,
+
+  // captured job into the table
+  output logic                  cap_fire_o,
+  output logic [JOB_ID_W-1:0]   cap_entry_o,
+  output job_t                  cap_job_o,
+  output status_e               cap_status_o,
+  output logic                  cap_pause_o,
+
+  // error log
+  output logic                  err_valid_o,
+  output err_entry_t            err_entry_o
+);
+
+  localparam int unsigned SLOT_W   = 6;
+  localparam int unsigned PEND_W   = QW + JOB_ID_W + RIDX_W + AXI_ADDR_W;
+
+  typedef struct packed {
+    logic [QW-1:0]         qid;
+    logic [JOB_ID_W-1:0]   entry;
+    logic [RIDX_W-1:0]     idx;
+    logic [AXI_ADDR_W-1:0] addr;
+  } pend_t;
+
+  logic                  req_valid_q;
+  logic [SLOT_W-1:0]     slot_mask;
+  logic [SLOT_W-1:0]     slot;
+  logic [AXI_ADDR_W-1:0] pick_addr;
+  logic [AXI_ADDR_W-1:0] req_addr_q;
+
+  pend_t                 pend_in;
+  pend_t                 head;
+  logic                  fifo_ready;
+  logic                  fifo_valid;
+  logic [CNT_W-1:0]      fifo_count;
+
+  logic [AXI_DATA_W-1:0] low_beat_q;
+  logic                  beat_err_q;
+  desc_t                 desc;
+  logic                  read_err;
+  logic                  last_beat;
+  logic                  is_dec_op;
+  logic                  comb_job;
+  logic [5:0]            rule_fail;
+  logic                  bad;
+
+  err_entry_t            err_entry_q;
+  logic                  err_valid_q;
+  logic                  unused_fifo;
+  logic                  unused_desc;
+
+  // ===========================================================================
+  // Request register
+  // ===========================================================================
+  // The address is formed at pick time, so SQ_BASE may not change under a
+  // request that is already waiting for the read channel.
+  assign slot_mask = SLOT_W'(~(~7'd0 << ring_log2_i[pick_queue_i]));
+  assign slot      = pick_idx_i[SLOT_W-1:0] & slot_mask;
+  assign pick_addr = {sq_base_i[pick_queue_i][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot), 5'd0};
+
+  assign take_o      = !req_valid_q || req_ready_i;
+  assign req_valid_o = req_valid_q;
+  assign req_addr_o  = req_addr_q;
+  assign req_len_o   = 16'(DESC_BYTES);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_addr_q  <= '0;
+    end else if (pick_valid_i) begin
+      req_valid_q <= 1'b1;
+      req_addr_q  <= pick_addr;
+    end else if (req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Reads in flight, in request order
+  // ===========================================================================
+  assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr};
+  assign room_o  = fifo_ready;
+
+  // the read channel returns only what was asked for
+  assign unused_fifo = fifo_valid ^ (^fifo_count);
+
+  mrn_fifo #(
+    .WIDTH (PEND_W),
+    .DEPTH (FETCH_DEPTH)
+  ) u_pend_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (pick_valid_i),
+    .in_ready_o  (fifo_ready),
+    .in_data_i   (pend_in),
+    .out_valid_o (fifo_valid),
+    .out_ready_i (last_beat),
+    .out_data_o  (head),
+    .count_o     (fifo_count)
+  );
+
+  // ===========================================================================
+  // Descriptor beats
+  // ===========================================================================
+  assign last_beat = dat_valid_i && dat_last_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_err_q <= 1'b0;
+    end else if (dat_valid_i) begin
+      beat_err_q <= dat_last_i ? 1'b0 : (beat_err_q || dat_err_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_valid_i && !dat_last_i) low_beat_q <= dat_data_i;
+  end
+
+  assign desc     = desc_t'({dat_data_i, low_beat_q});
+  assign read_err = beat_err_q || dat_err_i;
+
+  // reserved words and bits
+  assign unused_desc = ^{desc.word7, desc.word6, desc.word3, desc.rsvd2b, desc.rsvd2a,
+                         desc.rsvd0c, desc.rsvd0b, desc.rsvd0a};
+
+  // ===========================================================================
+  // Capture, never delayed
+  // ===========================================================================
+  assign cap_valid_o = last_beat;
+  assign cap_queue_o = head.qid;
+
+  // ===========================================================================
+  // Descriptor checks, rules 1 to 6
+  // ===========================================================================
+  assign is_dec_op = op_is_decode(desc.op);
+  assign comb_job  = is_dec_op && cap_ctx_i.comb_en;
+
+  assign rule_fail[0] = !op_is_valid(desc.op);
+  assign rule_fail[1] = is_dec_op != cap_ctx_i.is_decode;
+  assign rule_fail[2] = cap_ecc_dbl_i;
+  assign rule_fail[3] = desc.out_addr[3:0] != 4'd0;
+  assign rule_fail[4] = is_dec_op && ((32'd1 << cap_ctx_i.list_log2) > MAX_L);
+  assign rule_fail[5] = comb_job && (32'(desc.comb_buf) >= NUM_COMB_BUFS);
+  assign bad          = (rule_fail != '0);
+
+  always_comb begin
+    cap_job_o            = '0;
+    cap_job_o.job_id     = head.entry;
+    cap_job_o.queue      = head.qid;
+    cap_job_o.ring_idx   = head.idx;
+    cap_job_o.tag        = read_err ? '0 : desc.tag;
+    cap_job_o.op         = desc.op;
+    cap_job_o.rnti       = desc.rnti;
+    cap_job_o.a_len      = desc.a_len;
+    cap_job_o.e_len      = desc.e_len;
+    cap_job_o.in_addr    = desc.in_addr;
+    cap_job_o.out_addr   = desc.out_addr;
+    cap_job_o.comb_first = desc.comb_first;
+    cap_job_o.comb_last  = desc.comb_last;
+    cap_job_o.comb_buf   = desc.comb_buf;
+    cap_job_o.ctx        = cap_ctx_i;
+    cap_job_o.gen        = cap_gen_i;
+  end
+
+  assign cap_fire_o   = last_beat;
+  assign cap_entry_o  = head.entry;
+  assign cap_status_o = read_err ? ST_AXI_ERR : (bad ? ST_BAD_DESC : ST_OK);
+  assign cap_pause_o  = last_beat && !read_err && rule_fail[2];
+
+  // ===========================================================================
+  // Error log entry
+  // ===========================================================================
+  // A failed read is logged by mrn_dma with its address, so only descriptor
+  // faults are logged here.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= last_beat && !read_err && bad;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_beat) begin
+      err_entry_q.code  <= rule_fail[2] ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
+      err_entry_q.queue <= '0;
+      err_entry_q.queue[QW-1:0] <= head.qid;
+      err_entry_q.rsvd  <= '0;
+      err_entry_q.info  <= desc.tag;
+      err_entry_q.addr  <= head.addr;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_entry_o = err_entry_q;
+
+endmodule

@@ -1,0 +1,450 @@
+// =============================================================================
+// mrn_sched_table.sv
+// Job table, waiting list, dispatch and report merge
+// =============================================================================
+
+module mrn_sched_table
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+#(
+  parameter int unsigned NQ = NUM_QUEUES,
+  parameter int unsigned NE = NUM_ENGINES,
+  parameter int unsigned JE = JOB_ENTRIES,
+  localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
+  localparam int unsigned EW = (NE > 1) ? $clog2(NE) : 1,
+  localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
+  localparam int unsigned PEND_W = $clog2(JE + 1)
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  // allocation at fetch pick
+  input  logic                alloc_i,
+  input  logic [QW-1:0]       alloc_queue_i,
+  input  logic [RIDX_W-1:0]   alloc_idx_i,
+  input  logic                alloc_dec_i,
+  output logic                free_valid_o,
+  output logic [JW-1:0]       free_entry_o,
+
+  // capture
+  input  logic                cap_fire_i,
+  input  logic [JW-1:0]       cap_entry_i,
+  input  job_t                cap_job_i,
+  input  status_e             cap_status_i,
+
+  // dispatch
+  output logic                job_valid_o,
+  input  logic                job_ready_i,
+  output job_t                job_o,
+
+  // engine input buffers
+  input  logic [NE-1:0]       eng_offline_i,
+  input  logic [NE-1:0]       rel_valid_i,
+  input  logic [NE-1:0]       rel_buf_i,
+  output logic [1:0]          resv_o [NE],
+
+  // reports
+  input  logic                enc_valid_i,
+  input  logic [JW-1:0]       enc_id_i,
+  input  status_e             enc_status_i,
+  input  logic [METRIC_W-1:0] enc_metric_i,
+  input  logic [CYCLE_W-1:0]  enc_cycles_i,
+  input  logic                rrec_valid_i,
+  input  logic [JW-1:0]       rrec_id_i,
+  input  status_e             rrec_status_i,
+  input  logic [NE-1:0]       eng_valid_i,
+  input  logic [JW-1:0]       eng_id_i     [NE],
+  input  status_e             eng_status_i [NE],
+  input  logic [METRIC_W-1:0] eng_metric_i [NE],
+  input  logic [CYCLE_W-1:0]  eng_cycles_i [NE],
+
+  // retire point
+  input  logic                send_i,
+  input  logic [JW-1:0]       send_entry_i,
+  input  logic                done_ok_i,
+  input  logic                done_err_i,
+  input  logic [JW-1:0]       done_entry_i,
+  output logic [JE-1:0]       ready_vec_o,
+  output logic [QW-1:0]       ent_queue_o  [JE],
+  output cpl_rec_t            ent_rec_o    [JE],
+  output logic [GRP_W-1:0]    ent_group_o  [JE],
+
+  // occupancy for fetch eligibility
+  output logic [PEND_W-1:0]   q_pend_o     [NQ],
+  output logic [PEND_W-1:0]   dec_pend_o,
+  output logic [PEND_W-1:0]   enc_pend_o
+);
+
+  typedef enum logic [2:0] {
+    E_FREE  = 3'd0,
+    E_FETCH = 3'd1,
+    E_WAIT  = 3'd2,
+    E_RUN   = 3'd3,
+    E_DONE  = 3'd4,
+    E_SENT  = 3'd5
+  } ent_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry fields
+  // ---------------------------------------------------------------------------
+  ent_state_e          state_q     [JE];
+  logic [QW-1:0]       queue_q     [JE];
+  logic [RIDX_W-1:0]   ring_idx_q  [JE];
+  logic [TAG_W-1:0]    tag_q       [JE];
+  logic [GEN_W-1:0]    gen_q       [JE];
+  logic [GRP_W-1:0]    group_q     [JE];
+  logic                cnt_dec_q   [JE];
+  logic                op_dec_q    [JE];
+  logic                comb_q      [JE];
+  status_e             status_q    [JE];
+  logic [METRIC_W-1:0] metric_q    [JE];
+  logic [CYCLE_W-1:0]  cycles_q    [JE];
+  logic                need_main_q [JE];
+  logic                need_rrec_q [JE];
+  logic [JE-1:0]       older_q     [JE];
+  logic [JE-1:0]       same_q      [JE];
+
+  logic [1:0]          resv_q      [NE];
+  logic                job_valid_q;
+  logic [EW-1:0]       job_engine_q;
+  logic                job_ibuf_q;
+  job_t                ram_job;
+
+  logic [PEND_W-1:0]   q_pend_q    [NQ];
+  logic [PEND_W-1:0]   dec_pend_q;
+  logic [PEND_W-1:0]   enc_pend_q;
+
+  // ---------------------------------------------------------------------------
+  // Status precedence
+  // ---------------------------------------------------------------------------
+  function automatic logic [2:0] status_rank(status_e status);
+    case (status)
+      ST_ABORTED:  return 3'd5;
+      ST_BAD_DESC: return 3'd4;
+      ST_AXI_ERR:  return 3'd3;
+      ST_CRC_FAIL: return 3'd2;
+      ST_OK:       return 3'd1;
+      default:     return 3'd0;
+    endcase
+  endfunction
+
+  function automatic status_e status_merge(status_e a, status_e b);
+    return (status_rank(b) > status_rank(a)) ? b : a;
+  endfunction
+
+  // ===========================================================================
+  // Free entry
+  // ===========================================================================
+  logic [JE-1:0] free_vec;
+
+  always_comb begin
+    free_entry_o = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      free_vec[i] = (state_q[i] == E_FREE);
+    end
+    for (int unsigned i = JE; i > 0; i--) begin
+      if (free_vec[i-1]) free_entry_o = JW'(i - 1);
+    end
+  end
+
+  assign free_valid_o = (free_vec != '0);
+
+  // ===========================================================================
+  // Dispatch choice
+  // ===========================================================================
+  logic [NE-1:0] eng_two_free;
+  logic [NE-1:0] eng_one_free;
+  logic          eng_avail;
+  logic [EW-1:0] pick_engine;
+  logic          pick_ibuf;
+  logic [JE-1:0] cand;
+  logic          disp_fire;
+  logic [JW-1:0] disp_entry;
+  logic          take;
+  logic          bad_cap;
+  logic [JE-1:0] wait_vec;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NE; e++) begin
+      eng_two_free[e] = !eng_offline_i[e] && (resv_q[e] == 2'b00);
+      eng_one_free[e] = !eng_offline_i[e] && (resv_q[e] != 2'b11);
+    end
+    eng_avail   = (eng_one_free != '0);
+    pick_engine = '0;
+    for (int unsigned e = NE; e > 0; e--) begin
+      if (eng_one_free[e-1]) pick_engine = EW'(e - 1);
+    end
+    for (int unsigned e = NE; e > 0; e--) begin
+      if (eng_two_free[e-1]) pick_engine = EW'(e - 1);
+    end
+    pick_ibuf = resv_q[pick_engine][0];
+  end
+
+  // A job waits behind every older waiting job of its own queue.
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) wait_vec[i] = (state_q[i] == E_WAIT);
+    for (int unsigned i = 0; i < JE; i++) begin
+      cand[i] = wait_vec[i] && ((older_q[i] & same_q[i] & wait_vec) == '0) &&
+                (!op_dec_q[i] || eng_avail);
+    end
+    disp_entry = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (cand[i] && ((cand & older_q[i]) == '0)) disp_entry = JW'(i);
+    end
+  end
+
+  assign take      = !job_valid_q || job_ready_i;
+  assign disp_fire = take && (cand != '0);
+  assign bad_cap   = cap_fire_i && (cap_status_i != ST_OK);
+
+  // ===========================================================================
+  // Snapshot store
+  // ===========================================================================
+  mrn_ram_1r1w #(
+    .WIDTH ($bits(job_t)),
+    .DEPTH (JE)
+  ) u_snapshot (
+    .clk_i   (clk_i),
+    .we_i    (cap_fire_i),
+    .waddr_i (cap_entry_i),
+    .wdata_i (cap_job_i),
+    .wmask_i ({$bits(job_t){1'b1}}),
+    .re_i    (disp_fire),
+    .raddr_i (disp_entry),
+    .rdata_o (ram_job)
+  );
+
+  always_comb begin
+    job_o        = ram_job;
+    job_o.engine = job_engine_q;
+    job_o.ibuf   = job_ibuf_q;
+  end
+
+  assign job_valid_o = job_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      job_valid_q  <= 1'b0;
+      job_engine_q <= '0;
+      job_ibuf_q   <= 1'b0;
+    end else if (take) begin
+      job_valid_q <= disp_fire;
+      if (disp_fire) begin
+        job_engine_q <= op_dec_q[disp_entry] ? pick_engine : '0;
+        job_ibuf_q   <= op_dec_q[disp_entry] ? pick_ibuf : 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine buffer reservations
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < NE; e++) resv_q[e] <= 2'b00;
+    end else begin
+      for (int unsigned e = 0; e < NE; e++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (rel_valid_i[e] && (rel_buf_i[e] == 1'(b))) resv_q[e][b] <= 1'b0;
+          if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e) &&
+              (pick_ibuf == 1'(b))) begin
+            resv_q[e][b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign resv_o = resv_q;
+
+  // ===========================================================================
+  // Report merge
+  // ===========================================================================
+  logic                main_hit    [JE];
+  status_e             main_status [JE];
+  logic [METRIC_W-1:0] main_metric [JE];
+  logic [CYCLE_W-1:0]  main_cycles [JE];
+  logic                rrec_hit    [JE];
+  status_e             merged      [JE];
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      main_hit[i]    = enc_valid_i && (enc_id_i == JW'(i));
+      main_status[i] = enc_status_i;
+      main_metric[i] = enc_metric_i;
+      main_cycles[i] = enc_cycles_i;
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (eng_valid_i[e] && (eng_id_i[e] == JW'(i))) begin
+          main_hit[i]    = 1'b1;
+          main_status[i] = eng_status_i[e];
+          main_metric[i] = eng_metric_i[e];
+          main_cycles[i] = eng_cycles_i[e];
+        end
+      end
+      rrec_hit[i] = rrec_valid_i && (rrec_id_i == JW'(i));
+      merged[i]   = status_q[i];
+      if (main_hit[i]) merged[i] = status_merge(merged[i], main_status[i]);
+      if (rrec_hit[i]) merged[i] = status_merge(merged[i], rrec_status_i);
+    end
+  end
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        state_q[i]     <= E_FREE;
+        need_main_q[i] <= 1'b0;
+        need_rrec_q[i] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        case (state_q[i])
+          E_FREE: begin
+            if (alloc_i && (free_entry_o == JW'(i))) state_q[i] <= E_FETCH;
+          end
+          E_FETCH: begin
+            if (cap_fire_i && (cap_entry_i == JW'(i))) begin
+              state_q[i] <= (cap_status_i == ST_OK) ? E_WAIT : E_DONE;
+            end
+          end
+          E_WAIT: begin
+            if (disp_fire && (disp_entry == JW'(i))) begin
+              state_q[i]     <= E_RUN;
+              need_main_q[i] <= 1'b1;
+              need_rrec_q[i] <= op_dec_q[i] && comb_q[i];
+            end
+          end
+          E_RUN: begin
+            if (main_hit[i]) need_main_q[i] <= 1'b0;
+            if (rrec_hit[i]) need_rrec_q[i] <= 1'b0;
+            if (!(need_main_q[i] && !main_hit[i]) && !(need_rrec_q[i] && !rrec_hit[i])) begin
+              state_q[i] <= E_DONE;
+            end
+          end
+          E_DONE: begin
+            if (send_i && (send_entry_i == JW'(i))) state_q[i] <= E_SENT;
+          end
+          E_SENT: begin
+            if (done_ok_i && (done_entry_i == JW'(i))) state_q[i] <= E_FREE;
+            else if (done_err_i && (done_entry_i == JW'(i))) state_q[i] <= E_DONE;
+          end
+          default: state_q[i] <= E_FREE;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry data, written at allocation, capture and report
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (alloc_i && (free_entry_o == JW'(i))) begin
+        queue_q[i]    <= alloc_queue_i;
+        ring_idx_q[i] <= alloc_idx_i;
+        cnt_dec_q[i]  <= alloc_dec_i;
+        status_q[i]   <= ST_OK;
+        metric_q[i]   <= '0;
+        cycles_q[i]   <= '0;
+      end
+      if (cap_fire_i && (cap_entry_i == JW'(i))) begin
+        tag_q[i]    <= cap_job_i.tag;
+        gen_q[i]    <= cap_job_i.gen;
+        group_q[i]  <= cap_job_i.ctx.irq_group[GRP_W-1:0];
+        op_dec_q[i] <= op_is_decode(cap_job_i.op);
+        comb_q[i]   <= cap_job_i.ctx.comb_en;
+        status_q[i] <= cap_status_i;
+      end
+      if ((state_q[i] == E_RUN) && (main_hit[i] || rrec_hit[i])) status_q[i] <= merged[i];
+      if ((state_q[i] == E_RUN) && main_hit[i]) begin
+        metric_q[i] <= main_metric[i];
+        cycles_q[i] <= main_cycles[i];
+      end
+    end
+  end
+
+  // same_q marks the entries of one queue, set for both directions at allocation
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < JE; i++) same_q[i] <= '0;
+    end else if (alloc_i) begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        if (free_entry_o == JW'(i)) begin
+          for (int unsigned j = 0; j < JE; j++) same_q[i][j] <= (queue_q[j] == alloc_queue_i);
+        end else begin
+          same_q[i][free_entry_o] <= (queue_q[i] == alloc_queue_i);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation order
+  // ---------------------------------------------------------------------------
+  // older_q[i] holds the entries allocated before entry i. A new entry is
+  // younger than every entry in use, and its column is cleared for the rest.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < JE; i++) older_q[i] <= '0;
+    end else if (alloc_i) begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        if (free_entry_o == JW'(i)) older_q[i] <= ~free_vec;
+        else older_q[i][free_entry_o] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy counters
+  // ===========================================================================
+  // A bad capture and a dispatch can fall in one cycle, and both are counted.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NQ; q++) q_pend_q[q] <= '0;
+      dec_pend_q <= '0;
+      enc_pend_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        q_pend_q[q] <= q_pend_q[q]
+                     + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
+                     - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
+                     - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)));
+      end
+      dec_pend_q <= dec_pend_q
+                  + PEND_W'(alloc_i && alloc_dec_i)
+                  - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
+                  - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i]);
+      enc_pend_q <= enc_pend_q
+                  + PEND_W'(alloc_i && !alloc_dec_i)
+                  - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
+                  - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i]);
+    end
+  end
+
+  assign q_pend_o   = q_pend_q;
+  assign dec_pend_o = dec_pend_q;
+  assign enc_pend_o = enc_pend_q;
+
+  // ===========================================================================
+  // Retire view
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      ready_vec_o[i]          = (state_q[i] == E_DONE);
+      ent_queue_o[i]          = queue_q[i];
+      ent_group_o[i]          = group_q[i];
+      ent_rec_o[i]            = '0;
+      ent_rec_o[i].tag        = tag_q[i];
+      ent_rec_o[i].status     = status_q[i];
+      ent_rec_o[i].comb_valid = 1'b0;
+      ent_rec_o[i].queue[QW-1:0] = queue_q[i];
+      ent_rec_o[i].ring_idx   = ring_idx_q[i];
+      ent_rec_o[i].gen        = gen_q[i];
+      ent_rec_o[i].cycles     = cycles_q[i];
+      if (op_dec_q[i] && (status_q[i] inside {ST_OK, ST_CRC_FAIL})) ent_rec_o[i].metric = metric_q[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/sched/mrn_sched_arb.sv
+rtl/sched/mrn_sched_fetch.sv
+rtl/sched/mrn_sched_table.sv
+rtl/sched/mrn_sched_retire.sv
+rtl/sched/mrn_sched.sv

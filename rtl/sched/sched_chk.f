@@ -1,0 +1,1 @@
+rtl/sched/mrn_sched_chk.sv
