@@ -1,0 +1,131 @@
+=====================================
+mrn_enc microarchitecture
+=====================================
+
+1. Design
+=========
+
+``mrn_enc`` encodes ENC_DCI, ENC_BCH and ENC_UCI jobs. Jobs arrive from
+``mrn_cons`` on ``job`` into a two-entry FIFO, and their tables arrive on
+``tbl`` into a double buffer. Three stages run one job each, so that up to
+three consecutive jobs overlap:
+
+* The input stage (``mrn_enc_in``) reads the payload, computes the CRC,
+  applies the input interleaver and builds the u vector with the PC bits.
+* The transform stage (``mrn_enc_xform``) computes x = u G_N in place, one
+  64-bit word a cycle.
+* The output stage (``mrn_enc_out``) performs subblock interleaving, bit
+  selection and the UCI channel interleaver, writes the codeword and reports
+  the job.
+
+Each stage passes its job, code, read-error flag, start cycle and 1,024-bit
+vector to the next one when that stage is idle.
+
+2. Ports
+========
+
+The ports are listed below.
+
+======= ===================== =====================================================
+Port    Type                  Use
+======= ===================== =====================================================
+clk_i   input                 Clock
+rst_ni  input                 Synchronous reset, active low
+job     mrn_code_if.dst       Encode jobs with their code from ``mrn_cons``
+tbl     mrn_tbl_if.dst        Frozen, PC and interleaver tables from ``mrn_cons``
+rd      mrn_rd_if.client      Payload read, AXI read ID 2
+wr      mrn_wr_if.client      Codeword write, AXI write ID 2
+rpt     mrn_rpt_if.src        Job report to the retire point
+ctl     mrn_ctl_if.dst        Abort broadcast, connected but not used
+======= ===================== =====================================================
+
+3. Table buffer
+===============
+
+Each half of the table buffer holds 1,024 frozen bits, 1,024 PC bits and 164
+interleaver entries in flip-flops. A half is complete after its TBL_HDR write
+and takes no writes while complete (``tbl.ready`` is low for that half). The
+input stage uses half 0 for the first good job after reset and toggles after
+every good job, as ``mrn_cons`` does, and releases the half when it passes
+the job on. A job with ``code.bad`` uses no half.
+
+4. Stages
+=========
+
+4.1 Input stage
+---------------
+
+The payload read asks for ceil(A/8) bytes at ``job.in_addr``. The beats are
+stored in a 1,024-bit register. The CRC register is kept left-aligned in 24
+bits, so that CRC6, CRC11 and CRC24C share one shift path, and eight payload
+bits are processed a cycle. DCI starts from the register value after 24 ones
+and XORs the RNTI into the last 16 CRC bits. The payload and CRC are then
+assembled into c. For DCI and BCH, four bits a cycle of c' = c(ilv(k)) are
+gathered through the table. The u vector is built eight positions a cycle in
+increasing u order: frozen positions give 0, PC positions give y0 of the
+cyclic register of 3GPP TS 38.212 clause 5.3.1.2, and information positions
+take the next bit of c'.
+
+4.2 Transform stage
+-------------------
+
+First every word of N bits (one word when N is 32 or 64) goes through the six
+butterfly stages inside a 64-bit word. Then each remaining stage of span 64,
+128, up to N/2 bits is applied as N/128 word-pair XORs, one pair a cycle.
+
+4.3 Output stage
+----------------
+
+Sixteen codeword bits are produced a cycle. Without the channel interleaver,
+bit k comes from rate-matching position k. With it, the triangle side T
+(the smallest T with T(T+1)/2 >= E) is found by an 8-step binary search, and
+positions are generated down each column of the triangle. The source of row
+i + r is the source of row i plus r(T - i) - r(r - 1)/2. Empty cells only
+occur at the end of a column, so the usable lanes of a cycle form a prefix.
+
+A rate-matching position m maps to subblock position (m + N - E) mod N when
+puncturing and m mod N otherwise, and subblock position j to x index J(j)
+from the 32-entry pattern. The bits are packed into a 256-bit accumulator and
+leave as 128-bit beats. The last beat carries strobes for its bytes of the
+ceil(E/8) only, and its padding bits are 0.
+
+5. Reports
+==========
+
+The job is reported only after the write response. The report fields are
+given below.
+
+========= ======================================================================
+Field     Value
+========= ======================================================================
+status    BAD_DESC for ``code.bad``, AXI_ERR on a read or write error, else OK
+metric    0
+cycles    Cycles from the job leaving the FIFO to the report
+========= ======================================================================
+
+A bad job passes the stages with no memory access. A job whose payload read
+had an error is not written and is reported with AXI_ERR. Jobs are reported
+in arrival order.
+
+6. Performance
+==============
+
+The job interval was measured with back-to-back ENC_DCI and ENC_BCH jobs at
+N = 512 and E = 864, a 100-cycle read and write-response latency and no
+backpressure.
+
+=================================== =========
+Measurement                         Cycles
+=================================== =========
+Average report interval, 39 jobs    193
+=================================== =========
+
+7. Verification
+===============
+
+``dv/unit/cons/tb_enc.sv`` runs ``mrn_cons`` into ``mrn_enc`` with a memory
+model of programmable latency, random backpressure and random SLVERR on
+reads and write responses. Every codeword is compared byte for byte with
+``mrn_model_encode`` of the bit-true model, the strobes must cover exactly
+ceil(E/8) bytes, and every report is checked for order, job id and status.
+Abort is not exercised because the unit does not act on it.
