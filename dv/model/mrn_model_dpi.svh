@@ -1,0 +1,88 @@
+// =============================================================================
+// mrn_model_dpi.svh
+// DPI-C imports of the bit-true transaction model
+// =============================================================================
+
+// Byte buffers use the bit packing of the interface specification, section 9.
+// Status values are those of the completion record.
+
+// 1 when (op, A, E) lie inside the limits of the specification, else 0
+import "DPI-C" function int mrn_model_code_check(
+  input int op,
+  input int a_len,
+  input int e_len
+);
+
+// Codeword of E bits for an encode operation
+import "DPI-C" function void mrn_model_encode(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           rnti,
+  input  byte unsigned payload  [0:1023],
+  output byte unsigned codeword [0:1023]
+);
+
+// Whole decode job; returns ST_OK or ST_CRC_FAIL. comb_mode 0 is no
+// combining, 1 starts from zeros, 2 adds comb_in; comb_out is the combined
+// mother-code LLR vector that would be written back.
+import "DPI-C" function int mrn_model_decode(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           rnti,
+  input  int           list_log2,
+  input  int           pe_per_path,
+  input  int           llr_shift,
+  input  byte          llr      [0:8191],
+  input  int           comb_mode,
+  input  byte          comb_in  [0:1023],
+  output byte          comb_out [0:1023],
+  output int           metric,
+  output byte unsigned payload  [0:1023]
+);
+
+// Construction tables of one job, for unit testbenches. frozen, pc: one byte
+// per u index (0 or 1). node: node_e per heap node id. crc_col: syndrome
+// columns in decoding order, index K the initial syndrome (DCI only).
+// ilv: interleaver pattern (DCI and BCH only).
+import "DPI-C" function void mrn_model_construct(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           list_log2,
+  input  int           pe_per_path,
+  output int           n_log,
+  output int           k_len,
+  output int           rm_mode,
+  output int           n_pc,
+  output int           n_pc_wm,
+  output byte unsigned frozen   [0:1023],
+  output byte unsigned pc       [0:1023],
+  output byte unsigned node     [0:2047],
+  output int           crc_col  [0:1024],
+  output int           ilv      [0:163]
+);
+
+// Mother-code LLRs after rate recovery (section 11.1), without combining
+import "DPI-C" function void mrn_model_rate_recover(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           llr_shift,
+  input  byte          llr    [0:8191],
+  output byte          mother [0:1023]
+);
+
+// Decode from mother-code LLRs; returns ST_OK or ST_CRC_FAIL
+import "DPI-C" function int mrn_model_decode_mother(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           rnti,
+  input  int           list_log2,
+  input  int           pe_per_path,
+  input  byte          mother  [0:1023],
+  output int           metric,
+  output byte unsigned payload [0:1023]
+);
