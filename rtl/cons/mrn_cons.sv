@@ -312,7 +312,7 @@ module mrn_cons
             count_q <= count_q + 1'b1;
             if (count_q == CNT_W'(code_q.k_len)) begin
               count_q <= '0;
-              phase_q <= PH_HDR;
+              phase_q <= PH_ILV;
             end
           end
         end

@@ -560,8 +560,8 @@ package mrn_cons_tb_pkg;
         end
       end
 
-      // Input interleaver of ENC_DCI and ENC_BCH
-      if (exp.job.op inside {4'h1, 4'h2}) begin
+      // Input interleaver of ENC_DCI, ENC_BCH and DEC_DCI
+      if (exp.job.op inside {4'h1, 4'h2, 4'hA}) begin
         for (int k = 0; k < exp.k_len; k++) begin
           if (!ilv_set[k] || int'(ilv_img[k][7:0]) != exp.ilv[k]) begin
             fail($sformatf("tag %0d ilv %0d: %0d/%0d", exp.job.tag, k, ilv_img[k][7:0], exp.ilv[k]
