@@ -1,0 +1,658 @@
+// =============================================================================
+// eng_tb_pkg.sv
+// Engine unit testbench classes
+// =============================================================================
+
+package eng_tb_pkg;
+
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+
+  `include "mrn_model_dpi.svh"
+
+  // ===========================================================================
+  // Job with its tables, LLRs and expected result
+  // ===========================================================================
+  class eng_job;
+    int           op;
+    int           a_len;
+    int           e_len;
+    int           rnti;
+    int           list_log2;
+    int           llr_shift;
+    int           n_log;
+    int           k_len;
+    int           rm_mode;
+    int           n_pc;
+    int           n_pc_wm;
+    int           job_id;
+    int           ibuf;
+    int           out_addr;
+    bit           code_bad;
+    bit           llr_err;
+    bit           wr_err;
+    bit           released;
+    string        label;
+
+    byte unsigned frozen     [0:1023];
+    byte unsigned pc         [0:1023];
+    byte unsigned node       [0:2047];
+    int           crc_col    [0:1024];
+    int           ilv        [0: 163];
+    byte          mother     [0:1023];
+
+    int           exp_status;
+    int           exp_metric;
+    byte unsigned exp_payload[0:1023];
+
+    function new(int op, int a_len, int e_len, int list_log2, string label);
+      this.op        = op;
+      this.a_len     = a_len;
+      this.e_len     = e_len;
+      this.list_log2 = list_log2;
+      this.label     = label;
+      this.rnti      = int'($urandom_range(0, 65535));
+      this.llr_shift = 0;
+      this.out_addr  = int'($urandom_range(0, 32'h0fff_ffff)) & ~32'hf;
+    endfunction
+
+    function int n();
+      return 1 << n_log;
+    endfunction
+
+    function crc_kind_e crc_kind();
+      if (op == OP_DEC_DCI) return CRC_24C;
+      return (a_len <= 19) ? CRC_6 : CRC_11;
+    endfunction
+
+    // tables from the model's construction at the job's list size
+    function void construct();
+      mrn_model_construct(op, a_len, e_len, list_log2, int'(PE_PER_PATH), n_log, k_len, rm_mode,
+                          n_pc, n_pc_wm, frozen, pc, node, crc_col, ilv);
+    endfunction
+
+    // channel LLRs of an encoded random payload, amplitude and noise drawn
+    function void make_llrs(int amplitude, int noise, int zero_pct);
+      byte unsigned payload [0:1023];
+      byte unsigned codeword[0:1023];
+      byte          llr     [0:8191];
+      int           value;
+      int           enc_op;
+      foreach (payload[i]) payload[i] = 8'($urandom);
+      enc_op = (op == OP_DEC_DCI) ? int'(OP_ENC_DCI) : int'(OP_ENC_UCI);
+      mrn_model_encode(enc_op, a_len, e_len, rnti, payload, codeword);
+      foreach (llr[i]) llr[i] = 0;
+      for (int i = 0; i < e_len; i++) begin
+        value = codeword[i/8][i%8] ? -amplitude : amplitude;
+        value += int'($urandom_range(0, 2 * noise)) - noise;
+        if (int'($urandom_range(0, 99)) < zero_pct) value = 0;
+        if (value > 127) value = 127;
+        if (value < -128) value = -128;
+        llr[i] = 8'(value);
+      end
+      mrn_model_rate_recover(op, a_len, e_len, llr_shift, llr, mother);
+    endfunction
+
+    // mother LLRs drawn directly, with planted zeros and extremes
+    function void random_mother();
+      foreach (mother[i]) begin
+        case ($urandom_range(
+            0, 9
+        ))
+          0:       mother[i] = 0;
+          1:       mother[i] = -32;
+          2:       mother[i] = 31;
+          default: mother[i] = 8'(int'($urandom_range(0, 63)) - 32);
+        endcase
+      end
+    endfunction
+
+    // The engine decodes every job at L = 1 in this landing.
+    function void predict();
+      int metric;
+      exp_status = mrn_model_decode_mother(op, a_len, e_len, rnti, 0, int'(PE_PER_PATH), mother,
+                                           metric, exp_payload);
+      exp_metric = metric;
+      if (code_bad) begin
+        exp_status = ST_BAD_DESC;
+        exp_metric = 0;
+      end else if (llr_err) begin
+        exp_status = ST_AXI_ERR;
+        exp_metric = 0;
+      end
+    endfunction
+
+    function bit decodes();
+      return !code_bad && !llr_err;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Write responder, stands in for the memory side of mrn_dma
+  // ===========================================================================
+  class eng_wr_rec;
+    int           addr;
+    int           beats;
+    bit           err;
+    byte unsigned data    [$];
+    bit           strb    [$];
+    bit           last_ok;
+  endclass
+
+  class eng_wr_resp;
+    virtual eng_tb_if tb;
+    virtual mrn_wr_if wr;
+    eng_wr_rec        done_q    [$];
+    int               err_pct;
+    int               stall_pct;
+
+    function new(virtual eng_tb_if tb, virtual mrn_wr_if wr);
+      this.tb        = tb;
+      this.wr        = wr;
+      this.err_pct   = 0;
+      this.stall_pct = 30;
+    endfunction
+
+    task automatic run();
+      eng_wr_rec rec;
+      wr.req_ready = 1'b0;
+      wr.dat_ready = 1'b0;
+      wr.rsp_valid = 1'b0;
+      wr.rsp_err   = 1'b0;
+      forever begin
+        @(negedge tb.clk_i);
+        wr.req_ready = (int'($urandom_range(0, 99)) >= stall_pct);
+        @(posedge tb.clk_i);
+        if (!(wr.req_valid && wr.req_ready && tb.rst_ni)) continue;
+        rec         = new();
+        rec.addr    = int'(wr.req_addr);
+        rec.beats   = int'(wr.req_beats);
+        rec.err     = (int'($urandom_range(0, 99)) < err_pct);
+        rec.last_ok = 1'b1;
+        @(negedge tb.clk_i);
+        wr.req_ready = 1'b0;
+        for (int b = 0; b < rec.beats; b++) begin
+          forever begin
+            wr.dat_ready = (int'($urandom_range(0, 99)) >= stall_pct);
+            @(posedge tb.clk_i);
+            if ((wr.dat_valid && wr.dat_ready) || !tb.rst_ni) break;
+            @(negedge tb.clk_i);
+          end
+          if (!tb.rst_ni) break;
+          for (int j = 0; j < AXI_STRB_W; j++) begin
+            rec.data.push_back(wr.dat_data[8*j+:8]);
+            rec.strb.push_back(wr.dat_strb[j]);
+          end
+          if (wr.dat_last != (b == rec.beats - 1)) rec.last_ok = 1'b0;
+          @(negedge tb.clk_i);
+          wr.dat_ready = 1'b0;
+        end
+        wr.dat_ready = 1'b0;
+        if (!tb.rst_ni) continue;
+        repeat ($urandom_range(1, 20)) @(negedge tb.clk_i);
+        if (!tb.rst_ni) continue;
+        wr.rsp_valid = 1'b1;
+        wr.rsp_err   = rec.err;
+        done_q.push_back(rec);
+        @(negedge tb.clk_i);
+        wr.rsp_valid = 1'b0;
+        wr.rsp_err   = 1'b0;
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test: buffer fill, report and release checks
+  // ===========================================================================
+  class eng_test;
+    virtual eng_tb_if  tb;
+    virtual mrn_tbl_if tbl;
+    virtual mrn_llr_if llr;
+    virtual mrn_eng_if eng;
+    virtual mrn_rpt_if rpt;
+    eng_wr_resp        resp;
+
+    eng_job            by_id[int];
+    eng_job            pending       [$];
+    int                buf_free      [2];
+    eng_job            buf_job       [2];
+    int                next_buf;
+    int                next_id;
+    int                errors;
+    int                reports;
+    int                releases;
+    int                submitted;
+    int                occupancy;
+    int                rpt_stall_pct;
+    int                gap_pct;
+
+    function new(virtual eng_tb_if tb, virtual mrn_tbl_if tbl, virtual mrn_llr_if llr,
+                 virtual mrn_eng_if eng, virtual mrn_wr_if wr, virtual mrn_rpt_if rpt);
+      this.tb            = tb;
+      this.tbl           = tbl;
+      this.llr           = llr;
+      this.eng           = eng;
+      this.rpt           = rpt;
+      this.resp          = new(tb, wr);
+      this.buf_free[0]   = 1;
+      this.buf_free[1]   = 1;
+      this.next_buf      = 0;
+      this.next_id       = 0;
+      this.errors        = 0;
+      this.reports       = 0;
+      this.releases      = 0;
+      this.submitted     = 0;
+      this.occupancy     = -1;
+      this.rpt_stall_pct = 30;
+      this.gap_pct       = 20;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $display("ERROR %0t %s", $time, msg);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Input buffer writes
+    // -------------------------------------------------------------------------
+    task automatic gap();
+      while (int'($urandom_range(0, 99)) < gap_pct) @(negedge tb.clk_i);
+    endtask
+
+    task automatic tbl_write(int b, tbl_kind_e kind, int addr, logic [TBL_DATA_W-1:0] data,
+                             job_t job, code_t code);
+      gap();
+      tbl.valid   = 1'b1;
+      tbl.buf_sel = 1'(b);
+      tbl.kind    = kind;
+      tbl.addr    = TBL_ADDR_W'(addr);
+      tbl.data    = data;
+      tbl.job     = job;
+      tbl.code    = code;
+      do @(posedge tb.clk_i); while (!tbl.ready);
+      @(negedge tb.clk_i);
+      tbl.valid = 1'b0;
+    endtask
+
+    task automatic write_tables(eng_job job);
+      job_t                   header;
+      code_t                  code;
+      logic  [TBL_DATA_W-1:0] word;
+      int                     n;
+      n                    = job.n();
+
+      header               = '0;
+      header.job_id        = JOB_ID_W'(job.job_id);
+      header.op            = 4'(job.op);
+      header.rnti          = RNTI_W'(job.rnti);
+      header.a_len         = ALEN_W'(job.a_len);
+      header.e_len         = ELEN_W'(job.e_len);
+      header.out_addr      = AXI_ADDR_W'(job.out_addr);
+      header.ctx.is_decode = 1'b1;
+      header.ctx.list_log2 = LLIST_W'(job.list_log2);
+      header.ibuf          = 1'(job.ibuf);
+      code                 = '0;
+      code.bad             = job.code_bad;
+      code.n_log           = NLOG_W'(job.n_log);
+      code.k_len           = KLEN_W'(job.k_len);
+      code.e_len           = ELEN_W'(job.e_len);
+      code.rm_mode         = rm_mode_e'(job.rm_mode);
+      code.crc_kind        = job.crc_kind();
+      code.n_pc            = 3'(job.n_pc);
+      code.n_pc_wm         = 1'(job.n_pc_wm);
+      code.ch_ilv          = (job.op == OP_DEC_UCI);
+      code.in_ilv          = (job.op == OP_DEC_DCI);
+
+      if (!job.code_bad) begin
+        for (int w = 0; w < (n + 63) / 64; w++) begin
+          word = '0;
+          for (int i = 0; i < 64; i++) if (64 * w + i < n) word[i] = job.frozen[64*w+i][0];
+          tbl_write(job.ibuf, TBL_FROZEN, w, word, header, code);
+          word = '0;
+          for (int i = 0; i < 64; i++) if (64 * w + i < n) word[i] = job.pc[64*w+i][0];
+          tbl_write(job.ibuf, TBL_PC, w, word, header, code);
+        end
+        for (int w = 0; w < (2 * n + 15) / 16; w++) begin
+          word = '0;
+          for (int i = 0; i < 16; i++) word[4*i+:4] = job.node[16*w+i][3:0];
+          tbl_write(job.ibuf, TBL_NODE, w, word, header, code);
+        end
+        if (job.op == OP_DEC_DCI) begin
+          for (int k = 0; k <= job.k_len; k++) begin
+            tbl_write(job.ibuf, TBL_CRC, k, TBL_DATA_W'(job.crc_col[k] & 32'hff_ffff), header,
+                      code);
+          end
+          for (int k = 0; k < job.k_len; k++) begin
+            tbl_write(job.ibuf, TBL_ILV, k, TBL_DATA_W'(job.ilv[k] & 32'hff), header, code);
+          end
+        end
+      end
+      tbl_write(job.ibuf, TBL_HDR, 0, '0, header, code);
+    endtask
+
+    task automatic write_llrs(eng_job job);
+      logic [LLR_PER_WORD*LLR_CH_W-1:0] data;
+      int                               order[$];
+      if (job.code_bad) return;
+      for (int w = 0; w < job.n() / LLR_PER_WORD; w++) order.push_back(w);
+      order.shuffle();
+      foreach (order[idx]) begin
+        int w;
+        w = order[idx];
+        for (int i = 0; i < LLR_PER_WORD; i++)
+        data[LLR_CH_W*i+:LLR_CH_W] = job.mother[LLR_PER_WORD*w+i][5:0];
+        gap();
+        llr.valid   = 1'b1;
+        llr.buf_sel = 1'(job.ibuf);
+        llr.addr    = LLR_ADDR_W'(w);
+        llr.data    = data;
+        @(negedge tb.clk_i);
+        llr.valid = 1'b0;
+        if (job.llr_err && (idx == order.size() / 2)) break;
+      end
+      gap();
+      llr.done    = 1'b1;
+      llr.err     = job.llr_err;
+      llr.buf_sel = 1'(job.ibuf);
+      @(negedge tb.clk_i);
+      llr.done = 1'b0;
+      llr.err  = 1'b0;
+    endtask
+
+    // Tables and LLRs of one buffer arrive on their own ports, overlapped.
+    task automatic submit(eng_job job);
+      while (!buf_free[next_buf]) @(negedge tb.clk_i);
+      job.ibuf           = next_buf;
+      job.job_id         = next_id;
+      buf_free[next_buf] = 0;
+      buf_job[next_buf]  = job;
+      next_buf           = 1 - next_buf;
+      next_id            = (next_id + 1) % JOB_ENTRIES;
+      job.predict();
+      by_id[job.job_id] = job;
+      pending.push_back(job);
+      submitted++;
+      fork
+        write_tables(job);
+        write_llrs(job);
+      join
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reports, payload writes and releases
+    // -------------------------------------------------------------------------
+    task automatic watch_release();
+      forever begin
+        @(posedge tb.clk_i);
+        if (tb.rst_ni && eng.rel_valid) begin
+          releases++;
+          if (buf_free[eng.rel_buf]) fail($sformatf("release of free buffer %0d", eng.rel_buf));
+          buf_free[eng.rel_buf] = 1;
+          if (buf_job[eng.rel_buf] != null) buf_job[eng.rel_buf].released = 1'b1;
+        end
+      end
+    endtask
+
+    function void check_payload(eng_job job, eng_wr_rec rec);
+      int bytes;
+      int mismatches;
+      bytes = (job.a_len + 7) / 8;
+      if (rec.addr != job.out_addr)
+        fail($sformatf("%s: write address %h, expected %h", job.label, rec.addr, job.out_addr));
+      if (rec.beats != (bytes + 15) / 16)
+        fail($sformatf("%s: %0d beats for A = %0d", job.label, rec.beats, job.a_len));
+      if (!rec.last_ok) fail($sformatf("%s: last flag misplaced", job.label));
+      mismatches = 0;
+      for (int i = 0; i < rec.data.size(); i++) begin
+        if (rec.strb[i] != (i < bytes)) begin
+          fail($sformatf("%s: strobe of byte %0d is %0d", job.label, i, rec.strb[i]));
+          break;
+        end
+        if ((i < bytes) && (rec.data[i] != job.exp_payload[i]) && (mismatches < 4)) begin
+          fail($sformatf(
+               "%s: payload byte %0d is %h, expected %h",
+               job.label,
+               i,
+               rec.data[i],
+               job.exp_payload[i]
+               ));
+          mismatches++;
+        end
+      end
+    endfunction
+
+    task automatic watch_reports();
+      eng_job    job;
+      eng_wr_rec rec;
+      int        expected;
+      rpt.ready = 1'b0;
+      forever begin
+        @(negedge tb.clk_i);
+        rpt.ready = (int'($urandom_range(0, 99)) >= rpt_stall_pct);
+        @(posedge tb.clk_i);
+        if (!(tb.rst_ni && rpt.valid && rpt.ready)) continue;
+        reports++;
+        if (!by_id.exists(int'(rpt.job_id))) begin
+          fail($sformatf("report for unknown job %0d", rpt.job_id));
+          continue;
+        end
+        job = by_id[int'(rpt.job_id)];
+        by_id.delete(int'(rpt.job_id));
+        if (pending.size() == 0 || pending[0] != job)
+          fail($sformatf("%s: reported out of order", job.label));
+        else void'(pending.pop_front());
+        expected = job.exp_status;
+        if (job.decodes()) begin
+          if (resp.done_q.size() == 0) begin
+            fail($sformatf("%s: report before its payload write completed", job.label));
+          end else begin
+            rec = resp.done_q.pop_front();
+            check_payload(job, rec);
+            if (rec.err) expected = ST_AXI_ERR;
+          end
+        end
+        if (int'(rpt.status) != expected)
+          fail($sformatf("%s: status %0d, expected %0d", job.label, rpt.status, expected));
+        if (int'(rpt.metric) != job.exp_metric)
+          fail($sformatf("%s: metric %0d, expected %0d", job.label, rpt.metric, job.exp_metric));
+        $display("report %-28s N=%4d K=%4d L=%0d status=%0d metric=%5d cycles=%0d", job.label,
+                 job.n(), job.k_len, 1 << job.list_log2, rpt.status, rpt.metric, rpt.cycles);
+        if (job.label == "occupancy") occupancy = int'(rpt.cycles);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Job mixes
+    // -------------------------------------------------------------------------
+    function eng_job coded(int op, int a_len, int e_len, int list_log2, string label, int amplitude,
+                           int noise, int zero_pct);
+      eng_job job;
+      job           = new(op, a_len, e_len, list_log2, label);
+      job.llr_shift = int'($urandom_range(0, 1));
+      job.construct();
+      job.make_llrs(amplitude, noise, zero_pct);
+      return job;
+    endfunction
+
+    function eng_job random_job(string label);
+      eng_job job;
+      int     op;
+      int     a_len;
+      int     e_len;
+      do begin
+        op = ($urandom_range(0, 2) == 0) ? int'(OP_DEC_DCI) : int'(OP_DEC_UCI);
+        if (op == OP_DEC_DCI) a_len = int'($urandom_range(12, 140));
+        else
+          a_len = ($urandom_range(
+              0, 3
+          ) == 0) ? int'($urandom_range(
+              12, 19
+          )) : int'($urandom_range(
+              20, 300
+          ));
+        e_len = int'($urandom_range(a_len + 30, 3 * a_len + 400));
+      end while (!mrn_model_code_check(
+          op, a_len, e_len
+      ));
+      job = coded(
+          op,
+          a_len,
+          e_len,
+          int'($urandom_range(
+              0, $clog2(MAX_L)
+          )),
+          label,
+          int'($urandom_range(
+              4, 60
+          )),
+          int'($urandom_range(
+              0, 60
+          )),
+          int'($urandom_range(
+              0, 10))
+      );
+      if ($urandom_range(0, 7) == 0) job.random_mother();
+      return job;
+    endfunction
+
+    task automatic directed();
+      eng_job job;
+
+      // occupancy point
+      submit(coded(OP_DEC_UCI, 117, 1024, 0, "occupancy", 40, 10, 0));
+
+      // punctured, shortened and repeated UCI with parity-check bits
+      submit(coded(OP_DEC_UCI, 17, 240, 0, "uci crc6 pc", 30, 20, 5));
+      submit(coded(OP_DEC_UCI, 12, 40, 0, "uci crc6 N=32", 30, 10, 0));
+      submit(coded(OP_DEC_UCI, 19, 400, 0, "uci crc6 pc wm", 20, 25, 5));
+      submit(coded(OP_DEC_UCI, 200, 300, 0, "uci shortened", 30, 20, 0));
+      submit(coded(OP_DEC_UCI, 40, 3000, 0, "uci repetition", 3, 6, 0));
+      submit(coded(OP_DEC_UCI, 1012, 1080, 0, "uci A=1012", 40, 10, 0));
+
+      // DCI with the RNTI mask
+      submit(coded(OP_DEC_DCI, 40, 216, 0, "dci punctured", 30, 20, 5));
+      submit(coded(OP_DEC_DCI, 140, 432, 0, "dci A=140", 30, 15, 0));
+      submit(coded(OP_DEC_DCI, 12, 108, 0, "dci A=12", 30, 15, 0));
+
+      // shifted inputs with planted zeros
+      job = coded(OP_DEC_UCI, 60, 500, 0, "uci zeros", 2, 3, 30);
+      submit(job);
+
+      // list sizes above one run as L = 1
+      submit(coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "uci L=max", 20, 20, 0));
+      submit(coded(OP_DEC_DCI, 60, 300, 1, "dci L=2", 20, 20, 0));
+
+      // mother LLRs drawn at random
+      job = coded(OP_DEC_UCI, 30, 256, 0, "random mother", 10, 0, 0);
+      job.random_mother();
+      submit(job);
+
+      // jobs that are reported without decoding
+      job          = new(OP_DEC_UCI, 30, 256, 0, "bad descriptor");
+      job.code_bad = 1'b1;
+      submit(job);
+      job         = coded(OP_DEC_UCI, 30, 256, 0, "llr read error", 10, 0, 0);
+      job.llr_err = 1'b1;
+      submit(job);
+      submit(coded(OP_DEC_DCI, 20, 100, 0, "after errors", 30, 10, 0));
+    endtask
+
+    // A complete buffer waits while the engine is offline and idle.
+    task automatic offline_hold();
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      repeat (5) @(negedge tb.clk_i);
+      eng.offline = 1'b1;
+      submit(coded(OP_DEC_UCI, 30, 256, 0, "after offline", 20, 10, 0));
+      repeat (300) begin
+        @(negedge tb.clk_i);
+        if (eng.busy) fail("engine started a job while offline");
+      end
+      eng.offline = 1'b0;
+    endtask
+
+    // Reset during a decode drops the job; a table write in the first cycle
+    // after reset starts the next one.
+    task automatic reset_mid_decode();
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      submit(coded(OP_DEC_UCI, 117, 1024, 0, "killed by reset", 20, 10, 0));
+      while (!eng.busy) @(negedge tb.clk_i);
+      repeat ($urandom_range(50, 600)) @(negedge tb.clk_i);
+      tb.rst_ni = 1'b0;
+      repeat (3) @(negedge tb.clk_i);
+      foreach (pending[i]) begin
+        submitted--;
+        if (pending[i].released) releases--;
+      end
+      pending.delete();
+      by_id.delete();
+      resp.done_q.delete();
+      buf_free[0] = 1;
+      buf_free[1] = 1;
+      buf_job[0]  = null;
+      buf_job[1]  = null;
+      next_buf    = 0;
+      tb.rst_ni   = 1'b1;
+      gap_pct     = 0;
+      submit(coded(OP_DEC_DCI, 40, 216, 0, "first cycle after reset", 30, 10, 0));
+      gap_pct     = 20;
+    endtask
+
+    task automatic random_jobs(int count);
+      for (int i = 0; i < count; i++) submit(random_job($sformatf("random %0d", i)));
+    endtask
+
+    task automatic write_errors();
+      resp.err_pct = 50;
+      for (int i = 0; i < 6; i++) submit(random_job($sformatf("write error %0d", i)));
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      resp.err_pct = 0;
+    endtask
+
+    task automatic drain();
+      int timeout;
+      timeout = 0;
+      while ((pending.size() != 0) && (timeout < 200000)) begin
+        @(negedge tb.clk_i);
+        timeout++;
+      end
+      if (pending.size() != 0) fail($sformatf("%0d jobs not reported", pending.size()));
+      repeat (20) @(negedge tb.clk_i);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Main
+    // -------------------------------------------------------------------------
+    task automatic run(int random_count);
+      tbl.valid   = 1'b0;
+      llr.valid   = 1'b0;
+      llr.done    = 1'b0;
+      llr.err     = 1'b0;
+      eng.offline = 1'b0;
+      tb.rst_ni   = 1'b0;
+      repeat (5) @(negedge tb.clk_i);
+      tb.rst_ni = 1'b1;
+
+      fork
+        resp.run();
+        watch_release();
+        watch_reports();
+      join_none
+
+      directed();
+      write_errors();
+      offline_hold();
+      reset_mid_decode();
+      random_jobs(random_count);
+      drain();
+
+      if (releases != submitted) fail($sformatf("%0d releases for %0d jobs", releases, submitted));
+      if (reports != submitted) fail($sformatf("%0d reports for %0d jobs", reports, submitted));
+      if (occupancy < 0) fail("occupancy job did not report");
+      $display("occupancy N=1024 K=128 L=1: %0d cycles", occupancy);
+      if (errors == 0) $display("PASS test-unit-engine jobs=%0d", submitted);
+      else $error("FAIL test-unit-engine errors=%0d", errors);
+      $finish;
+    endtask
+  endclass
+
+endpackage

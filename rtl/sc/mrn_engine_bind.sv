@@ -1,0 +1,59 @@
+// =============================================================================
+// mrn_engine_bind.sv
+// Binds the engine checkers into mrn_sc, mrn_list and mrn_sel
+// =============================================================================
+
+bind mrn_sc mrn_sc_chk #(
+    .ENGINE(ENGINE)
+) u_sc_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .op_valid     (op.valid),
+    .op_ready_list(op.ready_list),
+    .op_ready_sel (op.ready_sel),
+    .op_kind      (op.kind),
+    .op_stage     (op.stage),
+    .op_chunk     (op.chunk),
+    .op_last      (op.last),
+    .op_store     (op.store),
+    .dec_valid    (bits.dec_valid),
+    .tbl_valid    (tbl.valid),
+    .tbl_buf      (tbl.buf_sel),
+    .llr_valid    (llr.valid),
+    .llr_done     (llr.done),
+    .llr_buf      (llr.buf_sel),
+    .busy         (u_ctl.busy_o),
+    .cur_buf      (cur_buf),
+    .rel_valid    (eng.rel_valid)
+);
+
+bind mrn_list mrn_list_chk u_list_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .active   (active_q),
+    .pen_valid(lane.pen_valid),
+    .metric   (metric_q),
+    .llr_ptr  (llr_ptr_q),
+    .ps_ptr   (ps_ptr_q)
+);
+
+bind mrn_sel mrn_sel_chk u_sel_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .start(fire && ((op.kind == mrn_eng_pkg::DOP_START) || (op.kind == mrn_eng_pkg::DOP_SKIP))),
+    .req_valid(wr.req_valid),
+    .req_ready(wr.req_ready),
+    .req_addr(wr.req_addr),
+    .req_beats(wr.req_beats),
+    .dat_valid(wr.dat_valid),
+    .dat_ready(wr.dat_ready),
+    .dat_strb(wr.dat_strb),
+    .dat_last(wr.dat_last),
+    .rsp_valid(wr.rsp_valid),
+    .rpt_valid(rpt.valid),
+    .rpt_ready(rpt.ready),
+    .rpt_job_id(rpt.job_id),
+    .rpt_status(rpt.status),
+    .rpt_metric(rpt.metric),
+    .rpt_cycles(rpt.cycles)
+);

@@ -1,0 +1,99 @@
+// =============================================================================
+// mrn_sc_chk.sv
+// Assertions on the engine controller and input buffer
+// =============================================================================
+
+module mrn_sc_chk
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+  import mrn_eng_pkg::*;
+#(
+    parameter int unsigned ENGINE = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic               op_valid,
+    input logic               op_ready_list,
+    input logic               op_ready_sel,
+    input dop_e               op_kind,
+    input logic [STAGE_W-1:0] op_stage,
+    input logic [CHUNK_W-1:0] op_chunk,
+    input logic               op_last,
+    input logic               op_store,
+    input logic               dec_valid,
+    input logic               tbl_valid,
+    input logic               tbl_buf,
+    input logic               llr_valid,
+    input logic               llr_done,
+    input logic               llr_buf,
+    input logic               busy,
+    input logic               cur_buf,
+    input logic               rel_valid
+);
+
+  logic       fire;
+  logic       node_open_q;
+  logic [1:0] taken_q;
+
+  assign fire = op_valid && op_ready_list && op_ready_sel;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      node_open_q <= 1'b0;
+      taken_q     <= '0;
+    end else begin
+      if (fire && (op_kind == DOP_NODE) && op_last) node_open_q <= 1'b1;
+      else if (dec_valid) node_open_q <= 1'b0;
+      taken_q <= taken_q + 2'(fire && (op_kind inside {DOP_START, DOP_SKIP})) - 2'(rel_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Operation stream
+  // ===========================================================================
+  a_op_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid && !(op_ready_list && op_ready_sel)
+    |=> op_valid && $stable(
+      {op_kind, op_stage, op_chunk, op_last, op_store}
+  ))
+  else $error("engine %0d: operation changed while stalled", ENGINE);
+
+  a_dec_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid |-> node_open_q)
+  else $error("engine %0d: decision without a node operation", ENGINE);
+
+  a_no_op_during_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) node_open_q |-> !fire)
+  else $error("engine %0d: operation issued before the node result", ENGINE);
+
+  // ===========================================================================
+  // Input buffer
+  // ===========================================================================
+  a_tbl_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tbl_valid && busy |-> (tbl_buf != cur_buf))
+  else $error("engine %0d: table write into the running buffer", ENGINE);
+
+  a_llr_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (llr_valid || llr_done) && busy |-> (llr_buf != cur_buf))
+  else $error("engine %0d: LLR write into the running buffer", ENGINE);
+
+  // ===========================================================================
+  // One release a job
+  // ===========================================================================
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid |-> (taken_q == 2'd1))
+  else $error("engine %0d: release without a job", ENGINE);
+
+  a_release_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid |=> !rel_valid)
+  else $error("engine %0d: release longer than one cycle", ENGINE);
+
+  a_one_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q <= 2'd1)
+  else $error("engine %0d: two jobs taken without a release", ENGINE);
+
+endmodule

@@ -1,0 +1,290 @@
+// =============================================================================
+// mrn_sc_ctl.sv
+// Tree walk and operation stream of the decode engine
+// =============================================================================
+
+module mrn_sc_ctl
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+  import mrn_eng_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // next buffer in arrival order
+    input logic  cand_valid_i,
+    input logic  cand_buf_i,
+    input job_t  cand_job_i,
+    input code_t cand_code_i,
+    input logic  cand_llr_err_i,
+    input logic  offline_i,
+
+    output logic              cur_buf_o,
+    output logic              rel_o,
+    output logic              busy_o,
+    output logic [NLOG_W-1:0] n_log_o,
+
+    // tables of the running buffer
+    output logic                   map_re_o,
+    output logic [            5:0] node_addr_o,
+    output logic [            3:0] flag_addr_o,
+    input  logic [ TBL_DATA_W-1:0] node_data_i,
+    input  logic [ TBL_DATA_W-1:0] frozen_i,
+    input  logic [ TBL_DATA_W-1:0] pc_i,
+    output logic [CRC_TBL_A_W-1:0] crc_addr_o,
+    input  logic [      SYN_W-1:0] crc_i,
+    input  logic [            7:0] ilv_i,
+
+    input  logic dp_idle_i,
+    output logic fire_o,
+
+    mrn_dec_op_if.ctl op
+);
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_SKIP,
+    S_TBL_RD,
+    S_START,
+    S_VISIT_RD,
+    S_VISIT,
+    S_F,
+    S_G,
+    S_NODE,
+    S_CLIMB,
+    S_END
+  } state_e;
+
+  state_e               state_q;
+  logic                 cur_buf_q;
+
+  // The header is held whole for the start operation, which uses part of it.
+  // verilator lint_off UNUSEDSIGNAL
+  job_t                 job_q;
+  code_t                code_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                 llr_err_q;
+  logic   [   NODE_W:0] node_q;
+  logic   [STAGE_W-1:0] stage_q;
+  logic   [CHUNK_W-1:0] chunk_q;
+  logic   [ UIDX_W-1:0] info_q;
+  nk_e                  nk_q;
+  logic                 all_idle;
+  logic                 first_ok;
+  logic                 last_chunk;
+  logic   [CHUNK_W-1:0] chunk_max;
+  logic   [ UIDX_W-1:0] leaf_index;
+  node_e                node_type;
+
+  // ===========================================================================
+  // Chunk count of the current operation
+  // ===========================================================================
+  always_comb begin
+    chunk_max = '0;
+    if ((state_q == S_F) || (state_q == S_G)) begin
+      if (stage_q > STAGE_W'(LOG_P + 1))
+        chunk_max = CHUNK_W'((1 << (int'(stage_q) - 1 - LOG_P)) - 1);
+    end else if (stage_q > STAGE_W'(LOG_P)) begin
+      chunk_max = CHUNK_W'((1 << (int'(stage_q) - LOG_P)) - 1);
+    end
+  end
+
+  assign last_chunk = (chunk_q == chunk_max);
+  assign all_idle   = dp_idle_i && op.idle_list && op.idle_sel;
+  assign first_ok   = (chunk_q != '0) || all_idle;
+
+  // ===========================================================================
+  // Operation fields
+  // ===========================================================================
+  always_comb begin
+    op.valid = 1'b0;
+    op.kind  = DOP_START;
+    case (state_q)
+      S_SKIP: begin
+        op.valid = all_idle;
+        op.kind  = DOP_SKIP;
+      end
+      S_START: begin
+        op.valid = all_idle;
+        op.kind  = DOP_START;
+      end
+      S_F: begin
+        op.valid = first_ok;
+        op.kind  = DOP_F;
+      end
+      S_G: begin
+        op.valid = first_ok;
+        op.kind  = DOP_G;
+      end
+      S_NODE: begin
+        op.valid = first_ok;
+        op.kind  = DOP_NODE;
+      end
+      S_CLIMB: begin
+        op.valid = all_idle && (node_q != (NODE_W + 1)'(3));
+        op.kind  = DOP_COMBINE;
+      end
+      S_END: begin
+        op.valid = all_idle;
+        op.kind  = DOP_END;
+      end
+      default: ;
+    endcase
+  end
+
+  assign op.stage     = stage_q;
+  assign op.chunk     = chunk_q;
+  assign op.last      = last_chunk;
+  assign op.node_kind = nk_q;
+  assign op.store     = (state_q == S_CLIMB) ? !node_q[1] : !node_q[0];
+  assign op.crc_col   = crc_i;
+  assign op.bit_addr  = code_q.in_ilv ? UIDX_W'(ilv_i) : info_q;
+
+  // List decoding is not built yet, so every job runs with slot 0 alone.
+  assign op.active    = MAX_L'(1);
+
+  always_comb begin
+    op.job          = '0;
+    op.job.job_id   = job_q.job_id;
+    op.job.a_len    = job_q.a_len;
+    op.job.out_addr = job_q.out_addr;
+    op.job.rnti     = job_q.rnti;
+    op.job.crc_kind = code_q.crc_kind;
+    op.job.is_dci   = (job_q.op == OP_DEC_DCI);
+    op.job.status   = code_q.bad ? ST_BAD_DESC : (llr_err_q ? ST_AXI_ERR : ST_OK);
+  end
+
+  assign fire_o = op.valid && op.ready_list && op.ready_sel;
+
+  // ===========================================================================
+  // Table reads
+  // ===========================================================================
+  assign leaf_index = node_q[UIDX_W-1:0] & ((UIDX_W'(1) << code_q.n_log) - 1'b1);
+  assign map_re_o = (state_q == S_VISIT_RD);
+  assign node_addr_o = node_q[9:4];
+  assign flag_addr_o = leaf_index[9:6];
+  assign node_type = node_e'(node_data_i[4*node_q[3:0]+:4]);
+  assign crc_addr_o  = ((state_q == S_TBL_RD) || (state_q == S_START))
+                     ? CRC_TBL_A_W'(code_q.k_len) : CRC_TBL_A_W'(info_q);
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q   <= S_IDLE;
+      cur_buf_q <= 1'b0;
+      node_q    <= '0;
+      stage_q   <= '0;
+      chunk_q   <= '0;
+      info_q    <= '0;
+      nk_q      <= NK_ZERO;
+      job_q     <= '0;
+      code_q    <= '0;
+      llr_err_q <= 1'b0;
+    end else begin
+      case (state_q)
+        S_IDLE: begin
+          if (cand_valid_i && !offline_i) begin
+            cur_buf_q <= cand_buf_i;
+            job_q     <= cand_job_i;
+            code_q    <= cand_code_i;
+            llr_err_q <= cand_llr_err_i;
+            info_q    <= '0;
+            state_q   <= (cand_code_i.bad || cand_llr_err_i) ? S_SKIP : S_TBL_RD;
+          end
+        end
+
+        S_SKIP: if (fire_o) state_q <= S_IDLE;
+
+        S_TBL_RD: state_q <= S_START;
+
+        S_START: begin
+          if (fire_o) begin
+            node_q  <= (NODE_W + 1)'(1);
+            stage_q <= STAGE_W'(code_q.n_log);
+            chunk_q <= '0;
+            state_q <= S_F;
+          end
+        end
+
+        S_VISIT_RD: state_q <= S_VISIT;
+
+        S_VISIT: begin
+          chunk_q <= '0;
+          if (stage_q == '0) begin
+            nk_q <= pc_i[leaf_index[5:0]] ? NK_PC : (frozen_i[leaf_index[5:0]] ? NK_ZERO : NK_REP);
+            state_q <= S_NODE;
+          end else if (node_type == NODE_RATE0) begin
+            nk_q    <= NK_ZERO;
+            state_q <= S_NODE;
+          end else if ((node_type == NODE_REP) && (stage_q <= STAGE_W'(LOG_P))) begin
+            nk_q    <= NK_REP;
+            state_q <= S_NODE;
+          end else begin
+            state_q <= S_F;
+          end
+        end
+
+        S_F, S_G: begin
+          if (fire_o) begin
+            if (last_chunk) begin
+              chunk_q <= '0;
+              node_q  <= {node_q[NODE_W-1:0], (state_q == S_G)};
+              stage_q <= stage_q - 1'b1;
+              state_q <= S_VISIT_RD;
+            end else begin
+              chunk_q <= chunk_q + 1'b1;
+            end
+          end
+        end
+
+        // A left child is stored with its result and its sibling is reached
+        // through the parent's G operation. A right child combines upwards.
+        S_NODE: begin
+          if (fire_o) begin
+            if (last_chunk) begin
+              chunk_q <= '0;
+              if (nk_q == NK_REP) info_q <= info_q + 1'b1;
+              if (node_q[0]) begin
+                state_q <= S_CLIMB;
+              end else begin
+                node_q  <= node_q >> 1;
+                stage_q <= stage_q + 1'b1;
+                state_q <= S_G;
+              end
+            end else begin
+              chunk_q <= chunk_q + 1'b1;
+            end
+          end
+        end
+
+        S_CLIMB: begin
+          if (node_q == (NODE_W + 1)'(3)) begin
+            state_q <= S_END;
+          end else if (fire_o) begin
+            if (node_q[1]) begin
+              node_q  <= node_q >> 1;
+              stage_q <= stage_q + 1'b1;
+            end else begin
+              node_q  <= node_q >> 2;
+              stage_q <= stage_q + STAGE_W'(2);
+              state_q <= S_G;
+            end
+          end
+        end
+
+        S_END: if (fire_o) state_q <= S_IDLE;
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign cur_buf_o = cur_buf_q;
+  assign rel_o     = fire_o && ((op.kind == DOP_END) || (op.kind == DOP_SKIP));
+  assign busy_o    = (state_q != S_IDLE);
+  assign n_log_o   = code_q.n_log;
+
+endmodule

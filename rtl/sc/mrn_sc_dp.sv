@@ -1,0 +1,390 @@
+// =============================================================================
+// mrn_sc_dp.sv
+// LLR memories and min-sum processing elements of every path
+// =============================================================================
+
+module mrn_sc_dp
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+  import mrn_eng_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // operation taken this cycle
+    input logic               fire_i,
+    input dop_e               kind_i,
+    input logic [STAGE_W-1:0] stage_i,
+    input logic [CHUNK_W-1:0] chunk_i,
+    input logic               last_i,
+    input nk_e                node_kind_i,
+    input logic [  MAX_L-1:0] active_i,
+    input logic [ NLOG_W-1:0] n_log_i,
+
+    // channel LLRs of the running buffer
+    output logic                                 ch_re_o,
+    output logic [1:0][         CH_BANK_A_W-1:0] ch_addr_o,
+    input  logic [1:0][PE_PER_PATH*LLR_CH_W-1:0] ch_data_i,
+
+    mrn_dec_llr_if.sc lane,
+    mrn_dec_bit_if.sc bits,
+
+    output logic idle_o
+);
+
+  localparam int unsigned WORD_W = PE_PER_PATH * LLR_W;
+
+  typedef logic [PE_PER_PATH-1:0][LLR_W-1:0] word_t;
+
+  // ===========================================================================
+  // Lane helpers
+  // ===========================================================================
+  function automatic word_t shift_down(word_t word, logic [STAGE_W-1:0] log_h);
+    word_t result;
+    result = '0;
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        if ((log_h == STAGE_W'(k)) && (i + (1 << k) < PE_PER_PATH)) result[i] = word[i+(1<<k)];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic word_t shift_up(word_t word, logic [STAGE_W-1:0] log_h);
+    word_t result;
+    result = '0;
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        if ((log_h == STAGE_W'(k)) && (i >= (1 << k))) result[i] = word[i-(1<<k)];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic word_t lane_range(logic [STAGE_W-1:0] log_lo, logic [STAGE_W-1:0] log_hi);
+    word_t result;
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      result[i] = ((i >= (1 << log_lo)) && (i < (1 << log_hi))) ? '1 : '0;
+    end
+    return result;
+  endfunction
+
+  function automatic word_t widen(logic [PE_PER_PATH*LLR_CH_W-1:0] group);
+    word_t result;
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      result[i] = LLR_W'($signed(group[LLR_CH_W*i+:LLR_CH_W]));
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Read addresses, cycle of the handshake
+  // ===========================================================================
+  logic                   is_fg;
+  logic                   is_node;
+  logic                   is_root;
+  logic [BANK_ADDR_W-1:0] rd_addr_a;
+  logic [BANK_ADDR_W-1:0] rd_addr_b;
+  logic [      CHUNK_W:0] ch_group_a;
+  logic [      CHUNK_W:0] ch_group_b;
+  logic                   ch_swap;
+
+  assign is_fg   = (kind_i == DOP_F) || (kind_i == DOP_G);
+  assign is_node = (kind_i == DOP_NODE);
+  assign is_root = is_fg && (stage_i == STAGE_W'(n_log_i));
+
+  always_comb begin
+    rd_addr_a = '0;
+    rd_addr_b = '0;
+    if (is_fg && (stage_i > STAGE_W'(LOG_P))) begin
+      rd_addr_a = BANK_ADDR_W'((1 << (int'(stage_i) - 1 - LOG_P)) + chunk_i);
+      rd_addr_b = rd_addr_a;
+    end else if (is_node && (stage_i > STAGE_W'(LOG_P))) begin
+      rd_addr_a = BANK_ADDR_W'((1 << (int'(stage_i) - 1 - LOG_P)) + chunk_i);
+      rd_addr_b = BANK_ADDR_W'(chunk_i);
+    end
+  end
+
+  // The two halves of the root sit in banks of opposite group parity.
+  always_comb begin
+    ch_group_a = '0;
+    ch_group_b = '0;
+    if (stage_i > STAGE_W'(LOG_P)) begin
+      ch_group_a = (CHUNK_W + 1)'(chunk_i);
+      ch_group_b = (CHUNK_W + 1)'((1 << (int'(stage_i) - 1 - LOG_P)) + chunk_i);
+    end
+  end
+
+  assign ch_swap      = ^ch_group_a;
+  assign ch_re_o      = fire_i && is_root;
+  assign ch_addr_o[0] = CH_BANK_A_W'((ch_swap ? ch_group_b : ch_group_a) >> 1);
+  assign ch_addr_o[1] = CH_BANK_A_W'((ch_swap ? ch_group_a : ch_group_b) >> 1);
+
+  // ===========================================================================
+  // Pipeline control
+  // ===========================================================================
+  logic               s1_valid_q;
+  logic               s2_valid_q;
+  dop_e               s1_kind_q;
+  dop_e               s2_kind_q;
+  logic [STAGE_W-1:0] s1_stage_q;
+  logic [STAGE_W-1:0] s2_stage_q;
+  logic [CHUNK_W-1:0] s1_chunk_q;
+  logic [CHUNK_W-1:0] s2_chunk_q;
+  logic               s1_last_q;
+  logic               s2_last_q;
+  nk_e                s1_nk_q;
+  nk_e                s2_nk_q;
+  logic               s1_root_q;
+  logic               s1_swap_q;
+  logic [  MAX_L-1:0] active_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= fire_i && (is_fg || is_node);
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_kind_q  <= kind_i;
+    s1_stage_q <= stage_i;
+    s1_chunk_q <= chunk_i;
+    s1_last_q  <= last_i;
+    s1_nk_q    <= node_kind_i;
+    s1_root_q  <= is_root;
+    s1_swap_q  <= ch_swap;
+    s2_kind_q  <= s1_kind_q;
+    s2_stage_q <= s1_stage_q;
+    s2_chunk_q <= s1_chunk_q;
+    s2_last_q  <= s1_last_q;
+    s2_nk_q    <= s1_nk_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else if (fire_i && (kind_i == DOP_START)) begin
+      active_q <= active_i;
+    end
+  end
+
+  // ===========================================================================
+  // Half-banks of every path
+  // ===========================================================================
+  // Stage s keeps element i below 2^(s-1) at bank A index 2^(s-1)+i and the
+  // element 2^(s-1)+i at the same index of bank B. Stage 0 is bank A index 0.
+  word_t [      MAX_L-1:0] bank_a_rdata;
+  word_t [      MAX_L-1:0] bank_b_rdata;
+  word_t [      MAX_L-1:0] pe_out;
+  logic                    wr_a_en;
+  logic                    wr_b_en;
+  logic  [BANK_ADDR_W-1:0] wr_addr_a;
+  logic  [BANK_ADDR_W-1:0] wr_addr_b;
+  word_t                   wr_mask_a;
+  word_t                   wr_mask_b;
+  logic  [    STAGE_W-1:0] child;
+
+  assign child = s2_stage_q - 1'b1;
+
+  // write placement of an F or G result into the child stage
+  always_comb begin
+    wr_a_en   = 1'b0;
+    wr_b_en   = 1'b0;
+    wr_addr_a = '0;
+    wr_addr_b = '0;
+    wr_mask_a = '0;
+    wr_mask_b = '0;
+    if (s2_valid_q && ((s2_kind_q == DOP_F) || (s2_kind_q == DOP_G))) begin
+      if (child == '0) begin
+        wr_a_en      = 1'b1;
+        wr_mask_a[0] = '1;
+      end else if (child > STAGE_W'(LOG_P)) begin
+        if (s2_chunk_q >= CHUNK_W'(1 << (int'(child) - 1 - LOG_P))) begin
+          wr_b_en   = 1'b1;
+          wr_addr_b = BANK_ADDR_W'(s2_chunk_q);
+          wr_mask_b = '1;
+        end else begin
+          wr_a_en   = 1'b1;
+          wr_addr_a = BANK_ADDR_W'((1 << (int'(child) - 1 - LOG_P)) + s2_chunk_q);
+          wr_mask_a = '1;
+        end
+      end else begin
+        wr_a_en   = 1'b1;
+        wr_b_en   = 1'b1;
+        wr_mask_a = lane_range(child - 1'b1, child);
+        wr_mask_b = wr_mask_a;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < MAX_L; l++) begin : g_bank
+    word_t wdata_a;
+    word_t wdata_b;
+
+    assign wdata_a = ((child != '0) && (child <= STAGE_W'(LOG_P))) ? shift_up(
+        pe_out[l], child - 1'b1
+    ) : pe_out[l];
+    assign wdata_b = pe_out[l];
+
+    mrn_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(BANK_WORDS)
+    ) u_bank_a (
+        .clk_i  (clk_i),
+        .we_i   (wr_a_en && active_q[l]),
+        .waddr_i(wr_addr_a),
+        .wdata_i(wdata_a),
+        .wmask_i(wr_mask_a),
+        .re_i   (fire_i && !is_root),
+        .raddr_i(rd_addr_a),
+        .rdata_o(bank_a_rdata[l])
+    );
+
+    mrn_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(BANK_WORDS)
+    ) u_bank_b (
+        .clk_i  (clk_i),
+        .we_i   (wr_b_en && active_q[l]),
+        .waddr_i(wr_addr_b),
+        .wdata_i(wdata_b),
+        .wmask_i(wr_mask_b),
+        .re_i   (fire_i && !is_root),
+        .raddr_i(rd_addr_b),
+        .rdata_o(bank_b_rdata[l])
+    );
+  end
+
+  // ===========================================================================
+  // Operand alignment, S1
+  // ===========================================================================
+  word_t [  MAX_L-1:0] s2_a_q;
+  word_t [  MAX_L-1:0] s2_b_q;
+  word_t               ch_a;
+  word_t               ch_b;
+  logic  [STAGE_W-1:0] read_stage;
+  logic  [STAGE_W-1:0] half_log;
+
+  assign read_stage = (s1_stage_q >= STAGE_W'(NUM_STAGES)) ? STAGE_W'(NUM_STAGES - 1) : s1_stage_q;
+  assign half_log   = s1_stage_q - 1'b1;
+
+  always_comb begin
+    if (s1_stage_q > STAGE_W'(LOG_P)) begin
+      ch_a = widen(ch_data_i[s1_swap_q]);
+      ch_b = widen(ch_data_i[!s1_swap_q]);
+    end else begin
+      ch_a = widen(ch_data_i[0]);
+      ch_b = shift_down(ch_a, half_log);
+    end
+  end
+
+  for (genvar l = 0; l < MAX_L; l++) begin : g_align
+    word_t word_a;
+    word_t word_b;
+    word_t node_word;
+
+    assign word_a = bank_a_rdata[lane.llr_ptr[l][read_stage]];
+    assign word_b = bank_b_rdata[lane.llr_ptr[l][read_stage]];
+
+    always_comb begin
+      node_word = '0;
+      if (s1_stage_q == '0) begin
+        node_word[0] = word_a[0];
+      end else if (s1_stage_q > STAGE_W'(LOG_P)) begin
+        node_word = (s1_chunk_q >= CHUNK_W'(1 << (int'(s1_stage_q) - 1 - LOG_P))) ? word_b : word_a;
+      end else begin
+        node_word = shift_down(word_a, half_log);
+        for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+          if ((i >= (1 << half_log)) && (i < (1 << s1_stage_q))) node_word[i] = word_b[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (s1_kind_q == DOP_NODE) begin
+        s2_a_q[l] <= node_word;
+        s2_b_q[l] <= '0;
+      end else if (s1_root_q) begin
+        s2_a_q[l] <= ch_a;
+        s2_b_q[l] <= ch_b;
+      end else if (s1_stage_q > STAGE_W'(LOG_P)) begin
+        s2_a_q[l] <= word_a;
+        s2_b_q[l] <= word_b;
+      end else begin
+        s2_a_q[l] <= shift_down(word_a, half_log);
+        s2_b_q[l] <= shift_down(word_b, half_log);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Processing elements and node reduction, S2
+  // ===========================================================================
+  word_t             node_lanes;
+
+  // Paths run in lockstep, so the strobes of path 0 stand for every path.
+  // verilator lint_off UNUSEDSIGNAL
+  logic  [MAX_L-1:0] node_busy;
+  logic  [MAX_L-1:0] pen_valid;
+  logic  [MAX_L-1:0] dec_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      node_lanes[i] = (i < (1 << s2_stage_q)) ? '1 : '0;
+    end
+  end
+
+  for (genvar l = 0; l < MAX_L; l++) begin : g_pe
+    logic [PEN_W-1:0] pen;
+
+    always_comb begin
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        logic [LLR_W-1:0] a;
+        logic [LLR_W-1:0] b;
+        logic [LLR_W-2:0] mag_a;
+        logic [LLR_W-2:0] mag_b;
+        logic [LLR_W-2:0] mag_min;
+        a       = s2_a_q[l][i];
+        b       = s2_b_q[l][i];
+        mag_a   = mag8(a);
+        mag_b   = mag8(b);
+        mag_min = (mag_a < mag_b) ? mag_a : mag_b;
+        if (s2_kind_q == DOP_F) begin
+          pe_out[l][i] = (a[LLR_W-1] ^ b[LLR_W-1]) ? -{1'b0, mag_min} : {1'b0, mag_min};
+        end else if (bits.psum[l][i]) begin
+          pe_out[l][i] = sat8({b[LLR_W-1], b} - {a[LLR_W-1], a});
+        end else begin
+          pe_out[l][i] = sat8({b[LLR_W-1], b} + {a[LLR_W-1], a});
+        end
+      end
+    end
+
+    mrn_sc_node u_node (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (s2_valid_q && (s2_kind_q == DOP_NODE)),
+        .last_i     (s2_last_q),
+        .kind_i     (s2_nk_q),
+        .stage_i    (s2_stage_q),
+        .llr_i      (s2_a_q[l] & node_lanes),
+        .pc_bit_i   (bits.pc_bit[l]),
+        .busy_o     (node_busy[l]),
+        .pen_valid_o(pen_valid[l]),
+        .pen_o      (pen),
+        .dec_valid_o(dec_valid[l]),
+        .dec_bit_o  (bits.dec_bit[l])
+    );
+
+    assign lane.pen[l] = active_q[l] ? pen : '0;
+  end
+
+  assign lane.pen_valid = pen_valid[0];
+  assign bits.dec_valid = dec_valid[0];
+  assign idle_o         = !s1_valid_q && !s2_valid_q && !node_busy[0];
+
+endmodule
