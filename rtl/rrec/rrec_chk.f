@@ -1,0 +1,2 @@
+rtl/rrec/mrn_rrec_chk.sv
+rtl/rrec/mrn_rrec_bind.sv
