@@ -51,6 +51,7 @@ include dv/unit/rrec/unit.mk
 include dv/unit/engine/unit.mk
 include dv/tb/tb.mk
 include dv/model/model.mk
+include dv/mutants/mutants.mk
 
 test: test-units test-top test-py
 

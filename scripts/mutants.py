@@ -100,7 +100,7 @@ def draw(units, test_of):
         pool = candidates(unit)
         keyed = {f"{p}:{n}": (p, n, t, pat, rep, k) for p, n, t, pat, rep, k in pool}
         order = shuf(list(keyed))
-        want_control = 2 if (len(rows) // PER_UNIT + index) % 2 == 0 else 1
+        want_control = 2 if index % 2 == 0 else 1
         picked = [keyed[k] for k in order if keyed[k][5] == "control"][:want_control]
         picked += [keyed[k] for k in order if keyed[k][5] == "data"][:PER_UNIT - len(picked)]
         for path, number, text, pattern, replacement, kind in picked:

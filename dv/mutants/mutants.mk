@@ -1,0 +1,30 @@
+# ==============================================================================
+# mutants.mk
+# One-seed unit runs that the mutant script applies to patched copies
+# ==============================================================================
+
+MUT_BUILD := $(BUILD_DIR)/mut
+MUT_MODEL := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
+MUT_CASES := $(MUT_BUILD)/construction.lst
+
+# name, file list, model sources, top, run arguments, pass marker
+define mut_test
+.PHONY: mut-$(1) mut-$(1)-build
+mut-$(1)-build:
+	@mkdir -p $(MUT_BUILD)
+	@TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_ELAB) +define+MRN_BUILD_LARGE -f $(2) $(3) \
+	  --top $(4) > $(MUT_BUILD)/$(1)_elab.log 2>&1
+mut-$(1):
+	@mkdir -p $(MUT_BUILD)
+	@ls dv/tests/cases/construction_*.txt > $(MUT_CASES)
+	@TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_RUN) +define+MRN_BUILD_LARGE -f $(2) $(3) --top $(4) $(5) \
+	  $(SIM_SEED) 1 > $(MUT_BUILD)/$(1).log 2>&1 && grep -q "$(6)" $(MUT_BUILD)/$(1).log
+endef
+
+$(eval $(call mut_test,csr,dv/unit/csr/tb.f,,tb_csrcpl,,csr tb: done))
+$(eval $(call mut_test,sched,dv/unit/sched/tb.f,,tb,+seed=1,^1 passed, 0 failed))
+$(eval $(call mut_test,dma,dv/unit/dma/tb.f,,tb,,dma tb: done))
+$(eval $(call mut_test,cons,dv/unit/cons/cons_tb.f,$(MUT_MODEL),tb,+CASES=$(abspath $(MUT_CASES)),PASS tb_cons))
+$(eval $(call mut_test,enc,dv/unit/cons/enc_tb.f,$(MUT_MODEL),tb_enc,,PASS tb_enc))
+$(eval $(call mut_test,rrec,dv/unit/rrec/tb_rrec.f,$(MUT_MODEL),tb_rrec,,PASS tb_rrec))
+$(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine))
