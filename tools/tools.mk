@@ -10,3 +10,6 @@ SIM_RAND_INIT  = --two-state=random:$(1) --two-state-module $(2)
 
 # synthesis read-in check with the chip rules
 ELAB_RUN       = gatesyn lint --rules chip --no-latches
+
+# simulator: compile and elaborate only
+SIM_ELAB       = poppy elab
