@@ -1,0 +1,23 @@
+// =============================================================================
+// mrn_tb_apb_if.sv
+// Testbench APB4 signal bundle
+// =============================================================================
+
+interface mrn_tb_apb_if (
+  input logic        clk,
+  input int unsigned cycle
+);
+  logic        rst_n;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic [3:0]  irq;
+  logic        irq_err;
+endinterface

@@ -1,0 +1,758 @@
+// =============================================================================
+// mrn_tb_env_pkg.sv
+// Top-level scoreboard, coverage and environment
+// =============================================================================
+
+package mrn_tb_env_pkg;
+  import mrn_cfg_pkg::*;
+  import mrn_tb_pkg::*;
+
+`include "mrn_model_dpi.svh"
+
+  // ===========================================================================
+  // Memory layout
+  // ===========================================================================
+  localparam bit [31:0] SQ_REGION   = 32'h1000_0000;
+  localparam bit [31:0] CQ_REGION   = 32'h1100_0000;
+  localparam bit [31:0] DATA_REGION = 32'h2000_0000;
+  localparam bit [31:0] COMB_REGION = 32'h4000_0000;
+  localparam bit [31:0] RING_STRIDE = 32'h0001_0000;
+
+  // ===========================================================================
+  // Coverage of the test plan
+  // ===========================================================================
+  class mrn_tb_cov;
+    int op;
+    int status;
+    int rm_mode;
+    int list_log2;
+    int queue;
+    int bad_rule;
+    int err_kind;
+
+    covergroup cg_job;
+      cp_op: coverpoint op {
+        bins enc_dci = {OP_ENC_DCI};
+        bins enc_bch = {OP_ENC_BCH};
+        bins enc_uci = {OP_ENC_UCI};
+        bins dec_uci = {OP_DEC_UCI};
+        bins dec_dci = {OP_DEC_DCI};
+        bins invalid = default;
+      }
+      cp_status: coverpoint status {
+        bins ok       = {ST_OK};
+        bins crc_fail = {ST_CRC_FAIL};
+        bins aborted  = {ST_ABORTED};
+        bins bad_desc = {ST_BAD_DESC};
+        bins axi_err  = {ST_AXI_ERR};
+      }
+      cp_rm: coverpoint rm_mode {
+        bins repeat_mode = {RM_REPEAT};
+        bins puncture    = {RM_PUNCT};
+        bins shorten     = {RM_SHORTEN};
+      }
+      cp_list: coverpoint list_log2 {
+        bins l1 = {0};
+        bins l2 = {1};
+        bins l4 = {2};
+        bins l8 = {3};
+      }
+      cp_queue: coverpoint queue {
+        bins q[] = {[0:15]};
+      }
+      cp_bad: coverpoint bad_rule {
+        bins rule[] = {[1:8]};
+      }
+      cp_err: coverpoint err_kind {
+        bins desc_read = {1};
+        bins data_read = {2};
+        bins data_write = {3};
+        bins cpl_write = {4};
+      }
+      x_op_rm: cross cp_op, cp_rm;
+      x_op_status: cross cp_op, cp_status;
+    endgroup
+
+    function new();
+      cg_job = new();
+    endfunction
+
+    function void sample_job(mrn_tb_job job, int status, int list_log2);
+      this.op        = job.op;
+      this.status    = status;
+      this.rm_mode   = op_valid(job.op) && limits_ok(job.op, job.a_len, job.e_len) ?
+                       rm_mode_of(job.op, job.a_len, job.e_len) : -1;
+      this.list_log2 = op_decode(job.op) ? list_log2 : -1;
+      this.queue     = job.q;
+      this.bad_rule  = job.exp_bad_rule;
+      this.err_kind  = job.desc_err ? 1 : (job.exp_axi_err ? (op_decode(job.op) ? 2 : 3) : 0);
+      cg_job.sample();
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  typedef struct {
+    int unsigned cycle;
+    bit [15:0]   ctx;
+    bit [15:0]   gen;
+  } commit_t;
+
+  typedef struct {
+    int q;
+    int idx;
+  } fetch_t;
+
+  typedef struct {
+    bit        valid;
+    int        slot;
+    int        op;
+    int        a_len;
+    int        e_len;
+    byte       data[0:1023];
+  } comb_state_t;
+
+  class mrn_tb_sb extends mrn_tb_listener;
+    mrn_tb_axi_mem memory;
+    mrn_tb_cov     cov;
+
+    // queue state
+    bit [31:0]   sq_base[16];
+    bit [31:0]   cq_base[16];
+    int          ring_log2[16];
+    mrn_tb_job   jobs[16][int];
+    int          fetch_next[16];
+    int          cpl_next[16];
+    int unsigned cpl_b_cycle[16][$];
+    bit          record_open[16];
+    bit [15:0]   shadow[16];
+    commit_t     commits[16][$];
+    fetch_t      desc_fifo[$];
+    mrn_tb_job   all_jobs[$];
+    bit [31:0]   comb_base;
+    comb_state_t comb[64];
+
+    // counters
+    int unsigned records;
+    int unsigned records_by_status[8];
+    int unsigned decodes_ok;
+    int unsigned encodes_ok;
+    int unsigned first_record_cycle[16];
+
+    function new(mrn_tb_axi_mem memory);
+      this.memory = memory;
+      cov = new();
+      reset();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reset drops every pending job, because nothing survives a reset of the block.
+    // -------------------------------------------------------------------------
+    function void reset();
+      foreach (all_jobs[i]) if (all_jobs[i].done_count == 0) all_jobs[i].no_record = 1;
+      for (int q = 0; q < 16; q++) begin
+        jobs[q].delete();
+        sq_base[q]   = '0;
+        cq_base[q]   = '0;
+        ring_log2[q] = 0;
+        fetch_next[q] = 0;
+        cpl_next[q]  = 0;
+        cpl_b_cycle[q].delete();
+        record_open[q] = 0;
+        shadow[q]    = '0;
+        commits[q].delete();
+      end
+      desc_fifo.delete();
+      comb_base = '0;
+      foreach (comb[b]) comb[b].valid = 0;
+    endfunction
+
+    function void set_ring(int q, bit [31:0] sq, bit [31:0] cq, int log2_size);
+      sq_base[q]   = sq;
+      cq_base[q]   = cq;
+      ring_log2[q] = log2_size;
+      fetch_next[q] = 0;
+      cpl_next[q]   = 0;
+    endfunction
+
+    function void add_job(mrn_tb_job job);
+      jobs[job.q][job.idx] = job;
+      all_jobs.push_back(job);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Context and generation history from the APB writes
+    // -------------------------------------------------------------------------
+    virtual function void on_apb_write(bit [11:0] addr, bit [31:0] data, bit err,
+                                       int unsigned cycle);
+      int q;
+      bit [11:0] offset;
+      if (addr == REG_COMB_BASE) comb_base = {data[31:4], 4'h0};
+      if (addr < QREG_BASE || addr >= QREG_BASE + QREG_STRIDE * 16) return;
+      q      = (addr - QREG_BASE) / QREG_STRIDE;
+      offset = (addr - QREG_BASE) % QREG_STRIDE;
+      if (q >= NUM_QUEUES) return;
+      if (offset == Q_SHADOW_CTX) shadow[q] = data[15:0];
+      if (offset == Q_CMD && data[0]) begin
+        commit_t entry;
+        entry.cycle = cycle;
+        entry.ctx   = shadow[q];
+        entry.gen   = (commits[q].size() > 0) ? commits[q][$].gen + 16'd1 : 16'd1;
+        commits[q].push_back(entry);
+      end
+    endfunction
+
+    function void captured(int q, int unsigned cycle, output bit [15:0] ctx,
+                           output bit [15:0] gen);
+      ctx = '0;
+      gen = '0;
+      for (int i = 0; i < commits[q].size(); i++) begin
+        if (commits[q][i].cycle > cycle) break;
+        ctx = commits[q][i].ctx;
+        gen = commits[q][i].gen;
+      end
+    endfunction
+
+    function bit [15:0] current_gen(int q);
+      return (commits[q].size() > 0) ? commits[q][$].gen : 16'd0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Descriptor fetch and capture
+    // -------------------------------------------------------------------------
+    function int queue_of_sq(bit [31:0] addr);
+      for (int q = 0; q < NUM_QUEUES; q++)
+        if (ring_log2[q] > 0 && addr >= sq_base[q] && addr < sq_base[q] + 32 * (1 << ring_log2[q]))
+          return q;
+      return -1;
+    endfunction
+
+    virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      fetch_t fetch;
+      int     slot;
+      if (id != 0) return;
+      fetch.q = queue_of_sq(addr);
+      if (fetch.q < 0) begin
+        tb_error($sformatf("descriptor read at 0x%08h is in no submission ring", addr));
+        fetch.idx = -1;
+        desc_fifo.push_back(fetch);
+        return;
+      end
+      slot = (addr - sq_base[fetch.q]) / 32;
+      if (addr[4:0] != 0 || beats != 2)
+        tb_error($sformatf("descriptor read 0x%08h of %0d beats is not one descriptor", addr,
+                           beats));
+      if (slot != fetch_next[fetch.q] % (1 << ring_log2[fetch.q]))
+        tb_error($sformatf("q%0d fetched slot %0d, expected index %0d", fetch.q, slot,
+                           fetch_next[fetch.q]));
+      fetch.idx = fetch_next[fetch.q];
+      if (!jobs[fetch.q].exists(fetch.idx))
+        tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
+                           fetch.idx));
+      fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
+      desc_fifo.push_back(fetch);
+    endfunction
+
+    virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                                    int unsigned cycle);
+      fetch_t    fetch;
+      mrn_tb_job job;
+      if (id != 0) return;
+      if (desc_fifo.size() == 0) begin
+        tb_error("descriptor read data without a request");
+        return;
+      end
+      fetch = desc_fifo.pop_front();
+      if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) return;
+      job = jobs[fetch.q][fetch.idx];
+      job.fetched       = 1;
+      job.capture_cycle = cycle;
+      job.desc_err      = (resp != RESP_OKAY);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Record ordering against data writes
+    // -------------------------------------------------------------------------
+    function int queue_of_cq(bit [31:0] addr);
+      for (int q = 0; q < NUM_QUEUES; q++)
+        if (ring_log2[q] > 0 && addr >= cq_base[q] && addr < cq_base[q] + 16 * (1 << ring_log2[q]))
+          return q;
+      return -1;
+    endfunction
+
+    virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      int        q;
+      int        slot;
+      mrn_tb_job job;
+      if (id != 0) return;
+      q = queue_of_cq(addr);
+      if (q < 0) begin
+        tb_error($sformatf("record write at 0x%08h is in no completion ring", addr));
+        return;
+      end
+      slot = (addr - cq_base[q]) / 16;
+      if (!jobs[q].exists(cpl_next[q]) || slot != cpl_next[q] % (1 << ring_log2[q])) begin
+        tb_error($sformatf("q%0d record written to slot %0d, expected index %0d", q, slot,
+                           cpl_next[q]));
+        return;
+      end
+      if (record_open[q]) tb_error($sformatf("q%0d second record write before the first's response", q));
+      record_open[q] = 1;
+      job = jobs[q][cpl_next[q]];
+      foreach (memory.wr_open[i]) begin
+        bit [31:0] lo = memory.wr_open[i].addr;
+        bit [31:0] hi = lo + 16 * memory.wr_open[i].beats - 1;
+        if (memory.wr_open[i].id != 0 && lo <= job.out_addr + job.out_bytes() - 1 &&
+            hi >= job.out_addr)
+          tb_error($sformatf("%s: record written before its data write has its response",
+                             job.name()));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Record check at its write response
+    // -------------------------------------------------------------------------
+    virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                               int unsigned cycle);
+      int        q;
+      mrn_tb_job job;
+      if (id != 0) return;
+      q = queue_of_cq(addr);
+      if (q >= 0) record_open[q] = 0;
+      if (resp != RESP_OKAY || q < 0 || !jobs[q].exists(cpl_next[q])) return;
+      job = jobs[q][cpl_next[q]];
+      check_record(job, addr);
+      cpl_next[q] = (cpl_next[q] + 1) % 128;
+      cpl_b_cycle[q].push_back(cycle);
+    endfunction
+
+    function bit [15:0] list_ok(bit [15:0] ctx);
+      return (1 << ctx[2:1]) <= MAX_L;
+    endfunction
+
+    function int bad_rule(mrn_tb_job job);
+      bit [15:0] ctx = job.cap_ctx;
+      if (!op_valid(job.op)) return 1;
+      if (op_decode(job.op) != ctx[0]) return 2;
+      if (job.exp_bad_rule == 3) return 3;
+      if (job.out_addr[3:0] != 0) return 4;
+      if (op_decode(job.op) && !list_ok(ctx)) return 5;
+      if (op_decode(job.op) && ctx[6] && job.comb_buf >= NUM_COMB_BUFS) return 6;
+      if (!limits_ok(job.op, job.a_len, job.e_len)) return 7;
+      if (op_decode(job.op) && ctx[6] && !job.comb_first && comb[job.comb_buf].valid &&
+          (comb[job.comb_buf].op != job.op || comb[job.comb_buf].a_len != job.a_len ||
+           comb[job.comb_buf].e_len != job.e_len))
+        return 8;
+      return 0;
+    endfunction
+
+    function void check_bytes(mrn_tb_job job, string what, bit [31:0] addr,
+                              input byte unsigned expected[0:1023], int bytes);
+      int bad = 0;
+      for (int i = 0; i < bytes; i++) begin
+        bit [7:0] seen = memory.peek(addr + i);
+        if (seen != expected[i]) begin
+          if (bad < 4)
+            tb_error($sformatf("%s: %s byte %0d expected 0x%02h seen 0x%02h", job.name(), what,
+                               i, expected[i], seen));
+          bad++;
+        end
+      end
+      if (bad > 4) tb_error($sformatf("%s: %s has %0d wrong bytes", job.name(), what, bad));
+    endfunction
+
+    function void check_record(mrn_tb_job job, bit [31:0] addr);
+      bit [31:0]    word[4];
+      int           status;
+      int           exp_status;
+      int           exp_metric = 0;
+      int           rule;
+      bit [15:0]    exp_tag = job.tag;
+      byte unsigned expected[0:1023];
+      byte          comb_in[0:1023];
+      byte          comb_out[0:1023];
+      int           comb_mode = 0;
+      int           list_log2;
+
+      // A commit up to two cycles after the capture cycle is known only now.
+      if (job.fetched) captured(job.q, job.capture_cycle + 2, job.cap_ctx, job.cap_gen);
+      for (int w = 0; w < 4; w++) word[w] = memory.peek32(addr + 4 * w);
+      status = word[0][18:16];
+      job.done_count++;
+      job.status_seen = status;
+      job.cycles_seen = word[2];
+      job.metric_seen = word[1][31:16];
+      records++;
+      records_by_status[status]++;
+      if (first_record_cycle[job.q] == 0) first_record_cycle[job.q] = memory.vif.cycle;
+
+      if (job.done_count > 1) tb_error($sformatf("%s: second record", job.name()));
+      if (job.no_record) tb_error($sformatf("%s: record for a job dropped by reset", job.name()));
+      if (!job.fetched && !(status == ST_ABORTED))
+        tb_error($sformatf("%s: record without a descriptor fetch", job.name()));
+
+      // expected status
+      list_log2 = job.cap_ctx[2:1];
+      rule      = job.desc_err ? 0 : bad_rule(job);
+      if (job.must_abort || (job.abort_ok && status == ST_ABORTED)) exp_status = ST_ABORTED;
+      else if (job.desc_err) begin
+        exp_status = ST_AXI_ERR;
+        exp_tag    = '0;
+      end else if (rule != 0) exp_status = ST_BAD_DESC;
+      else if (job.exp_axi_err) exp_status = ST_AXI_ERR;
+      else if (!op_decode(job.op)) begin
+        exp_status = ST_OK;
+        mrn_model_encode(job.op, job.a_len, job.e_len, job.enc_rnti, job.payload, expected);
+        check_bytes(job, "codeword", job.out_addr, expected, job.out_bytes());
+      end else begin
+        if (job.cap_ctx[6]) begin
+          comb_state_t state = comb[job.comb_buf];
+          comb_mode = (job.comb_first || !state.valid) ? 1 : 2;
+          comb_in   = state.data;
+        end
+        exp_status = mrn_model_decode(job.op, job.a_len, job.e_len, job.rnti, list_log2,
+                                      PE_PER_PATH, job.cap_ctx[5:3], job.llr, comb_mode,
+                                      comb_in, comb_out, exp_metric, expected);
+        check_bytes(job, "payload", job.out_addr, expected, job.out_bytes());
+      end
+      if (exp_status == ST_BAD_DESC) job.exp_bad_rule = rule;
+      if (exp_status == ST_ABORTED && !op_decode(job.op)) exp_metric = 0;
+
+      // combining state and write-back
+      if (comb_mode != 0 && exp_status inside {ST_OK, ST_CRC_FAIL}) begin
+        int n_len = 1 << n_log_of(job.op, job.a_len, job.e_len);
+        int slot  = comb[job.comb_buf].slot;
+        if (!job.comb_last) begin
+          bit [31:0] other = comb_base + 2048 * job.comb_buf + 1024 * (1 - slot);
+          byte unsigned wb[0:1023];
+          foreach (wb[i]) wb[i] = comb_out[i];
+          check_bytes(job, "combining write-back", other, wb, n_len);
+        end
+        comb[job.comb_buf].slot  = 1 - slot;
+        comb[job.comb_buf].valid = !job.comb_last;
+        comb[job.comb_buf].op    = job.op;
+        comb[job.comb_buf].a_len = job.a_len;
+        comb[job.comb_buf].e_len = job.e_len;
+        comb[job.comb_buf].data  = comb_out;
+      end else if (comb_mode != 0 && job.comb_first) begin
+        comb[job.comb_buf].valid = 0;
+      end
+
+      // fields
+      if (status != exp_status)
+        tb_error($sformatf("%s: status expected %0d seen %0d", job.name(), exp_status, status));
+      if (word[0][15:0] != exp_tag)
+        tb_error($sformatf("%s: tag expected 0x%04h seen 0x%04h", job.name(), exp_tag,
+                           word[0][15:0]));
+      if (word[0][23:20] != job.q[3:0])
+        tb_error($sformatf("%s: queue field %0d", job.name(), word[0][23:20]));
+      if (word[0][30:24] != job.idx[6:0])
+        tb_error($sformatf("%s: index field %0d", job.name(), word[0][30:24]));
+      if (status == exp_status && status != ST_ABORTED && job.fetched && word[1][15:0] != job.cap_gen)
+        tb_error($sformatf("%s: generation expected %0d seen %0d (capture cycle %0d)",
+                           job.name(), job.cap_gen, word[1][15:0], job.capture_cycle));
+      if (status == exp_status && status inside {ST_OK, ST_CRC_FAIL} &&
+          word[1][31:16] != exp_metric[15:0])
+        tb_error($sformatf("%s: metric expected %0d seen %0d", job.name(), exp_metric,
+                           word[1][31:16]));
+      if (status inside {ST_OK, ST_CRC_FAIL} && (word[2] == 0 || word[2] > 200000))
+        tb_error($sformatf("%s: implausible cycle count %0d", job.name(), word[2]));
+      if (word[3] != 0) tb_error($sformatf("%s: record word 3 is 0x%08h", job.name(), word[3]));
+
+      // untouched output after BAD_DESC
+      if (status == ST_BAD_DESC && exp_status == ST_BAD_DESC) begin
+        for (int i = 0; i < job.out_bytes(); i++)
+          if (memory.peek(job.out_addr + i) != 8'hEE) begin
+            tb_error($sformatf("%s: BAD_DESC job wrote its output", job.name()));
+            break;
+          end
+      end
+
+      if (status == ST_OK && !op_decode(job.op)) encodes_ok++;
+      if (status inside {ST_OK, ST_CRC_FAIL} && op_decode(job.op)) decodes_ok++;
+      cov.sample_job(job, status, list_log2);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // CQ_PROD read at cycle c may count records with a response before c
+    // -------------------------------------------------------------------------
+    function void check_cq_prod(int q, bit [6:0] cq_prod, bit [6:0] cq_cons, int unsigned cycle);
+      int written = 0;
+      int shown   = (cq_prod - cq_cons) % 128;
+      int pending = (cpl_next[q] - cq_cons) % 128;
+      for (int i = 0; i < cpl_b_cycle[q].size(); i++) if (cpl_b_cycle[q][i] >= cycle) written++;
+      if (shown > pending - written)
+        tb_error($sformatf("q%0d CQ_PROD %0d passes a slot without a written record (next %0d)",
+                           q, cq_prod, cpl_next[q]));
+    endfunction
+
+    function void trim_b_cycles(int unsigned cycle);
+      for (int q = 0; q < 16; q++)
+        while (cpl_b_cycle[q].size() > 0 && cpl_b_cycle[q][0] + 8 < cycle)
+          void'(cpl_b_cycle[q].pop_front());
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // End of test
+    // -------------------------------------------------------------------------
+    function int pending();
+      int count = 0;
+      foreach (all_jobs[i]) if (all_jobs[i].done_count == 0 && !all_jobs[i].no_record) count++;
+      return count;
+    endfunction
+
+    function void final_check();
+      int missing = 0;
+      foreach (all_jobs[i]) begin
+        if (all_jobs[i].done_count == 0 && !all_jobs[i].no_record) begin
+          if (missing < 5)
+            tb_error($sformatf("%s: no record (%s)", all_jobs[i].name(), all_jobs[i].fetched ?
+                               $sformatf("descriptor read at cycle %0d", all_jobs[i].capture_cycle) :
+                               "descriptor never read"));
+          missing++;
+        end
+      end
+      if (missing > 0) tb_error($sformatf("%0d accepted jobs without a record", missing));
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Environment and firmware helpers
+  // ===========================================================================
+  class mrn_tb_env;
+    virtual mrn_tb_apb_if apb_vif;
+    virtual mrn_tb_axi_if axi_vif;
+    mrn_tb_apb     apb;
+    mrn_tb_axi_mem axi;
+    mrn_tb_sb      sb;
+    mrn_tb_jobgen  gen;
+
+    bit [31:0] data_next = DATA_REGION;
+    int        sq_prod[16];
+    int        cq_cons[16];
+    bit        queue_on[16];
+    bit        poll_on;
+    int        poll_gap = 40;
+
+    function new(virtual mrn_tb_apb_if apb_vif, virtual mrn_tb_axi_if axi_vif);
+      this.apb_vif = apb_vif;
+      this.axi_vif = axi_vif;
+      apb = new(apb_vif);
+      axi = new(axi_vif);
+      sb  = new(axi);
+      gen = new();
+      apb.listener = sb;
+      axi.listener = sb;
+      axi.check_windows = 1;
+    endfunction
+
+    task start();
+      apb.idle();
+      axi.run();
+      fork
+        poller();
+      join_none
+    endtask
+
+    task clocks(int count);
+      repeat (count) @(posedge apb_vif.clk);
+    endtask
+
+    function void forget_queues();
+      foreach (queue_on[q]) begin
+        queue_on[q] = 0;
+        sq_prod[q]  = 0;
+        cq_cons[q]  = 0;
+      end
+      sb.reset();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Queue setup
+    // -------------------------------------------------------------------------
+    task setup_queue(int q, int log2_size, bit [15:0] ctx);
+      bit [31:0] sq = SQ_REGION + RING_STRIDE * q;
+      bit [31:0] cq = CQ_REGION + RING_STRIDE * q;
+      apb.qwrite(q, Q_SQ_BASE, sq);
+      apb.qwrite(q, Q_CQ_BASE, cq);
+      apb.qwrite(q, Q_RING_SIZE, log2_size);
+      sb.set_ring(q, sq, cq, log2_size);
+      axi.allow_write(cq, 16 * (1 << log2_size));
+      axi.fill(cq, 16 * (1 << log2_size), 8'h00);
+      sq_prod[q]  = 0;
+      cq_cons[q]  = 0;
+      queue_on[q] = 1;
+      commit(q, ctx);
+    endtask
+
+    task commit(int q, bit [15:0] ctx);
+      apb.qwrite(q, Q_SHADOW_CTX, ctx);
+      apb.qwrite(q, Q_CMD, CMD_COMMIT);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Buffers and submission
+    // -------------------------------------------------------------------------
+    function bit [31:0] alloc(int bytes);
+      bit [31:0] addr = data_next;
+      data_next = data_next + ((bytes + 64 + 15) & ~32'd15);
+      return addr;
+    endfunction
+
+    function void place_job(mrn_tb_job job);
+      int        offset = (job.in_offset >= 0) ? job.in_offset : $urandom_range(15, 0);
+      bit [31:0] buffer = alloc(job.in_bytes() + 16);
+      job.in_addr  = buffer + offset;
+      job.out_addr = alloc(job.out_bytes() + 16);
+      if (job.misalign_out) job.out_addr += 4;
+      for (int i = 0; i < job.in_bytes(); i++)
+        axi.poke(job.in_addr + i, op_decode(job.op) ? job.llr[i] : job.payload[i]);
+      axi.fill(job.out_addr, ((job.out_bytes() + 15) & ~15) + 16, 8'hEE);
+      axi.allow_write(job.out_addr, job.out_bytes());
+    endfunction
+
+    function int ring_size(int q);
+      return 1 << sb.ring_log2[q];
+    endfunction
+
+    // Waits for a free slot and writes the descriptor without ringing the doorbell.
+    task queue_job(mrn_tb_job job);
+      bit [7:0]  bytes[32];
+      int        slot;
+      int unsigned waited = 0;
+      while ((sq_prod[job.q] - cq_cons[job.q] + 128) % 128 >= ring_size(job.q)) begin
+        clocks(10);
+        waited += 10;
+        if (waited > 400000) begin
+          tb_error($sformatf("q%0d ring stays full", job.q));
+          return;
+        end
+      end
+      job.idx = sq_prod[job.q];
+      place_job(job);
+      job.descriptor(bytes);
+      slot = job.idx % ring_size(job.q);
+      for (int i = 0; i < 32; i++) axi.poke(sb.sq_base[job.q] + 32 * slot + i, bytes[i]);
+      sb.add_job(job);
+      sq_prod[job.q] = (sq_prod[job.q] + 1) % 128;
+    endtask
+
+    task doorbell(int q);
+      apb.qwrite(q, Q_SQ_PROD, sq_prod[q]);
+    endtask
+
+    task submit(mrn_tb_job job);
+      queue_job(job);
+      doorbell(job.q);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Decode inputs from the model's encoder
+    // -------------------------------------------------------------------------
+    function void make_llrs(mrn_tb_job job, real es_n0_db = 99.0, int magnitude = 20,
+                            real scale = 2.0, int zeros = 0);
+      byte unsigned codeword[0:1023];
+      int enc_op = (job.op == OP_DEC_DCI) ? OP_ENC_DCI : OP_ENC_UCI;
+      if (!limits_ok(job.op, job.a_len, job.e_len)) begin
+        foreach (job.llr[i]) job.llr[i] = byte'($urandom);
+        return;
+      end
+      mrn_model_encode(enc_op, job.a_len, job.e_len, job.enc_rnti, job.payload, codeword);
+      foreach (job.llr[i]) job.llr[i] = 0;
+      if (es_n0_db >= 90.0) mrn_tb_llr_src::noiseless(codeword, job.e_len, magnitude, job.llr);
+      else mrn_tb_llr_src::awgn(codeword, job.e_len, es_n0_db, scale, job.llr);
+      if (zeros > 0) mrn_tb_llr_src::plant_zeros(job.e_len, zeros, job.llr);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Completion consumer
+    // -------------------------------------------------------------------------
+    task consume(int q);
+      bit [31:0] value;
+      int unsigned cycle;
+      apb.qread(q, Q_CQ_PROD, value);
+      cycle = apb.last_cycle;
+      clocks(1);
+      sb.check_cq_prod(q, value[6:0], cq_cons[q][6:0], cycle);
+      if (value[6:0] != cq_cons[q][6:0]) begin
+        apb.qwrite(q, Q_CQ_CONS, value[6:0]);
+        cq_cons[q] = value[6:0];
+      end
+    endtask
+
+    task poller();
+      forever begin
+        clocks(poll_gap);
+        if (!poll_on || apb_vif.rst_n !== 1'b1) continue;
+        for (int q = 0; q < NUM_QUEUES; q++) if (queue_on[q] && poll_on) consume(q);
+        sb.trim_b_cycles(apb_vif.cycle);
+      end
+    endtask
+
+    task wait_done(int unsigned max_cycles);
+      int unsigned waited = 0;
+      while (sb.pending() > 0 && waited < max_cycles) begin
+        clocks(50);
+        waited += 50;
+      end
+      if (sb.pending() > 0)
+        tb_error($sformatf("%0d jobs still without a record after %0d cycles", sb.pending(),
+                           max_cycles));
+      clocks(4 * poll_gap + 100);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Error log
+    // -------------------------------------------------------------------------
+    task pop_log(output int code, output int q, output int info, output bit [31:0] addr,
+                 output int held);
+      bit [31:0] value;
+      apb.read(REG_LOG_STATUS, value);
+      held = value[3:0];
+      code = 0;
+      q    = 0;
+      info = 0;
+      addr = '0;
+      if (held == 0) return;
+      apb.read(REG_LOG_INFO, value);
+      code = value[3:0];
+      q    = value[7:4];
+      info = value[31:16];
+      apb.read(REG_LOG_ADDR, addr);
+      apb.write(REG_LOG_POP, 32'h1);
+    endtask
+
+    task expect_log(int exp_code, string what);
+      int        code;
+      int        q;
+      int        info;
+      bit [31:0] addr;
+      int        held;
+      bit        found = 0;
+      for (int i = 0; i < 8; i++) begin
+        pop_log(code, q, info, addr, held);
+        if (held == 0) break;
+        if (code == exp_code) begin
+          found = 1;
+          break;
+        end
+      end
+      if (!found) tb_error($sformatf("%s: no error log entry with code %0d", what, exp_code));
+    endtask
+
+    task clear_log();
+      int        code;
+      int        q;
+      int        info;
+      bit [31:0] addr;
+      int        held;
+      for (int i = 0; i < 9; i++) begin
+        pop_log(code, q, info, addr, held);
+        if (held == 0) break;
+      end
+      apb.write(REG_LOG_STATUS, 32'h100);
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,107 @@
+# ==============================================================================
+# tb.mk
+# Top-level tests on both builds, simulator and Verilator
+# ==============================================================================
+
+TB_BUILD      := build/tb
+TB_FILES      := dv/tb/tb.f
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
+TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
+TB_KNOWN      := dv/tests/known_issues.txt
+TB_SEED       ?= 1
+TB_TIMEOUT    ?= 1800
+TB_BUILDS     ?= large small
+TB_SIMS       ?= sim vlt
+TB_RTL        ?= rtl/mrn_%.f
+
+TB_TESTS      := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
+                 axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \
+                 unaligned outstanding reset_mid random_mix rand_init throughput occupancy \
+                 dec_list comb_chain abort eng_offline
+
+TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                 --x-assign unique --x-initial unique --top-module tb_top \
+                 -CFLAGS "-std=c++17 -O1" -j 4
+TB_VLT_COV    ?=
+
+TB_RESULTS    := $(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),$(foreach t,$(TB_TESTS),\
+                   $(TB_BUILD)/$(b)/$(s)/$(t).res)))
+
+.PHONY: test-top tb-selftest tb-force coverage-top
+
+# ------------------------------------------------------------------------------
+# Summary line, where known issues are run and reported but do not fail the target
+# ------------------------------------------------------------------------------
+test-top: $(TB_RESULTS)
+	@passed=0; failed=0; blocking=0; \
+	for res in $(TB_RESULTS); do \
+	  test=$$(basename $$res .res); \
+	  if grep -q '^PASS' $$res; then passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if grep -q "^$$test:" $(TB_KNOWN); then echo "known issue: $$res"; \
+	    else echo "FAILED: $$res"; blocking=$$((blocking + 1)); fi; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$blocking -eq 0
+
+tb-force:
+
+# ------------------------------------------------------------------------------
+# Simulator runs, one per build and test
+# ------------------------------------------------------------------------------
+define TB_SIM_RULE
+$(TB_BUILD)/$(1)/sim/%.res: tb-force
+	@mkdir -p $$(@D)
+	@if timeout $(TB_TIMEOUT) $(SIM_RUN) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_FILES) $(TB_MODEL) \
+	    --top tb_top $(SIM_SEED) $(TB_SEED) +SEED=$(TB_SEED) +TEST=$$* \
+	    $$(if $$(filter rand_init,$$*),$$(call SIM_RAND_INIT,$(TB_SEED),mrn_top)) \
+	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log; \
+	 then echo PASS > $$@; else echo FAIL > $$@; fi
+	@echo "$(1) sim $$*: $$$$(cat $$@)"
+
+# A failed Verilator build leaves no binary, so every run of that build fails.
+$(TB_BUILD)/$(1)/vlt/Vtb_top: $(TB_SOURCES) $(TB_FILES) $(TB_MODEL)
+	@mkdir -p $(TB_BUILD)/$(1)/vlt
+	@rm -f $$@
+	@verilator $(TB_VLT_FLAGS) $(TB_VLT_COV) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_FILES) \
+	  $(abspath $(TB_MODEL)) -Mdir $(TB_BUILD)/$(1)/vlt/obj > $(TB_BUILD)/$(1)/vlt/build.log 2>&1 \
+	  && cp $(TB_BUILD)/$(1)/vlt/obj/Vtb_top $$@ || echo "$(1) Verilator build failed"
+
+$(TB_BUILD)/$(1)/vlt/%.res: $(TB_BUILD)/$(1)/vlt/Vtb_top tb-force
+	@mkdir -p $$(@D)
+	@if test -x $(TB_BUILD)/$(1)/vlt/Vtb_top && \
+	    timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/vlt/Vtb_top +SEED=$(TB_SEED) +TEST=$$* \
+	    +verilator+seed+$(TB_SEED) +verilator+error+limit+1000 $$(if $$(filter rand_init,$$*),+verilator+rand+reset+2) \
+	    $(if $(TB_VLT_COV),+verilator+coverage+file+$$(@D)/$$*.dat) \
+	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log; \
+	 then echo PASS > $$@; else echo FAIL > $$@; fi
+	@echo "$(1) vlt $$*: $$$$(cat $$@)"
+endef
+
+$(foreach b,$(TB_BUILDS),$(eval $(call TB_SIM_RULE,$(b))))
+
+# ------------------------------------------------------------------------------
+# Line, branch and cover-point data of the large build, one file a test
+# ------------------------------------------------------------------------------
+coverage-top:
+	$(MAKE) TB_BUILD=$(TB_BUILD)/cov TB_BUILDS=large TB_SIMS=vlt \
+	  TB_VLT_COV="--coverage-line --coverage-user" test-top
+	verilator_coverage --write $(TB_BUILD)/cov/merged.dat $(TB_BUILD)/cov/large/vlt/*.dat
+
+# ------------------------------------------------------------------------------
+# Self-test of the AXI memory slave, needs no design
+# ------------------------------------------------------------------------------
+tb-selftest:
+	@mkdir -p $(TB_BUILD)/self
+	$(SIM_RUN) dv/tb/mrn_tb_apb_if.sv dv/tb/mrn_tb_axi_if.sv dv/tb/mrn_tb_pkg.sv \
+	  dv/tb/tb_axi_self.sv --top tb_axi_self $(SIM_SEED) $(TB_SEED) +SEED=$(TB_SEED) \
+	  > $(TB_BUILD)/self/sim.log 2>&1 || (tail -5 $(TB_BUILD)/self/sim.log; exit 1)
+	grep -q "TEST axi_self PASS" $(TB_BUILD)/self/sim.log
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_axi_self \
+	  dv/tb/mrn_tb_apb_if.sv dv/tb/mrn_tb_axi_if.sv dv/tb/mrn_tb_pkg.sv dv/tb/tb_axi_self.sv \
+	  -Mdir $(TB_BUILD)/self/obj > $(TB_BUILD)/self/vlt_build.log 2>&1
+	$(TB_BUILD)/self/obj/Vtb_axi_self +SEED=$(TB_SEED) > $(TB_BUILD)/self/vlt.log 2>&1 || true
+	grep -q "TEST axi_self PASS" $(TB_BUILD)/self/vlt.log
+	@echo "axi_self PASS on both simulators"

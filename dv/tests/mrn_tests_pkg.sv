@@ -1,0 +1,912 @@
+// =============================================================================
+// mrn_tests_pkg.sv
+// Top-level tests of maroon-scl
+// =============================================================================
+
+package mrn_tests_pkg;
+  import mrn_cfg_pkg::*;
+  import mrn_tb_pkg::*;
+  import mrn_tb_env_pkg::*;
+
+  localparam int MAX_LIST_LOG2 = (MAX_L >= 8) ? 3 : 2;
+
+  // ===========================================================================
+  // Base test
+  // ===========================================================================
+  class mrn_test;
+    mrn_tb_env env;
+    string     name;
+
+    function bit [15:0] enc_ctx(int prio = 0, int group = 0);
+      return make_ctx(1'b0, 0, 0, 1'b0, prio, group);
+    endfunction
+
+    function bit [15:0] dec_ctx(int list_log2 = 0, int shift = 0, bit comb = 0, int prio = 0,
+                                int group = 0);
+      return make_ctx(1'b1, list_log2, shift, comb, prio, group);
+    endfunction
+
+    task reset_dut(int cycles = 10);
+      env.poll_on = 0;
+      @(posedge env.apb_vif.clk);
+      env.apb_vif.rst_n <= 1'b0;
+      env.forget_queues();
+      env.clocks(cycles);
+      env.apb_vif.rst_n <= 1'b1;
+      @(posedge env.apb_vif.clk);
+    endtask
+
+    task init();
+      env.start();
+      env.axi.latency   = 20;
+      env.axi.b_latency = 10;
+      env.axi.set_backpressure(2, 20);
+      reset_dut();
+      env.apb.write(REG_COMB_BASE, COMB_REGION);
+      env.axi.allow_write(COMB_REGION, 2048 * NUM_COMB_BUFS);
+      env.poll_on = 1;
+    endtask
+
+    virtual task body();
+    endtask
+
+    task run();
+      init();
+      body();
+      env.wait_done(400000);
+      env.sb.final_check();
+    endtask
+
+    function void finish();
+      $display("TB: %0d records (OK %0d, CRC_FAIL %0d, ABORTED %0d, BAD_DESC %0d, AXI_ERR %0d)",
+               env.sb.records, env.sb.records_by_status[0], env.sb.records_by_status[1],
+               env.sb.records_by_status[2], env.sb.records_by_status[3],
+               env.sb.records_by_status[4]);
+      $display("TB: AXI reads %0d, writes %0d, outstanding max %0d reads %0d writes",
+               env.axi.rd_txns, env.axi.wr_txns, env.axi.rd_outstanding_max,
+               env.axi.wr_outstanding_max);
+      if (tb_errors == 0) $display("TEST %s PASS", name);
+      else begin
+        $display("TEST %s FAIL (%0d errors)", name, tb_errors);
+        $error("test %s failed", name);
+      end
+    endfunction
+
+    // one decode job with LLRs from the model encoder
+    function mrn_tb_job dec_job(int q, int op, int a_len, int e_len, real es_n0_db = 99.0,
+                                int magnitude = 20, int zeros = 0);
+      mrn_tb_job job = env.gen.make(op, a_len, e_len);
+      job.q = q;
+      env.make_llrs(job, es_n0_db, magnitude, 2.0, zeros);
+      return job;
+    endfunction
+
+    function mrn_tb_job enc_job(int q, int op, int a_len, int e_len);
+      mrn_tb_job job = env.gen.make(op, a_len, e_len);
+      job.q = q;
+      return job;
+    endfunction
+
+    task ring_all();
+      for (int q = 0; q < NUM_QUEUES; q++) if (env.queue_on[q]) env.doorbell(q);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Encoder bit-exactness
+  // ===========================================================================
+  class test_enc_dci extends mrn_test;
+    virtual task body();
+      int a_list[] = '{12, 13, 20, 31, 39, 40, 57, 64, 84, 99, 128, 140};
+      env.setup_queue(0, 5, enc_ctx());
+      for (int level = 1; level <= 16; level *= 2) begin
+        foreach (a_list[i]) begin
+          if (!limits_ok(OP_ENC_DCI, a_list[i], 108 * level)) continue;
+          env.submit(enc_job(0, OP_ENC_DCI, a_list[i], 108 * level));
+        end
+      end
+      repeat (30) begin
+        mrn_tb_job job = env.gen.random_op(OP_ENC_DCI, 8192);
+        job.q = 0;
+        env.submit(job);
+      end
+    endtask
+  endclass
+
+  class test_enc_bch extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 3, enc_ctx());
+      repeat (12) env.submit(enc_job(0, OP_ENC_BCH, 32, 864));
+    endtask
+  endclass
+
+  class test_enc_uci extends mrn_test;
+    virtual task body();
+      int rm_seen[3];
+      env.setup_queue(0, 5, enc_ctx());
+
+      // PC bits without and with the minimum-weight one
+      for (int a_len = 12; a_len <= 19; a_len++) begin
+        int k_len = a_len + 6;
+        env.submit(enc_job(0, OP_ENC_UCI, a_len, $urandom_range(k_len + 120, k_len + 3)));
+        env.submit(enc_job(0, OP_ENC_UCI, a_len, $urandom_range(1000, k_len + 190)));
+      end
+
+      // repetition, puncturing and shortening at larger A
+      while (rm_seen[0] < 6 || rm_seen[1] < 6 || rm_seen[2] < 6) begin
+        int a_len = $urandom_range(1012, 20);
+        int e_len = env.gen.pick_e(OP_ENC_UCI, a_len, 0, 8192);
+        int mode;
+        if (!limits_ok(OP_ENC_UCI, a_len, e_len)) continue;
+        mode = rm_mode_of(OP_ENC_UCI, a_len, e_len);
+        if (rm_seen[mode] >= 6) continue;
+        rm_seen[mode]++;
+        env.submit(enc_job(0, OP_ENC_UCI, a_len, e_len));
+      end
+      env.submit(enc_job(0, OP_ENC_UCI, 1012, 1087));
+      env.submit(enc_job(0, OP_ENC_UCI, 359, 8192));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Decoding at L = 1
+  // ===========================================================================
+  class test_dec_l1 extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 5, dec_ctx(0, 0));
+      env.setup_queue(1, 4, dec_ctx(0, 2));
+
+      // noiseless and AWGN blocks
+      repeat (6) env.submit(dec_job(0, OP_DEC_UCI, $urandom_range(19, 12), $urandom_range(400, 30)));
+      repeat (6) env.submit(dec_job(0, OP_DEC_UCI, $urandom_range(200, 20), $urandom_range(1500, 250),
+                                    3.0));
+      repeat (6) env.submit(dec_job(0, OP_DEC_DCI, $urandom_range(140, 12), $urandom_range(864, 170),
+                                    2.0));
+
+      // punctured and shortened blocks with planted zero LLRs
+      env.submit(dec_job(0, OP_DEC_DCI, 40, 216, 99.0, 12, 10));
+      env.submit(dec_job(0, OP_DEC_DCI, 40, 108, 99.0, 12, 6));
+      env.submit(dec_job(0, OP_DEC_UCI, 60, 150, 99.0, 8, 12));
+      env.submit(dec_job(0, OP_DEC_UCI, 100, 150, 99.0, 8, 12));
+      env.submit(dec_job(0, OP_DEC_DCI, 64, 432, 1.0));
+
+      // shifted inputs, small magnitudes shift to zero
+      repeat (4) env.submit(dec_job(1, OP_DEC_UCI, $urandom_range(80, 20), $urandom_range(600, 120),
+                                    2.0));
+      env.submit(dec_job(1, OP_DEC_UCI, 30, 200, 99.0, 3, 5));
+
+      // long repetition with saturating sums
+      env.submit(dec_job(0, OP_DEC_UCI, 12, 8192, 99.0, 127));
+      env.submit(dec_job(0, OP_DEC_UCI, 12, 8192, 0.0));
+      env.submit(dec_job(0, OP_DEC_DCI, 12, 8192, 99.0, 127));
+    endtask
+  endclass
+
+  class test_dec_alt_n extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 5, dec_ctx(0, 0));
+      for (int i = 0; i < 12; i++) begin
+        if (i % 2 == 0) env.queue_job(dec_job(0, OP_DEC_UCI, 12, 24, 99.0, 20));
+        else env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      end
+      env.doorbell(0);
+    endtask
+  endclass
+
+  // Commits between submissions change L while the jobs run back to back.
+  class test_dec_alt_l extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 5, dec_ctx(0, 0));
+      for (int i = 0; i < 12; i++) begin
+        env.commit(0, dec_ctx((i % 4 < 2) ? 0 : MAX_LIST_LOG2, 0));
+        if (i % 2 == 0) env.submit(dec_job(0, OP_DEC_UCI, 12, 24, 99.0, 20));
+        else env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      end
+    endtask
+  endclass
+
+  class test_dec_dci_rnti extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 4, dec_ctx(0, 0));
+      repeat (4) env.submit(dec_job(0, OP_DEC_DCI, $urandom_range(140, 12), 432, 99.0));
+      repeat (4) begin
+        mrn_tb_job job = dec_job(0, OP_DEC_DCI, $urandom_range(140, 12), 432, 99.0);
+        job.rnti = job.enc_rnti ^ 16'h0100;
+        env.submit(job);
+      end
+    endtask
+  endclass
+
+  class test_crc_fail extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 4, dec_ctx(0, 0));
+      repeat (8) env.submit(dec_job(0, OP_DEC_UCI, 100, 200, -3.0));
+      repeat (4) env.submit(dec_job(0, OP_DEC_DCI, 60, 108, -3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // List decoding (later feature)
+  // ===========================================================================
+  class test_dec_list extends mrn_test;
+    virtual task body();
+      for (int l = 1; l <= MAX_LIST_LOG2; l++) env.setup_queue(l - 1, 4, dec_ctx(l, 0));
+      for (int l = 1; l <= MAX_LIST_LOG2; l++) begin
+        repeat (4) env.submit(dec_job(l - 1, OP_DEC_UCI, $urandom_range(140, 12),
+                                      $urandom_range(600, 160), 1.0));
+        repeat (3) env.submit(dec_job(l - 1, OP_DEC_DCI, $urandom_range(100, 12), 432, 0.0));
+        env.submit(dec_job(l - 1, OP_DEC_UCI, 15, 40, 0.0));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // AXI errors on data and descriptors
+  // ===========================================================================
+  class test_axi_err_data extends mrn_test;
+    virtual task body();
+      mrn_tb_job job;
+      env.setup_queue(0, 4, dec_ctx(0, 0));
+      env.setup_queue(1, 4, enc_ctx());
+      env.clear_log();
+
+      // LLR read error
+      job = dec_job(0, OP_DEC_UCI, 50, 600, 99.0);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.in_addr, job.in_addr + 3, RESP_SLVERR, 1'b1, 1'b0);
+      env.doorbell(0);
+      env.wait_done(100000);
+      env.expect_log(LOG_AXI_READ, "LLR read SLVERR");
+
+      // payload write error
+      job = dec_job(0, OP_DEC_DCI, 40, 216, 99.0);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.out_addr, job.out_addr, RESP_DECERR, 1'b0, 1'b1);
+      env.doorbell(0);
+      env.wait_done(100000);
+      env.expect_log(LOG_AXI_WRITE, "payload write DECERR");
+
+      // encoder payload read and codeword write errors
+      job = enc_job(1, OP_ENC_DCI, 40, 216);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.in_addr, job.in_addr, RESP_DECERR, 1'b1, 1'b0);
+      job = enc_job(1, OP_ENC_BCH, 32, 864);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.out_addr + 16, job.out_addr + 16, RESP_SLVERR, 1'b0, 1'b1);
+      env.doorbell(1);
+      env.wait_done(100000);
+
+      // traffic after the errors
+      repeat (4) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      repeat (4) env.submit(enc_job(1, OP_ENC_DCI, 64, 432));
+    endtask
+  endclass
+
+  class test_desc_axi_err extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 4, enc_ctx());
+      env.clear_log();
+      env.axi.rd_err_count[0] = 1;
+      env.axi.rd_err_resp[0]  = RESP_SLVERR;
+      env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+      env.wait_done(50000);
+      env.expect_log(LOG_AXI_READ, "descriptor SLVERR");
+      env.axi.rd_err_count[0] = 1;
+      env.axi.rd_err_resp[0]  = RESP_DECERR;
+      env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+      env.wait_done(50000);
+      env.expect_log(LOG_AXI_READ, "descriptor DECERR");
+      repeat (6) env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Rings and the doorbell rule
+  // ===========================================================================
+  class test_ring_wrap extends mrn_test;
+    virtual task body();
+      bit [31:0] value;
+      bit        err;
+      env.setup_queue(0, 1, enc_ctx());
+      env.setup_queue(1, 3, enc_ctx());
+      for (int i = 0; i < 300; i++) begin
+        int q = i % 2;
+        env.submit(enc_job(q, (i % 3 == 0) ? OP_ENC_BCH : OP_ENC_DCI, (i % 3 == 0) ? 32 : 24,
+                           (i % 3 == 0) ? 864 : 108));
+      end
+      env.wait_done(400000);
+
+      // refused doorbell one past the completion space
+      env.clear_log();
+      env.poll_on = 0;
+      env.clocks(200);
+      env.apb.write_err(QREG_BASE + Q_SQ_PROD, (env.sq_prod[0] + 3) % 128, err);
+      if (err) tb_error("refused doorbell asserted PSLVERR");
+      env.apb.qread(0, Q_SQ_PROD, value);
+      if (value[6:0] != env.sq_prod[0][6:0])
+        tb_error($sformatf("refused doorbell changed SQ_PROD to %0d", value[6:0]));
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[4]) tb_error("DB_REFUSED not set");
+      env.expect_log(LOG_DOORBELL, "refused doorbell");
+      env.apb.qwrite(0, Q_CMD, CMD_CLR_DBREF);
+      env.apb.qread(0, Q_STATUS, value);
+      if (value[4]) tb_error("DB_REFUSED not cleared");
+
+      // refused CQ_CONS write
+      env.apb.write_err(QREG_BASE + Q_CQ_CONS, (env.cq_cons[0] + 1) % 128, err);
+      if (!err) tb_error("CQ_CONS past CQ_PROD not refused with PSLVERR");
+      env.apb.qread(0, Q_CQ_CONS, value);
+      if (value[6:0] != env.cq_cons[0][6:0]) tb_error("refused CQ_CONS write changed it");
+
+      // refused RING_SIZE write with an unconsumed record
+      env.submit(enc_job(0, OP_ENC_DCI, 24, 108));
+      env.wait_done(50000);
+      env.apb.write_err(QREG_BASE + Q_RING_SIZE, 2, err);
+      if (!err) tb_error("RING_SIZE write with an unconsumed record not refused");
+      env.poll_on = 1;
+      repeat (6) env.submit(enc_job(0, OP_ENC_DCI, 24, 108));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Failed completion-record write and recovery
+  // ===========================================================================
+  class test_cpl_err extends mrn_test;
+    virtual task body();
+      bit [31:0] value;
+      bit [31:0] new_base = CQ_REGION + RING_STRIDE * 0 + 32'h8000;
+      env.setup_queue(0, 4, enc_ctx());
+      env.clear_log();
+      env.poll_on = 0;
+      env.axi.wr_err_count[0] = 1;
+      env.axi.wr_err_resp[0]  = RESP_SLVERR;
+      repeat (4) env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+      env.clocks(5000);
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[3]) tb_error("CPL_STOPPED not set after a failed record write");
+      if (!value[1]) tb_error("FETCH_STOPPED not set after a failed record write");
+      env.apb.qread(0, Q_CQ_PROD, value);
+      if (value[6:0] != 0) tb_error($sformatf("CQ_PROD %0d passed the failed record", value[6:0]));
+      env.expect_log(LOG_CPL_WRITE, "record write SLVERR");
+
+      // new ring base, then resume rewrites the failed record
+      env.apb.qwrite(0, Q_CQ_BASE, new_base);
+      env.sb.cq_base[0] = new_base;
+      env.axi.allow_write(new_base, 16 * 16);
+      env.axi.fill(new_base, 16 * 16, 8'h00);
+      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      env.poll_on = 1;
+      env.wait_done(50000);
+      repeat (4) env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Fetch priority and age promotion
+  // ===========================================================================
+  class test_priority_age extends mrn_test;
+    int order[$];
+
+    task load_and_watch(int age_limit, output int low_before_high_done);
+      int high_left = 16;
+      int watched   = 0;
+      env.apb.write(REG_AGE_LIMIT, age_limit);
+      env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+      env.apb.qwrite(1, Q_CMD, CMD_PAUSE);
+      env.clocks(50);
+      repeat (16) env.queue_job(enc_job(0, OP_ENC_DCI, 24, 108));
+      repeat (16) env.queue_job(enc_job(1, OP_ENC_DCI, 24, 108));
+      env.doorbell(0);
+      env.doorbell(1);
+      env.apb.qwrite(1, Q_CMD, CMD_RESUME);
+      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      low_before_high_done = 0;
+      while (high_left > 0 && watched < 200000) begin
+        @(posedge env.axi_vif.clk);
+        watched++;
+        if (env.axi_vif.arvalid === 1'b1 && env.axi_vif.arready === 1'b1 &&
+            env.axi_vif.arid == 0) begin
+          int q = env.sb.queue_of_sq(env.axi_vif.araddr);
+          if (q == 0) low_before_high_done++;
+          if (q == 1) high_left--;
+        end
+      end
+      env.wait_done(200000);
+    endtask
+
+    virtual task body();
+      int low_count;
+      env.setup_queue(0, 5, enc_ctx(0));
+      env.setup_queue(1, 5, enc_ctx(3));
+
+      // strict priority with promotion off
+      load_and_watch(0, low_count);
+      tb_info($sformatf("age promotion off: %0d low-priority fetches before the high queue drained",
+                        low_count));
+      if (low_count >= 16) tb_error("low-priority queue drained before the high-priority queue");
+
+      // promotion after 300 cycles lets the low queue in
+      load_and_watch(300, low_count);
+      tb_info($sformatf("age limit 300: %0d low-priority fetches before the high queue drained",
+                        low_count));
+      if (low_count == 0) tb_error("age promotion never served the low-priority queue");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Generation capture around the descriptor's last R beat
+  // ===========================================================================
+  class test_gen_capture extends mrn_test;
+    virtual task body();
+      int offsets[] = '{-2, 1, 2, 3, 0, 4};
+      env.setup_queue(0, 4, enc_ctx(0));
+      env.axi.set_backpressure(0, 0);
+      env.poll_on = 0;
+      foreach (offsets[i]) begin
+        mrn_tb_job   job;
+        int unsigned release_cycle;
+        int unsigned last_beat;
+        int unsigned waited = 0;
+        env.axi.hold_desc          = 1;
+        env.axi.desc_release_cycle = 32'hFFFF_FFFF;
+        job = enc_job(0, OP_ENC_DCI, 30, 108);
+        env.submit(job);
+        while ((env.axi.rd_q[0].size() == 0 ||
+                env.axi.rd_q[0][0].ready_cycle > env.apb_vif.cycle) && waited < 5000) begin
+          env.clocks(1);
+          waited++;
+        end
+        env.apb.qwrite(0, Q_SHADOW_CTX, enc_ctx(i % 4));
+        @(posedge env.apb_vif.clk);
+        release_cycle = env.apb_vif.cycle + 10;
+        last_beat     = release_cycle + 1;
+        env.axi.desc_release_cycle = release_cycle;
+        while (env.apb_vif.cycle != last_beat + offsets[i] - 2) @(posedge env.apb_vif.clk);
+        env.apb.qwrite(0, Q_CMD, CMD_COMMIT);
+        env.wait_done(20000);
+        if (job.capture_cycle != last_beat)
+          tb_error($sformatf("descriptor last beat at %0d, planned %0d", job.capture_cycle,
+                             last_beat));
+        tb_info($sformatf("commit at t + (%0d): generation %0d captured", int'(env.apb.last_cycle) -
+                          int'(job.capture_cycle), job.cap_gen));
+        env.axi.hold_desc = 0;
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // BAD_DESC rules
+  // ===========================================================================
+  class test_bad_desc extends mrn_test;
+    virtual task body();
+      mrn_tb_job job;
+      bit [31:0] value;
+      env.setup_queue(0, 5, enc_ctx());
+      env.setup_queue(1, 5, dec_ctx(0, 0));
+      env.clear_log();
+
+      // rule 1, unknown operations
+      for (int op = 0; op < 16; op++) begin
+        if (op_valid(op)) continue;
+        job = enc_job(0, OP_ENC_DCI, 40, 216);
+        job.op = op;
+        env.submit(job);
+      end
+
+      // rule 2, class mismatch both ways
+      env.submit(enc_job(1, OP_ENC_DCI, 40, 216));
+      env.submit(dec_job(0, OP_DEC_UCI, 40, 216));
+
+      // rule 4, unaligned output
+      job = enc_job(0, OP_ENC_BCH, 32, 864);
+      job.misalign_out = 1;
+      env.submit(job);
+      job = dec_job(1, OP_DEC_UCI, 40, 216);
+      job.misalign_out = 1;
+      env.submit(job);
+
+      // rule 7, limits of section 8.2
+      env.submit(enc_job(0, OP_ENC_DCI, 11, 216));
+      env.submit(enc_job(0, OP_ENC_DCI, 141, 216));
+      env.submit(enc_job(0, OP_ENC_DCI, 40, 63));
+      env.submit(enc_job(0, OP_ENC_DCI, 40, 8193));
+      env.submit(enc_job(0, OP_ENC_BCH, 31, 864));
+      env.submit(enc_job(0, OP_ENC_BCH, 32, 863));
+      env.submit(enc_job(0, OP_ENC_UCI, 11, 200));
+      env.submit(enc_job(0, OP_ENC_UCI, 1013, 1087));
+      env.submit(enc_job(0, OP_ENC_UCI, 360, 1088));
+      env.submit(enc_job(0, OP_ENC_UCI, 15, 23));
+      env.submit(enc_job(0, OP_ENC_UCI, 30, 40));
+      env.submit(dec_job(1, OP_DEC_UCI, 12, 20));
+      env.submit(dec_job(1, OP_DEC_DCI, 40, 60));
+
+      // good jobs between the bad ones
+      env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
+      env.submit(dec_job(1, OP_DEC_UCI, 40, 216));
+      env.wait_done(100000);
+      env.expect_log(LOG_BAD_DESC, "BAD_DESC");
+
+      // 5 and 6 exist only where the build's limits are below the field range
+      if (MAX_L < 8) begin
+        env.setup_queue(2, 3, dec_ctx(3, 0));
+        env.submit(dec_job(2, OP_DEC_UCI, 40, 216));
+      end
+      if (NUM_COMB_BUFS < 64) begin
+        env.setup_queue(3, 3, dec_ctx(0, 0, 1'b1));
+        job = dec_job(3, OP_DEC_UCI, 40, 216);
+        job.comb_buf   = NUM_COMB_BUFS + 3;
+        job.comb_first = 1;
+        env.submit(job);
+      end
+      env.wait_done(100000);
+
+      // rule 3, double-bit error in the context word
+      env.setup_queue(2, 3, enc_ctx());
+      env.clear_log();
+      env.apb.write(REG_ECC_COUNT, 0);
+      env.apb.write(REG_ECC_INJECT, 32'h0000_0003);
+      env.commit(2, enc_ctx(1));
+      job = enc_job(2, OP_ENC_DCI, 40, 216);
+      job.exp_bad_rule = 3;
+      env.submit(job);
+      env.wait_done(50000);
+      env.expect_log(LOG_ECC_DOUBLE, "ECC double error");
+      env.apb.read(REG_ECC_COUNT, value);
+      if (value[31:16] == 0) tb_error("uncorrectable error not counted");
+      env.apb.qread(2, Q_STATUS, value);
+      if (!value[0]) tb_error("queue not paused after an uncorrectable context error");
+
+      // single-bit error is corrected
+      env.commit(2, enc_ctx(1));
+      env.apb.write(REG_ECC_INJECT, 32'h0000_0100);
+      env.commit(2, enc_ctx(2));
+      env.apb.qwrite(2, Q_CMD, CMD_RESUME);
+      env.submit(enc_job(2, OP_ENC_DCI, 40, 216));
+      env.wait_done(50000);
+      env.apb.read(REG_ECC_COUNT, value);
+      if (value[15:0] == 0) tb_error("corrected error not counted");
+      env.apb.qread(2, Q_ACTIVE_CTX, value);
+      if (value[15:0] != enc_ctx(2)) tb_error("ACTIVE_CTX not corrected");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Unaligned payload and LLR reads
+  // ===========================================================================
+  class test_unaligned extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 5, enc_ctx());
+      env.setup_queue(1, 5, dec_ctx(0, 0));
+      for (int offset = 0; offset < 16; offset++) begin
+        mrn_tb_job job;
+        job = enc_job(0, OP_ENC_UCI, $urandom_range(300, 12), 0);
+        job.e_len     = env.gen.pick_e(OP_ENC_UCI, job.a_len, 0, 2000);
+        job.in_offset = offset;
+        env.submit(job);
+        job = enc_job(0, OP_ENC_DCI, $urandom_range(140, 12), 432);
+        job.in_offset = (offset * 7) % 16;
+        env.submit(job);
+        job = dec_job(1, OP_DEC_UCI, $urandom_range(100, 12), 0);
+        job.e_len = env.gen.pick_e(OP_DEC_UCI, job.a_len, 0, 700);
+        env.make_llrs(job, 99.0, 20);
+        job.in_offset = offset;
+        env.submit(job);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Outstanding limits under heavy backpressure
+  // ===========================================================================
+  class test_outstanding extends mrn_test;
+    virtual task body();
+      env.axi.latency   = 300;
+      env.axi.b_latency = 200;
+      env.axi.set_backpressure(12, 60);
+      for (int q = 0; q < NUM_QUEUES; q++)
+        env.setup_queue(q, 3, (q % 2) ? dec_ctx(0, 0) : enc_ctx(q % 4));
+      for (int n = 0; n < 4; n++)
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (q % 2) env.queue_job(dec_job(q, OP_DEC_UCI, $urandom_range(200, 20),
+                                           (n % 2) ? 8192 : 1024, 99.0));
+          else env.queue_job(enc_job(q, OP_ENC_UCI, $urandom_range(350, 20), 2000));
+        end
+      ring_all();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Reset in mid-traffic and access in the first cycle after it
+  // ===========================================================================
+  class test_reset_mid extends mrn_test;
+    task traffic();
+      env.setup_queue(0, 4, enc_ctx());
+      env.setup_queue(1, 4, dec_ctx(0, 0));
+      for (int i = 0; i < 8; i++) begin
+        env.queue_job(enc_job(0, OP_ENC_UCI, $urandom_range(300, 20), 1500));
+        env.queue_job(dec_job(1, OP_DEC_UCI, $urandom_range(300, 20), 1024, 99.0));
+      end
+      ring_all();
+    endtask
+
+    // Reset lands while reads and a write burst are outstanding.
+    task wait_busy();
+      int unsigned waited = 0;
+      env.clocks(500);
+      while (!(env.axi.rd_outstanding > 1 && env.axi.wr_outstanding > 0) && waited < 50000) begin
+        @(posedge env.apb_vif.clk);
+        waited++;
+      end
+      if (waited >= 50000) tb_error("no reads and writes outstanding together to reset into");
+      tb_info($sformatf("reset with %0d reads and %0d writes outstanding", env.axi.rd_outstanding,
+                        env.axi.wr_outstanding));
+    endtask
+
+    // Setup phase in the first cycle with reset released.
+    task reset_then_access(bit write, bit [11:0] addr, bit [31:0] data, output bit [31:0] rdata);
+      bit err;
+      env.poll_on = 0;
+      @(posedge env.apb_vif.clk);
+      env.apb_vif.rst_n <= 1'b0;
+      env.forget_queues();
+      env.clocks(8);
+      env.apb_vif.rst_n <= 1'b1;
+      env.apb.access(write, addr, data, rdata, err);
+    endtask
+
+    virtual task body();
+      bit [31:0] value;
+
+      // reset with reads and writes in flight, then a read in the first cycle
+      traffic();
+      wait_busy();
+      reset_then_access(1'b0, REG_ID, 0, value);
+      if (value[7:0] != NUM_QUEUES || value[11:8] != NUM_ENGINES ||
+          value[15:12] != MAX_L || value[23:16] != PE_PER_PATH ||
+          value[31:24] != JOB_ENTRIES)
+        tb_error($sformatf("ID read in the first cycle after reset gave 0x%08h", value));
+      env.apb.qread(0, Q_SQ_CONS, value);
+      if (value != 0) tb_error("SQ_CONS not reset");
+      env.apb.qread(1, Q_GEN, value);
+      if (value != 0) tb_error("GEN not reset");
+
+      // Queue 0 is disabled after reset, so a doorbell in the first cycle is refused.
+      traffic();
+      wait_busy();
+      reset_then_access(1'b1, QREG_BASE + Q_SQ_PROD, 1, value);
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[4]) tb_error("doorbell in the first cycle after reset was not acted on");
+      env.expect_log(LOG_DOORBELL, "doorbell after reset");
+
+      // traffic after the second reset
+      env.poll_on = 1;
+      traffic();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Random traffic, also used from a random start state
+  // ===========================================================================
+  class test_random_mix extends mrn_test;
+    virtual task body();
+      int ops[] = '{OP_ENC_DCI, OP_ENC_BCH, OP_ENC_UCI, OP_DEC_UCI, OP_DEC_DCI};
+      int nq = (NUM_QUEUES > 6) ? 6 : NUM_QUEUES;
+      env.axi.set_backpressure(6, 40);
+      for (int q = 0; q < nq; q++)
+        env.setup_queue(q, $urandom_range(5, 1), (q % 2) ? dec_ctx(0, $urandom_range(2, 0), 0,
+                        $urandom_range(3, 0)) : enc_ctx($urandom_range(3, 0)));
+      for (int n = 0; n < 120; n++) begin
+        int        q  = $urandom_range(nq - 1, 0);
+        int        op = (q % 2) ? ops[$urandom_range(4, 3)] : ops[$urandom_range(2, 0)];
+        mrn_tb_job job = env.gen.random_op(op, 2048);
+        job.q = q;
+        if (op_decode(op)) env.make_llrs(job, $urandom_range(8, 0), 20);
+        env.submit(job);
+        if (n % 30 == 29) env.commit(q, (q % 2) ? dec_ctx(0, $urandom_range(2, 0)) : enc_ctx());
+      end
+    endtask
+  endclass
+
+  class test_rand_init extends test_random_mix;
+  endclass
+
+  // ===========================================================================
+  // Throughput and occupancy
+  // ===========================================================================
+  class test_throughput extends mrn_test;
+    bit stop_feed;
+
+    task feeder(int q, int op);
+      while (!stop_feed) begin
+        mrn_tb_job job;
+        if (op == OP_DEC_UCI) job = dec_job(q, op, 117, 1024, 4.0);
+        else if (op == OP_ENC_BCH) job = enc_job(q, op, 32, 864);
+        else job = enc_job(q, op, $urandom_range(140, 12), 864);
+        env.submit(job);
+      end
+    endtask
+
+    virtual task body();
+      int unsigned start;
+      int unsigned dec_start;
+      int unsigned enc_start;
+      int unsigned decodes;
+      int unsigned encodes;
+      int dec_target = (NUM_ENGINES > 1) ? 48 : 12;
+      int enc_target = (NUM_ENGINES > 1) ? 128 : 32;
+      env.axi.latency   = 100;
+      env.axi.b_latency = 100;
+      env.axi.set_backpressure(3, 20);
+      env.poll_gap = 20;
+      // Eight-entry rings keep the queues full without a long drain at the end.
+      env.setup_queue(0, 3, dec_ctx(MAX_LIST_LOG2, 0, 0, 1));
+      if (NUM_QUEUES > 3) env.setup_queue(3, 3, dec_ctx(MAX_LIST_LOG2, 0, 0, 1));
+      env.setup_queue(1, 3, enc_ctx(2));
+      env.setup_queue(2, 3, enc_ctx(2));
+      fork
+        feeder(0, OP_DEC_UCI);
+        feeder(1, OP_ENC_DCI);
+        feeder(2, OP_ENC_BCH);
+      join_none
+      if (NUM_QUEUES > 3) fork
+        feeder(3, OP_DEC_UCI);
+      join_none
+      env.clocks(20000);
+      dec_start = env.sb.decodes_ok;
+      enc_start = env.sb.encodes_ok;
+      start     = env.apb_vif.cycle;
+      env.clocks(80000);
+      decodes = env.sb.decodes_ok - dec_start;
+      encodes = env.sb.encodes_ok - enc_start;
+      stop_feed = 1;
+      $display("TB: throughput in 80000 cycles from cycle %0d: %0d decodes (target %0d), %0d encodes (target %0d)",
+               start, decodes, dec_target, encodes, enc_target);
+      if (decodes < dec_target) tb_error("decode throughput below target");
+      if (encodes < enc_target) tb_error("encode throughput below target");
+    endtask
+  endclass
+
+  class test_occupancy extends mrn_test;
+    virtual task body();
+      int unsigned worst = 0;
+      mrn_tb_job   jobs[$];
+      env.axi.latency = 100;
+      env.setup_queue(0, 3, dec_ctx(MAX_LIST_LOG2, 0));
+      repeat (4) begin
+        mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 3.0);
+        jobs.push_back(job);
+        env.submit(job);
+      end
+      env.wait_done(100000);
+      foreach (jobs[i]) begin
+        tb_info($sformatf("%s: %0d cycles", jobs[i].name(), jobs[i].cycles_seen));
+        if (jobs[i].cycles_seen > worst) worst = jobs[i].cycles_seen;
+      end
+      $display("TB: decode occupancy N=1024 K=128 L=%0d: worst %0d cycles (limit 2400)", MAX_L,
+               worst);
+      // The 2,400-cycle limit is set for L = 8 only.
+      if (MAX_L == 8 && worst > 2400) tb_error("decode occupancy above 2400 cycles");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Combining, abort and engine offline (later features)
+  // ===========================================================================
+  class test_comb_chain extends mrn_test;
+    virtual task body();
+      mrn_tb_job job;
+      env.setup_queue(0, 4, dec_ctx(0, 0, 1'b1));
+      for (int rep = 0; rep < 3; rep++) begin
+        job = dec_job(0, OP_DEC_UCI, 117, 1024, -1.0);
+        job.comb_buf   = 5;
+        job.comb_first = (rep == 0);
+        job.comb_last  = (rep == 2);
+        env.submit(job);
+      end
+
+      // rule 8, another size on a valid buffer
+      job = dec_job(0, OP_DEC_UCI, 117, 1024, 2.0);
+      job.comb_buf   = 7;
+      job.comb_first = 1;
+      env.submit(job);
+      job = dec_job(0, OP_DEC_UCI, 40, 512, 2.0);
+      job.comb_buf = 7;
+      env.submit(job);
+
+      // abandoned sequence reused with other sizes
+      job = dec_job(0, OP_DEC_UCI, 40, 512, 2.0);
+      job.comb_buf   = 7;
+      job.comb_first = 1;
+      env.submit(job);
+    endtask
+  endclass
+
+  class test_abort extends mrn_test;
+    virtual task body();
+      bit [31:0]   value;
+      int unsigned start;
+      env.setup_queue(0, 6, dec_ctx(0, 0));
+      env.setup_queue(1, 4, enc_ctx());
+      for (int i = 0; i < 40; i++) begin
+        mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 4.0);
+        job.abort_ok = 1;
+        env.queue_job(job);
+      end
+      env.doorbell(0);
+      repeat (6) env.submit(enc_job(1, OP_ENC_DCI, 40, 216));
+      env.clocks(4000);
+      env.apb.qwrite(0, Q_CMD, CMD_ABORT);
+      start = env.apb.last_cycle;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == 0 && !env.sb.all_jobs[i].fetched)
+          env.sb.all_jobs[i].must_abort = 1;
+      while (env.sb.pending() > 0 && env.apb_vif.cycle < start + 20000) env.clocks(10);
+      if (env.sb.pending() > 0)
+        tb_info($sformatf("abort not settled after %0d cycles", env.apb_vif.cycle - start));
+      else tb_info($sformatf("abort settled after %0d cycles", env.apb_vif.cycle - start));
+      if (env.apb_vif.cycle - start > 3000 + 100) tb_error("abort took more than 3000 cycles");
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[0]) tb_error("queue not paused after the abort");
+      env.apb.qread(0, Q_SQ_CONS, value);
+      if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
+    endtask
+  endclass
+
+  class test_eng_offline extends mrn_test;
+    virtual task body();
+      bit [31:0] value;
+      int        engine = NUM_ENGINES - 1;
+      env.setup_queue(0, 6, dec_ctx(0, 0));
+      for (int i = 0; i < 24; i++) env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      env.doorbell(0);
+      env.clocks(3000);
+      env.apb.write(REG_ENG_CTRL, 1 << engine);
+      env.clocks(6000);
+      env.apb.read(REG_ENG_STATUS, value);
+      if (NUM_ENGINES > 1 && !value[8 + engine]) tb_error("engine not reported offline and idle");
+      if (NUM_ENGINES > 1) env.wait_done(200000);
+      env.apb.write(REG_ENG_CTRL, 0);
+      repeat (4) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+  function automatic mrn_test mrn_test_select(string name);
+    case (name)
+      "enc_dci":       begin test_enc_dci       t = new(); return t; end
+      "enc_bch":       begin test_enc_bch       t = new(); return t; end
+      "enc_uci":       begin test_enc_uci       t = new(); return t; end
+      "dec_l1":        begin test_dec_l1        t = new(); return t; end
+      "dec_alt_n":     begin test_dec_alt_n     t = new(); return t; end
+      "dec_alt_l":     begin test_dec_alt_l     t = new(); return t; end
+      "dec_dci_rnti":  begin test_dec_dci_rnti  t = new(); return t; end
+      "crc_fail":      begin test_crc_fail      t = new(); return t; end
+      "dec_list":      begin test_dec_list      t = new(); return t; end
+      "axi_err_data":  begin test_axi_err_data  t = new(); return t; end
+      "desc_axi_err":  begin test_desc_axi_err  t = new(); return t; end
+      "ring_wrap":     begin test_ring_wrap     t = new(); return t; end
+      "priority_age":  begin test_priority_age  t = new(); return t; end
+      "cpl_err":       begin test_cpl_err       t = new(); return t; end
+      "gen_capture":   begin test_gen_capture   t = new(); return t; end
+      "bad_desc":      begin test_bad_desc      t = new(); return t; end
+      "unaligned":     begin test_unaligned     t = new(); return t; end
+      "outstanding":   begin test_outstanding   t = new(); return t; end
+      "reset_mid":     begin test_reset_mid     t = new(); return t; end
+      "random_mix":    begin test_random_mix    t = new(); return t; end
+      "rand_init":     begin test_rand_init     t = new(); return t; end
+      "throughput":    begin test_throughput    t = new(); return t; end
+      "occupancy":     begin test_occupancy     t = new(); return t; end
+      "comb_chain":    begin test_comb_chain    t = new(); return t; end
+      "abort":         begin test_abort         t = new(); return t; end
+      "eng_offline":   begin test_eng_offline   t = new(); return t; end
+      default:         return null;
+    endcase
+  endfunction
+
+endpackage
