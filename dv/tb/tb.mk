@@ -5,6 +5,7 @@
 
 TB_BUILD      := build/tb
 TB_FILES      := dv/tb/tb.f
+TB_CHK        := rtl/mrn_chk.f
 TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
 TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 TB_KNOWN      := dv/tests/known_issues.txt
@@ -54,7 +55,7 @@ tb-force:
 define TB_SIM_RULE
 $(TB_BUILD)/$(1)/sim/%.res: tb-force
 	@mkdir -p $$(@D)
-	@if timeout $(TB_TIMEOUT) $(SIM_RUN) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_FILES) $(TB_MODEL) \
+	@if timeout $(TB_TIMEOUT) $(SIM_RUN) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_CHK) -f $(TB_FILES) $(TB_MODEL) \
 	    --top tb_top $(SIM_SEED) $(TB_SEED) +SEED=$(TB_SEED) +TEST=$$* \
 	    $$(if $$(filter rand_init,$$*),$$(call SIM_RAND_INIT,$(TB_SEED),mrn_top)) \
 	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log; \
@@ -65,7 +66,7 @@ $(TB_BUILD)/$(1)/sim/%.res: tb-force
 $(TB_BUILD)/$(1)/vlt/Vtb_top: $(TB_SOURCES) $(TB_FILES) $(TB_MODEL)
 	@mkdir -p $(TB_BUILD)/$(1)/vlt
 	@rm -f $$@
-	@verilator $(TB_VLT_FLAGS) $(TB_VLT_COV) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_FILES) \
+	@verilator $(TB_VLT_FLAGS) $(TB_VLT_COV) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_CHK) -f $(TB_FILES) \
 	  $(abspath $(TB_MODEL)) -Mdir $(TB_BUILD)/$(1)/vlt/obj > $(TB_BUILD)/$(1)/vlt/build.log 2>&1 \
 	  && cp $(TB_BUILD)/$(1)/vlt/obj/Vtb_top $$@ || echo "$(1) Verilator build failed"
 

@@ -5,7 +5,9 @@
 
 // A unit reports a job only after every data write of that job has its B
 // response. metric and cycles are meaningful only from the unit that ends
-// the job (an engine for a decode, mrn_enc for an encode).
+// the job (an engine for a decode, mrn_enc for an encode). mrn_rrec reports
+// every combining job and every job that fails in rate recovery, before it
+// hands the job's buffer to the engine, which reports the job as well.
 interface mrn_rpt_if;
   import mrn_pkg::*;
 

@@ -93,7 +93,8 @@ module mrn_sched_chk
   a_req_len : assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid |-> req_len == 16'(DESC_BYTES));
 
-  a_dat_ready : assert property (@(posedge clk_i) disable iff (!rst_ni) dat_ready);
+  // Reset may end on a clock edge, so the sampled reset gates the check.
+  a_dat_ready : assert property (@(posedge clk_i) rst_ni |-> dat_ready);
 
   a_capture_now : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cap_valid == (dat_valid && dat_last));
@@ -142,8 +143,9 @@ module mrn_sched_chk
   a_enc_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
     enc_valid |-> main_pend[enc_id]);
 
+  // Rate recovery reports every combining job and every job it fails.
   a_rrec_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rrec_valid |-> rrec_pend[rrec_id]);
+    rrec_valid |-> rrec_pend[rrec_id] || main_pend[rrec_id]);
 
   // ===========================================================================
   // Retirement, once and in index order per queue
