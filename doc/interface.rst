@@ -584,7 +584,8 @@ The outcomes below apply when two requests meet on one resource.
 * Pause and a descriptor read already issued: the read completes and its job
   runs.
 * Two queues eligible in one cycle: the order of section 6.2.
-* Completions of different queues: written in any order, each queue's in
-  index order.
+* Completions of different queues: started round robin over the queues that
+  have a record ready, so no queue's records starve, and completed in any
+  order. Each queue's records are written in index order.
 * Responses on different AXI IDs: accepted in any order.
 * COMB_INV on an owned buffer: ignored.

@@ -1,0 +1,112 @@
+===========================
+maroon-scl design review
+===========================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and the findings below changed it. A later
+reading of the plan against the requirements produced the cases S1 to S5.
+The table gives each failing case, its severity, the fix and the test or run
+that covers it. A covering test that does not exist yet is named as missing.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - At L = 1 a Rate-1 node with LLRs (0, -5) is decided (0, 1) by its hard decision, while successive cancellation decides (1, 1). Zero LLRs are common (punctured fill, LLR shift, cancelling g sums), and single-parity-check nodes behave alike.
+     - high
+     - At L = 1 the node map holds only Rate-0 and repetition nodes, and a repetition node sums in the saturating pairwise order of the g operations it replaces.
+     - ``sc_ref.py`` compares the model at L = 1 with a plain fixed-point successive-cancellation decoder written apart from it, decision by decision, with planted zero LLRs, punctured codes and shifted inputs. Top-level ``dec_l1`` compares the RTL with the model bit for bit on such blocks, and ``test-unit-engine`` does so at the engine.
+   * - R2
+     - ENC_DCI with A = 40 and E = 216 (N = 256, 40 bits punctured): freezing only J(0) to J(39) leaves u63 as information and u122 frozen, because the ceil(3N/4 - E/2) range is missed. Encoder and decoder agree, so a loopback hides it.
+     - high
+     - The pre-frozen set includes the ceil(3N/4 - E/2) or ceil(9N/16 - E/4) range when puncturing.
+     - Directed vectors from ``construction_ref.py``, an implementation of the standard written apart from the model, over 140 (op, A, E) points including E = 108, 216 and 432, checked against the model by ``check_construction.py`` and against ``mrn_cons`` by ``test-unit-cons``. No second openly licensed package with these clauses was found, so none is used.
+   * - R3
+     - Buffer 17 ends a sequence without COMB_LAST, and a new COMB_FIRST sequence of other sizes gets BAD_DESC forever, found only after an engine buffer was reserved that never frees. A failed COMB_FIRST job leaves the old data valid.
+     - high
+     - COMB_FIRST overwrites the stored parameters, the check runs at lock acquisition before any reservation, a COMB_FIRST job that ends without a flip clears contents-valid, COMB_INV invalidates, and the engine releases its input buffer after every job, also one that failed after dispatch.
+     - ``test-unit-rrec`` checks the lock table every cycle against a reference of these rules. Top-level ``axi_err_data`` and ``bad_desc`` run more decodes on the engine after a job failed after dispatch. The top-level combining cases are missing, because the scheduler does not take combining locks yet.
+   * - R4
+     - Queue 5 holds three repetitions on one buffer and two more jobs, and they fill the ready pool for about 2,000 cycles a repetition, so nothing else is fetched. Decodes waiting for engines crowd encodes below 128 a window.
+     - medium
+     - Each queue has an operation class, fetch needs room in that class, a queue waits while its oldest job waits for a lock or while it has two jobs waiting, and waiting jobs are an ordered list of job-table entries.
+     - ``test-unit-sched`` checks the per-queue and per-class waiting limits, and top-level ``throughput`` keeps the decode queues full while it counts encodes. The lock hold and the combining chain beside encode traffic are missing, because locks are not built.
+   * - R5
+     - DEC_UCI with A = 15, E = 40 and L = 8: a trailing Rate-0 node adds 9 to slot 0 after the last fork, and choosing the lowest passing slot returns the worse path.
+     - medium
+     - The winner is the passing path with the smallest metric, the lowest slot on a tie, and its metric is reported.
+     - ``list_ref.py`` checks the model's final choice over 500 list decodes (12 with several passing paths, 2 of them tied). Top-level ``dec_list`` fails as a known issue, because list decoding is not built in the RTL.
+   * - R6
+     - An engine goes offline while its recalled job holds a lock and the ready pool is full of jobs waiting for that lock, so the recalled job has nowhere to go and nothing completes.
+     - high
+     - Waiting jobs are an ordered list of job-table entries, so a recalled job keeps its entry.
+     - The ordered list is built. Recall is not, and top-level ``eng_offline`` fails as a known issue.
+   * - R7
+     - A combining job on N = 32 retires on its payload write while its write-back is still held behind encoder bursts on another ID, the slot flips, and the next repetition reads stale data. An error on that write-back would be hidden.
+     - high
+     - ``mrn_rrec`` reports each combining job, with the write-back status, after every write-back response, and the retire point waits for that report as well.
+     - ``test-unit-rrec`` checks the report after the write responses with random response delays and write-back errors. The top-level test with one ID held far behind another is missing, and top-level ``comb_chain`` fails as a known issue.
+   * - R8
+     - A double error turns queue 5's stored generation from 6 to 5; a commit writes 6 with fresh check bits, and new jobs at L = 4 report the same generation as old ones at L = 8.
+     - high
+     - Generations are registers outside the SECDED context store, and a commit is a plain write.
+     - ``test-unit-csr`` injects single and double errors, commits again and checks GEN, the counters and the capture port. A top-level test of the same with BAD_DESC and the error log is missing.
+   * - R9
+     - A reset of the block in mid-traffic with the memory side not reset: an open write burst is finished by the next record's beats, and a new descriptor read returns pre-reset data.
+     - high
+     - The block's reset is also its AXI and APB reset, and the testbench's memory model drops its outstanding transactions on reset.
+     - Top-level ``reset_mid`` asserts reset with reads and bursts outstanding, then writes a doorbell and reads a register in the first cycle after reset and checks every later job. Each unit testbench also resets in mid-traffic.
+   * - R10
+     - A completion record write gets SLVERR: advancing the producer shows a stale record and loses the job, and holding it lets the next record overwrite the slot.
+     - high
+     - CQ_PROD never passes an unwritten slot, the queue's records wait in their job-table entries, the queue pauses with an error interrupt, and resume after a new CQ_BASE retries the failed record.
+     - Top-level ``cpl_err``.
+   * - R11
+     - Copying 8 rows of 1,024 path bits on every fork costs 15 to 31 cycles a fork, 2,605 to 4,253 cycles in all against 2,400.
+     - high
+     - No row copy. Each slot writes its bits once into its own bank, each fork step logs parent slots, and the winner is traced back at the end.
+     - The banks are built for every path. The fork log and traceback belong to list decoding, which is not built, so the occupancy at L = 8 is not measured. Top-level ``occupancy`` measures L = 1. Synthesis has not been run.
+   * - R12
+     - The LLR memory needs a read and a write a cycle, so as two-port macros it would take 128 macros an engine and about 13.5 mm2.
+     - medium
+     - Two half-banks of 4,096 bits a path in flip-flops, and a state budget of about 300 kbit.
+     - The half-banks are built in flip-flops. Synthesis of the full design with its memory report has not been run.
+   * - R13
+     - Comparing runs with and without commits fails by construction, because a commit that changes L, priority or combining legitimately changes its own queue's load by 135 to 1,100 cycles.
+     - high
+     - The target is the stall the commit mechanism causes. The comparison commits timing-neutral values with backpressure drawn per transaction, and an assertion counts the cycles a commit blocks another queue.
+     - The counting assertion is in ``mrn_sched_chk`` and runs in every simulation that binds the checkers. The seeded comparison run is missing.
+   * - S1
+     - Buffer 17 was left invalid by COMB_LAST of a sequence with A = 117 and E = 1,024, and a new sequence with A = 40 and E = 512 starts without COMB_FIRST. Its parameters were not stored, so its second repetition got BAD_DESC and a job with the old sizes was combined with a different code.
+     - high
+     - At lock acquisition the parameters are stored when COMB_FIRST is set or contents-valid is clear.
+     - ``test-unit-rrec`` (lock table against a reference with this rule). The top-level case is missing until the scheduler takes locks.
+   * - S2
+     - A combining job's write-back fails while the engine decodes from its input buffer, and rate recovery frees that buffer, so the next job is dispatched into it and later overwritten.
+     - high
+     - Only the engine releases an input buffer, once for each job. A failure before the LLR hand-over is passed to the engine with the buffer's completion, and a later write-back error only sets the job's status at the retire point.
+     - ``test-unit-rrec`` checks that a write-back error gives a plain hand-over and an AXI_ERR report. ``test-unit-engine`` checks one release for each job, also for skipped jobs. The top-level combining case is missing.
+   * - S3
+     - Queue 5's completion stream stops on a failed record write and firmware aborts the queue. The abort's tag reads retire about 60 jobs whose records wait behind the failed one, so the job table fills and every queue stops.
+     - high
+     - While a queue's completion stream is stopped, its abort reads no further descriptors.
+     - The rule is in the specification and the test plan. Abort is not built, and top-level ``abort`` fails as a known issue.
+   * - S4
+     - A COMB_FIRST job of an aborted queue may have held its lock (contents-valid cleared) or still been in the ring (old sequence valid), and both records say ABORTED, so firmware cannot tell the buffer's state.
+     - medium
+     - Each record carries COMB_VALID, and an abort invalidates the buffer of every COMB_FIRST descriptor it returns once the buffer has no owner.
+     - The field and the rule are in the specification and the test plan. COMB_VALID reads 0 and abort is not built, so no test exists yet.
+   * - S5
+     - A one-cycle context RAM conflict delays job Y's capture by one cycle, so an older job X takes the only free engine buffer and Y waits a whole decode, far beyond 16 cycles.
+     - medium
+     - Active contexts are held in flip-flops with a capture port apart from the write port and a same-cycle bypass, so a commit never delays a capture.
+     - Top-level ``gen_capture`` commits at t + 1, t + 2 and t + 3 around a capture and checks each generation, and the commit-stall assertion in ``mrn_sched_chk`` runs in every simulation that binds the checkers.

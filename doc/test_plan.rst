@@ -1,0 +1,138 @@
+======================
+maroon-scl test plan
+======================
+
+1. Approach
+===========
+
+One transaction-level model in C++ (``dv/model``) predicts every completion
+record and output buffer. It is written from the interface specification and
+3GPP TS 38.212 as py3gpp 0.6.0 implements it, and it is called from the
+testbench over DPI-C. The model is itself checked against py3gpp and against
+Python implementations written apart from it (``dv/py``). The top-level
+testbench (``dv/tb``, ``dv/tests``) drives ``mrn_top`` through its ports only.
+The hardest units have testbenches of their own (``dv/unit``). Every
+simulation runs under the simulator and under Verilator, on both builds, on
+fixed seeds, with random backpressure on every AXI channel.
+
+2. Reference checks
+===================
+
+The Python checks below run in ``make test-py``.
+
+===================== ==============================================================
+Check                 Compares
+===================== ==============================================================
+check_encoder.py      Model encoder steps with py3gpp (CRC with mask, G_n, subblock
+                      interleaving, repetition), other steps with the standard's
+                      formulas
+check_construction.py Model construction with the vectors of construction_ref.py
+sc_ref.py             Model at L = 1 with a plain fixed-point successive-cancellation
+                      decoder, decision by decision
+list_ref.py           Every slot, metric and the final choice of the model at L > 1
+fl_cascl.py           A floating-point CA-SCL with py3gpp's decoder at L = 1
+===================== ==============================================================
+
+3. Unit tests
+=============
+
+The unit testbenches below run in ``make test-units``. Each also resets in
+mid-traffic and starts once from a random state.
+
+================== ==================================================================
+Target             Scope
+================== ==================================================================
+test-unit-csr      mrn_csr and mrn_cpl: register map, ring rules, SECDED injection,
+                   capture bypass, completion writer, error log
+test-unit-sched    mrn_sched against a reference of fetch order, capture, dispatch,
+                   waiting limits and record order
+test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
+                   RAM wrappers
+test-unit-cons     mrn_cons tables against the model and the construction vectors,
+                   and mrn_cons with mrn_enc against the model's codewords
+test-unit-rrec     mrn_rrec against the model's rate recovery and combining, and the
+                   lock table against a reference
+test-unit-engine   mrn_sc, mrn_list and mrn_sel against the model's decoder
+================== ==================================================================
+
+4. Top-level tests
+==================
+
+The top-level tests below run in ``make test-top``. A test named in
+``dv/tests/known_issues.txt`` still runs and is reported, but does not fail the
+target.
+
+============== ====================================================================
+Test           Stimulus and check
+============== ====================================================================
+enc_dci        ENC_DCI at every aggregation level and a sweep of A
+enc_bch        ENC_BCH at E = 864
+enc_uci        ENC_UCI for A = 12 to 19 (both nPC_wm values) and larger A with
+               repetition, puncturing and shortening
+dec_l1         DEC_UCI and DEC_DCI at L = 1, noiseless and AWGN blocks, planted zero
+               LLRs, shifted inputs, E = 8,192 with saturating sums
+dec_alt_n      Back-to-back jobs alternating N = 32 and N = 1,024
+dec_dci_rnti   DEC_DCI with the right and a wrong RNTI
+crc_fail       Blocks that fail their CRC
+dec_list       Decoding at L = 2, 4 and 8
+axi_err_data   SLVERR and DECERR on LLR reads, payload writes, encoder reads and
+               writes, then more traffic
+desc_axi_err   SLVERR and DECERR on descriptor reads
+cpl_err        SLVERR on a completion write, then recovery through CQ_BASE and resume
+ring_wrap      Ring wrap and the doorbell and CQ_CONS rules
+priority_age   Strict priority, round robin and age promotion
+gen_capture    Commits at t - 2 to t + 4 around a capture in cycle t
+bad_desc       Every BAD_DESC rule
+unaligned      Payloads and LLRs at many byte offsets and lengths
+outstanding    Outstanding limits under heavy backpressure
+reset_mid      Reset with transactions outstanding, then a doorbell and an APB access
+               in the first cycle after reset
+random_mix     Random jobs of all operations on several queues
+rand_init      random_mix from a random start state
+throughput     The mix of the throughput target in a steady-state window
+occupancy      Decode occupancy at N = 1,024 and K = 128
+comb_chain     A combining sequence with write-back and a final repetition
+abort          Abort with jobs in every unit
+eng_offline    An engine taken offline and back online under traffic
+============== ====================================================================
+
+5. Cover points
+===============
+
+The covergroup ``cg_job`` of the scoreboard samples every completion. Its
+points are the operation, the status, the rate-matching mode, the list size,
+the queue, the BAD_DESC rule and the error kind, with the crosses of operation
+and rate-matching mode and of operation and status.
+
+6. Cases waiting for features
+=============================
+
+The cases below are part of the plan and have no test yet, because the
+feature they need is not built.
+
+* A combining sequence abandoned without COMB_LAST and reused with other sizes,
+  a failed COMB_FIRST job followed by a second repetition, and COMB_INV.
+* A sequence started without COMB_FIRST on an invalid buffer, whose second
+  repetition must pass the parameter check.
+* A combining write-back error while the engine decodes from the job's input
+  buffer, followed by more decodes on that engine.
+* A combining chain with one AXI ID's write responses held far behind another's.
+* An abort of a queue whose completion stream is stopped by a failed record
+  write, with other queues' traffic continuing.
+* An abort of a COMB_FIRST job, in the ring and holding its lock, followed by a
+  repetition without COMB_FIRST, checking COMB_VALID.
+* An engine taken offline while its recalled job holds a lock and the waiting
+  list is full of jobs waiting for it.
+* The commit-isolation comparison of the same seeded traffic with and without
+  timing-neutral commits.
+
+7. Mutants
+==========
+
+Thirty one-line faults, drawn once with shuf over the RTL lines of the ten
+units (half in lines the script classes as control), are listed in
+``dv/mutants/mutants.tsv``. They are deliberate test bugs, applied to a copy of
+the tree and never to the product. ``make mutants`` runs each against the unit
+run named in its row, and a row counts as killed only when that run fails,
+including by the cycle watchdog. A build failure or a wall-clock time-out is
+not a kill.
