@@ -485,8 +485,9 @@ is written only after every data write of the job has its write response.
 ==============
 
 Group g becomes pending when a record of a queue whose captured context names
-group g has its write response. ``irq_o[g]`` is IRQ_STATUS[g] and IRQ_ENABLE[g].
-The error interrupt becomes pending when an error log entry is added.
+group g has its write response. ``irq_o[g]`` is IRQ_STATUS[g] and IRQ_ENABLE[g],
+registered, so it follows a change of either one cycle later. The error
+interrupt becomes pending when an error log entry is added.
 
 14. Error log
 =============

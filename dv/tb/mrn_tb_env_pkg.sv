@@ -383,6 +383,7 @@ package mrn_tb_env_pkg;
       job.status_seen = status;
       job.cycles_seen = word[2];
       job.metric_seen = word[1][31:16];
+      job.done_cycle  = memory.vif.cycle;
       records++;
       records_by_status[status]++;
       if (first_record_cycle[job.q] == 0) first_record_cycle[job.q] = memory.vif.cycle;

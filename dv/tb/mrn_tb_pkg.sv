@@ -283,6 +283,8 @@ package mrn_tb_pkg;
     int unsigned ready_cycle;
     bit [1:0]    resp;
     int          gap_pct;
+    int unsigned draw_state;
+    int unsigned rank;
   } axi_txn_t;
 
   typedef struct {
@@ -323,9 +325,20 @@ package mrn_tb_pkg;
     int          wr_err_count[16];
     bit [1:0]    wr_err_resp[16];
 
+    // write responses held back per ID
+    bit          hold_b[16];
+
     // descriptor hold for capture timing tests
     bit          hold_desc;
     int unsigned desc_release_cycle;
+
+    // seeded draws per transaction, for replay of the same traffic
+    bit          replay;
+    int unsigned replay_seed;
+    int unsigned replay_seen[bit [39:0]];
+    int unsigned w_draw[$];
+    int          w_gap[$];
+    int          w_ahead;
 
     // write windows, checked when enabled
     bit          check_windows;
@@ -408,6 +421,58 @@ package mrn_tb_pkg;
       return (gap_pct_max > 0) ? $urandom_range(gap_pct_max, 0) : 0;
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Replay mode
+    // -------------------------------------------------------------------------
+    // Every draw of a transaction comes from its own state, keyed by channel, ID,
+    // address and occurrence, so a shift in timing elsewhere leaves it unchanged.
+    function void replay_start(int unsigned seed);
+      replay      = 1;
+      replay_seed = seed;
+      replay_seen.delete();
+      w_draw.delete();
+      w_gap.delete();
+      w_ahead = 0;
+    endfunction
+
+    static function int unsigned mix32(int unsigned value);
+      value ^= value >> 16;
+      value *= 32'h7FEB_352D;
+      value ^= value >> 15;
+      value *= 32'h846C_A68B;
+      value ^= value >> 16;
+      return value;
+    endfunction
+
+    static function int unsigned next_draw(ref int unsigned state);
+      state = mix32(state + 32'h9E37_79B9);
+      return state;
+    endfunction
+
+    function int unsigned txn_state(int channel, int id, bit [31:0] addr);
+      bit [39:0]   key = {channel[3:0], id[3:0], addr};
+      int unsigned seen = replay_seen.exists(key) ? replay_seen[key] : 0;
+      replay_seen[key] = seen + 1;
+      return mix32(replay_seed ^ mix32(addr ^ mix32({channel[7:0], id[7:0], seen[15:0]})));
+    endfunction
+
+    function int txn_stall(ref int unsigned state);
+      return (stall_max > 0) ? int'(next_draw(state) % (stall_max + 1)) : 0;
+    endfunction
+
+    function int txn_gap(ref int unsigned state);
+      return (gap_pct_max > 0) ? int'(next_draw(state) % (gap_pct_max + 1)) : 0;
+    endfunction
+
+    // Lowest rank first among ready IDs in replay mode, random otherwise
+    function int pick_candidate(int unsigned ranks[$]);
+      int pick = 0;
+      if (!replay) return reorder ? $urandom_range(ranks.size() - 1, 0) : 0;
+      if (!reorder) return 0;
+      foreach (ranks[i]) if (ranks[i] < ranks[pick]) pick = i;
+      return pick;
+    endfunction
+
     function bit [1:0] pick_resp(bit is_read, int id, bit [31:0] lo, bit [31:0] hi);
       foreach (err_ranges[i]) begin
         if (((is_read && err_ranges[i].on_read) || (!is_read && err_ranges[i].on_write)) &&
@@ -437,6 +502,9 @@ package mrn_tb_pkg;
       w_bursts.delete();
       w_cur.delete();
       wr_open.delete();
+      w_draw.delete();
+      w_gap.delete();
+      w_ahead = 0;
       rd_outstanding = 0;
       wr_outstanding = 0;
     endfunction
@@ -490,10 +558,18 @@ package mrn_tb_pkg;
           txn.gap_pct     = draw_gap();
           last_byte       = {vif.araddr[31:4], 4'h0} + 16 * txn.beats - 1;
           txn.resp        = pick_resp(1'b1, txn.id, vif.araddr, last_byte);
+          txn.draw_state  = 0;
+          txn.rank        = 0;
+          if (replay) begin
+            txn.draw_state = txn_state(0, txn.id, txn.addr);
+            txn.gap_pct    = txn_gap(txn.draw_state);
+            txn.rank       = next_draw(txn.draw_state);
+          end
           rd_q[txn.id].push_back(txn);
           rd_txns++;
           listener.on_ar(txn.id, txn.addr, txn.beats, vif.cycle);
-          stall = draw_stall();
+          stall = replay ? txn_stall(txn.draw_state) : draw_stall();
+          if (replay) rd_q[txn.id][$].draw_state = txn.draw_state;
         end else if (stall > 0) begin
           stall--;
         end
@@ -524,15 +600,17 @@ package mrn_tb_pkg;
           if (beat == cur.beats) active = 0;
         end
         if (!active) begin
-          int candidates[$];
+          int          candidates[$];
+          int unsigned ranks[$];
           for (int id = 0; id < 16; id++) begin
             if (rd_q[id].size() == 0) continue;
             if (rd_q[id][0].ready_cycle > vif.cycle) continue;
             if (id == 0 && hold_desc && vif.cycle + 1 < desc_release_cycle) continue;
             candidates.push_back(id);
+            ranks.push_back(rd_q[id][0].rank);
           end
           if (candidates.size() > 0) begin
-            int pick = reorder ? $urandom_range(candidates.size() - 1, 0) : 0;
+            int pick = pick_candidate(ranks);
             foreach (candidates[i])
               if (rd_q[candidates[i]][0].ready_cycle < rd_q[candidates[pick]][0].ready_cycle) begin
                 reorders++;
@@ -544,7 +622,8 @@ package mrn_tb_pkg;
             if (cur.id == 0 && hold_desc) cur.gap_pct = 0;
           end
         end
-        if (active && $urandom_range(99, 0) >= cur.gap_pct) begin
+        if (active && (replay ? int'(next_draw(cur.draw_state) % 100) : $urandom_range(99, 0)) >=
+                      cur.gap_pct) begin
           bit [31:0] base = {cur.addr[31:4], 4'h0} + 16 * beat;
           bit [127:0] data;
           for (int i = 0; i < 16; i++) data[8*i +: 8] = peek(base + i);
@@ -581,11 +660,24 @@ package mrn_tb_pkg;
           txn.gap_pct     = 0;
           txn.resp        = pick_resp(1'b0, txn.id, vif.awaddr,
                                       {vif.awaddr[31:4], 4'h0} + 16 * txn.beats - 1);
+          txn.draw_state  = 0;
+          txn.rank        = 0;
+          if (replay) begin
+            txn.draw_state = txn_state(1, txn.id, txn.addr);
+            txn.rank       = next_draw(txn.draw_state);
+            stall          = txn_stall(txn.draw_state);
+            if (w_ahead > 0) w_ahead--;
+            else begin
+              w_gap.push_back(txn_gap(txn.draw_state));
+              w_draw.push_back(next_draw(txn.draw_state));
+            end
+          end else begin
+            stall = draw_stall();
+          end
           aw_q.push_back(txn);
           wr_open.push_back(txn);
           wr_txns++;
           listener.on_aw(txn.id, txn.addr, txn.beats, vif.cycle);
-          stall = draw_stall();
         end else if (stall > 0) begin
           stall--;
         end
@@ -615,9 +707,20 @@ package mrn_tb_pkg;
             w_bursts.push_back(w_cur);
             w_cur.delete();
             gap = draw_gap();
+            if (replay && w_draw.size() > 0) begin
+              void'(w_draw.pop_front());
+              void'(w_gap.pop_front());
+            end else if (replay) begin
+              w_ahead++;
+            end
           end
         end
-        vif.wready <= ($urandom_range(99, 0) >= gap);
+        // In replay mode the state advances only while WVALID is high, so idle
+        // cycles between bursts draw nothing.
+        if (!replay) vif.wready <= ($urandom_range(99, 0) >= gap);
+        else if (vif.wvalid === 1'b1 && w_draw.size() > 0)
+          vif.wready <= (int'(next_draw(w_draw[0]) % 100) >= w_gap[0]);
+        else if (vif.wvalid === 1'b1) vif.wready <= 1'b1;
       end
     endtask
 
@@ -669,17 +772,21 @@ package mrn_tb_pkg;
           active = 0;
         end
         if (!active) begin
-          int candidates[$];
+          int          candidates[$];
+          int unsigned ranks[$];
           for (int id = 0; id < 16; id++)
-            if (b_q[id].size() > 0 && b_q[id][0].ready_cycle <= vif.cycle)
+            if (b_q[id].size() > 0 && b_q[id][0].ready_cycle <= vif.cycle && !hold_b[id]) begin
               candidates.push_back(id);
+              ranks.push_back(b_q[id][0].rank);
+            end
           if (candidates.size() > 0) begin
-            int pick = reorder ? $urandom_range(candidates.size() - 1, 0) : 0;
+            int pick = pick_candidate(ranks);
             cur    = b_q[candidates[pick]].pop_front();
             active = 1;
           end
         end
-        if (active && $urandom_range(99, 0) >= gap_pct_max / 2) begin
+        if (active && (replay ? int'(next_draw(cur.draw_state) % 100) : $urandom_range(99, 0)) >=
+                      gap_pct_max / 2) begin
           vif.bvalid <= 1'b1;
           vif.bid    <= cur.id[3:0];
           vif.bresp  <= cur.resp;
@@ -861,6 +968,7 @@ package mrn_tb_pkg;
     int          status_seen;
     int unsigned cycles_seen;
     int unsigned metric_seen;
+    int unsigned done_cycle;
 
     function int in_bytes();
       return op_decode(op) ? e_len : (a_len + 7) / 8;

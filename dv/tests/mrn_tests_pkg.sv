@@ -875,6 +875,692 @@ package mrn_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Context SECDED injection
+  // ===========================================================================
+  class test_ecc_inject extends mrn_test;
+    bit [15:0] gen_seen[16];
+
+    task commit_checked(int q, bit [15:0] ctx);
+      bit [31:0] value;
+      env.commit(q, ctx);
+      env.apb.qread(q, Q_GEN, value);
+      if (value[15:0] != gen_seen[q] + 16'd1)
+        tb_error($sformatf("q%0d GEN %0d after a commit from %0d", q, value[15:0], gen_seen[q]));
+      if (value[15:0] != env.sb.current_gen(q))
+        tb_error($sformatf("q%0d GEN %0d, %0d commits written", q, value[15:0],
+                           env.sb.current_gen(q)));
+      gen_seen[q] = value[15:0];
+    endtask
+
+    function mrn_tb_job queue_job_of(int q);
+      if (q % 2 == 0) return enc_job(q, OP_ENC_DCI, $urandom_range(140, 12), 432);
+      return dec_job(q, OP_DEC_UCI, $urandom_range(120, 20), $urandom_range(600, 200), 1.0);
+    endfunction
+
+    task background(int skip = -1);
+      if (skip != 0)
+        env.submit(enc_job(0, (env.sq_prod[0] % 2) ? OP_ENC_BCH : OP_ENC_DCI,
+                           (env.sq_prod[0] % 2) ? 32 : 40, (env.sq_prod[0] % 2) ? 864 : 216));
+      if (skip != 1)
+        env.submit(dec_job(1, OP_DEC_UCI, $urandom_range(100, 20), $urandom_range(500, 150), 2.0));
+    endtask
+
+    task check_count(int single, int double, string what);
+      bit [31:0] value;
+      env.apb.read(REG_ECC_COUNT, value);
+      if (value[15:0] != single || value[31:16] != double)
+        tb_error($sformatf("%s: ECC_COUNT corrected %0d uncorrectable %0d, expected %0d and %0d",
+                           what, value[15:0], value[31:16], single, double));
+    endtask
+
+    task inject(bit [21:0] mask);
+      bit [31:0] value;
+      env.apb.write(REG_ECC_INJECT, mask);
+      env.apb.read(REG_ECC_INJECT, value);
+      if (value != mask)
+        tb_error($sformatf("ECC_INJECT reads 0x%06h before the commit, written 0x%06h", value,
+                           mask));
+    endtask
+
+    task single(int q, bit [15:0] ctx, int bit_pos);
+      bit [31:0] value;
+      string     what = $sformatf("q%0d single error on bit %0d", q, bit_pos);
+      env.apb.write(REG_ECC_COUNT, 0);
+      inject(22'(1) << bit_pos);
+      commit_checked(q, ctx);
+      env.apb.read(REG_ECC_INJECT, value);
+      if (value != 0) tb_error($sformatf("%s: ECC_INJECT reads 0x%06h after the commit", what, value));
+      background(q);
+      repeat (2) env.submit(queue_job_of(q));
+      background(q);
+      env.wait_done(100000);
+      check_count(2, 0, what);
+      env.apb.qread(q, Q_ACTIVE_CTX, value);
+      if (value[15:0] != ctx)
+        tb_error($sformatf("%s: ACTIVE_CTX 0x%04h, committed 0x%04h", what, value[15:0], ctx));
+      env.apb.qread(q, Q_STATUS, value);
+      if (value[0]) tb_error($sformatf("%s: queue paused", what));
+    endtask
+
+    task double(int q, bit [15:0] ctx, bit [21:0] mask, bit [15:0] clean_ctx);
+      bit [31:0] value;
+      mrn_tb_job job;
+      mrn_tb_job held;
+      int        code;
+      int        log_q;
+      int        info;
+      bit [31:0] addr;
+      int        entries;
+      bit        found = 0;
+      string     what = $sformatf("q%0d double error 0x%06h", q, mask);
+      env.clear_log();
+      env.apb.write(REG_ECC_COUNT, 0);
+      inject(mask);
+      commit_checked(q, ctx);
+      background();
+      job = queue_job_of(q);
+      job.exp_bad_rule = 3;
+      env.submit(job);
+      env.wait_done(100000);
+      check_count(0, 1, what);
+      for (int i = 0; i < 8 && !found; i++) begin
+        env.pop_log(code, log_q, info, addr, entries);
+        if (entries == 0) break;
+        if (code == LOG_ECC_DOUBLE) begin
+          found = 1;
+          if (log_q != q) tb_error($sformatf("%s: ECC_DOUBLE entry names queue %0d", what, log_q));
+        end
+      end
+      if (!found) tb_error($sformatf("%s: no ECC_DOUBLE log entry", what));
+      env.apb.qread(q, Q_STATUS, value);
+      if (!value[0]) tb_error($sformatf("%s: queue not paused", what));
+
+      // nothing fetched while paused
+      held = queue_job_of(q);
+      env.submit(held);
+      background();
+      env.clocks(3000);
+      if (held.fetched) tb_error($sformatf("%s: descriptor fetched from a paused queue", what));
+
+      // clean commit, then resume
+      commit_checked(q, clean_ctx);
+      env.apb.qwrite(q, Q_CMD, CMD_RESUME);
+      repeat (2) env.submit(queue_job_of(q));
+      env.wait_done(100000);
+      check_count(0, 1, $sformatf("%s, after the clean commit", what));
+      env.apb.qread(q, Q_ACTIVE_CTX, value);
+      if (value[15:0] != clean_ctx)
+        tb_error($sformatf("%s: ACTIVE_CTX 0x%04h after the clean commit 0x%04h", what,
+                           value[15:0], clean_ctx));
+      env.apb.qread(q, Q_STATUS, value);
+      if (value[0]) tb_error($sformatf("%s: queue still paused after resume", what));
+    endtask
+
+    virtual task body();
+      bit [31:0] value;
+      env.setup_queue(0, 5, enc_ctx(1));
+      env.setup_queue(1, 5, dec_ctx(0, 0));
+      env.setup_queue(2, 4, enc_ctx(0, 0));
+      env.setup_queue(3, 4, dec_ctx(0, 1));
+      for (int q = 0; q < 4; q++) begin
+        env.apb.qread(q, Q_GEN, value);
+        gen_seen[q] = value[15:0];
+      end
+
+      // single errors on data and check bits
+      single(2, enc_ctx(2, 1), 0);
+      single(2, enc_ctx(3, 0), 7);
+      single(2, 16'hF800 | enc_ctx(1, 1), 15);
+      single(2, enc_ctx(0, 1), 16);
+      single(2, enc_ctx(1, 0), 21);
+      single(3, dec_ctx(0, 2), 3);
+      single(3, dec_ctx(0, 1), 1);
+      single(3, dec_ctx(0, 3, 0, 2), 18);
+
+      // The injection follows the next commit of any queue, here a background one.
+      single(0, enc_ctx(2), 8);
+      commit_checked(0, enc_ctx(1));
+
+      // double errors, data, data and check, check
+      double(2, enc_ctx(1, 0), 22'h00_0003, enc_ctx(2, 0));
+      double(3, dec_ctx(0, 1), 22'h02_0010, dec_ctx(0, 2));
+      double(2, enc_ctx(3, 1), 22'h30_0000, enc_ctx(0, 0));
+
+      // clean traffic at the end
+      repeat (3) begin
+        background();
+        env.submit(queue_job_of(2));
+        env.submit(queue_job_of(3));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commit isolation, the same traffic with and without commits
+  // ===========================================================================
+  class test_commit_isolation extends mrn_test;
+    localparam int COMMIT_Q   = 3;
+    localparam int JOBS_EACH  = 14;
+    localparam int LIMIT      = 16;
+
+    mrn_tb_job   plan[$];
+    bit          stop_commits;
+    bit          commits_done;
+    int unsigned commit_count;
+    int unsigned replay_seed;
+
+    function bit [15:0] ctx_of(int q);
+      case (q)
+        0:       return enc_ctx(1);
+        1:       return dec_ctx(0, 0, 0, 2);
+        2:       return enc_ctx(0, 1);
+        default: return dec_ctx(0, 1, 0, 1);
+      endcase
+    endfunction
+
+    function mrn_tb_job copy_job(mrn_tb_job source);
+      mrn_tb_job job = new();
+      job.q         = source.q;
+      job.op        = source.op;
+      job.a_len     = source.a_len;
+      job.e_len     = source.e_len;
+      job.tag       = source.tag;
+      job.rnti      = source.rnti;
+      job.enc_rnti  = source.enc_rnti;
+      job.comb_buf  = source.comb_buf;
+      job.in_offset = source.in_offset;
+      job.payload   = source.payload;
+      job.llr       = source.llr;
+      return job;
+    endfunction
+
+    function void make_plan();
+      for (int n = 0; n < JOBS_EACH; n++)
+        for (int q = 0; q < 4; q++) begin
+          mrn_tb_job job;
+          case (q)
+            0: job = enc_job(q, (n % 3 == 0) ? OP_ENC_BCH : OP_ENC_DCI, (n % 3 == 0) ? 32 :
+                             $urandom_range(140, 12), 864);
+            1: job = dec_job(q, OP_DEC_UCI, $urandom_range(120, 20), $urandom_range(700, 200), 2.0);
+            2: job = enc_job(q, OP_ENC_UCI, $urandom_range(300, 20), $urandom_range(1500, 400));
+            default: job = dec_job(q, OP_DEC_DCI, $urandom_range(100, 20), 432, 1.0);
+          endcase
+          job.in_offset = $urandom_range(15, 0);
+          plan.push_back(job);
+        end
+    endfunction
+
+    task committer();
+      bit [15:0] ctx;
+      commits_done = 0;
+      while (!stop_commits) begin
+        env.clocks(20);
+        ctx        = ctx_of(COMMIT_Q);
+        ctx[15:11] = 5'(commit_count);
+        ctx[10:9]  = 2'(commit_count % IRQ_GROUPS);
+        env.commit(COMMIT_Q, ctx);
+        commit_count++;
+      end
+      commits_done = 1;
+    endtask
+
+    task replay(bit with_commits, output mrn_tb_job jobs[$], output int unsigned start);
+      reset_dut();
+      env.axi.replay_start(replay_seed);
+      start = env.apb_vif.cycle;
+      env.data_next = DATA_REGION;
+      for (int q = 0; q < 4; q++) env.setup_queue(q, 5, ctx_of(q));
+      foreach (plan[i]) begin
+        mrn_tb_job job = copy_job(plan[i]);
+        env.queue_job(job);
+        jobs.push_back(job);
+      end
+      ring_all();
+      stop_commits = 0;
+      if (with_commits) fork
+        committer();
+      join_none
+      env.wait_done(400000);
+      stop_commits = 1;
+      if (with_commits) wait (commits_done);
+      env.sb.final_check();
+    endtask
+
+    virtual task body();
+      mrn_tb_job   quiet[$];
+      mrn_tb_job   busy[$];
+      int unsigned quiet_start;
+      int unsigned busy_start;
+      int          worst = -1000000;
+      int          best  = 1000000;
+      int          compared = 0;
+      replay_seed = $urandom;
+      env.axi.latency   = 40;
+      env.axi.b_latency = 20;
+      env.axi.set_backpressure(4, 30);
+      make_plan();
+      replay(1'b0, quiet, quiet_start);
+      replay(1'b1, busy, busy_start);
+      foreach (quiet[i]) begin
+        int delta;
+        if (quiet[i].q == COMMIT_Q) continue;
+        if (quiet[i].done_count != 1 || busy[i].done_count != 1) begin
+          tb_error($sformatf("%s: no record in one of the runs", quiet[i].name()));
+          continue;
+        end
+        delta = int'(busy[i].done_cycle - busy_start) - int'(quiet[i].done_cycle - quiet_start);
+        compared++;
+        if (delta > worst) worst = delta;
+        if (delta < best) best = delta;
+        if (delta > LIMIT)
+          tb_error($sformatf("%s: completes %0d cycles later with commits on q%0d",
+                             quiet[i].name(), delta, COMMIT_Q));
+      end
+      tb_info($sformatf("%0d commits on q%0d, %0d jobs of other queues compared, delta %0d to %0d",
+                        commit_count, COMMIT_Q, compared, best, worst));
+      $display("MEASURE commit isolation max delta %0d cycles", worst);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Completion interrupts, error interrupt and the error log
+  // ===========================================================================
+  class test_irq extends mrn_test;
+    localparam bit [31:0] ERR_BIT = 32'h0001_0000;
+
+    function bit [31:0] group_mask();
+      return (32'd1 << IRQ_GROUPS) - 1;
+    endfunction
+
+    // The lines are given four cycles to follow a change of status or enable.
+    task check_lines(bit [31:0] exp_groups, bit exp_err, string what);
+      env.clocks(4);
+      if (32'(env.apb_vif.irq) != exp_groups || env.apb_vif.irq_err !== exp_err)
+        tb_error($sformatf("%s: irq_o 0x%0h irq_err_o %0b, expected 0x%0h and %0b", what,
+                           env.apb_vif.irq, env.apb_vif.irq_err, exp_groups, exp_err));
+    endtask
+
+    task check_status(bit [31:0] expected, string what);
+      bit [31:0] value;
+      env.apb.read(REG_IRQ_STATUS, value);
+      if ((value & (group_mask() | ERR_BIT)) != expected)
+        tb_error($sformatf("%s: IRQ_STATUS 0x%05h, expected 0x%05h", what, value, expected));
+    endtask
+
+    // The line must stay low until the record has its write response.
+    task run_job(int q, int group, bit enabled);
+      mrn_tb_job   job = enc_job(q, OP_ENC_DCI, 40, 216);
+      int unsigned waited = 0;
+      int unsigned rise = 0;
+      string       what = $sformatf("q%0d group %0d", q, group);
+      env.submit(job);
+      while (job.done_count == 0 && waited < 20000) begin
+        @(posedge env.apb_vif.clk);
+        waited++;
+        if (env.apb_vif.irq[group] !== 1'b0)
+          tb_error($sformatf("%s: irq_o set before the record's write response", what));
+      end
+      if (job.done_count == 0) begin
+        tb_error($sformatf("%s: no record", what));
+        return;
+      end
+      if (enabled) begin
+        while (env.apb_vif.irq[group] !== 1'b1 && rise < 8) begin
+          @(posedge env.apb_vif.clk);
+          rise++;
+        end
+        if (env.apb_vif.irq[group] !== 1'b1)
+          tb_error($sformatf("%s: irq_o not set within 8 cycles of the record", what));
+        else tb_info($sformatf("%s: irq_o set %0d cycles after the record's write response", what,
+                               env.apb_vif.cycle - job.done_cycle));
+      end else begin
+        env.clocks(8);
+      end
+      check_status(32'd1 << group, what);
+    endtask
+
+    task refuse_doorbell(int q, int step, string what);
+      bit err;
+      env.apb.write_err(QREG_BASE + QREG_STRIDE * q + Q_SQ_PROD, (env.sq_prod[q] + step) % 128, err);
+      if (err) tb_error($sformatf("%s: refused doorbell asserted PSLVERR", what));
+    endtask
+
+    virtual task body();
+      bit [31:0] value;
+      int        code;
+      int        log_q;
+      int        info;
+      bit [31:0] addr;
+      int        entries;
+      for (int g = 0; g < IRQ_GROUPS; g++) env.setup_queue(g, 3, enc_ctx(0, g));
+      env.clear_log();
+      env.apb.write(REG_IRQ_ENABLE, 0);
+      env.apb.write(REG_IRQ_STATUS, group_mask() | ERR_BIT);
+      check_status(0, "after clearing");
+      check_lines(0, 0, "after clearing");
+
+      // one record a group, then W1C
+      env.apb.write(REG_IRQ_ENABLE, group_mask() | ERR_BIT);
+      env.apb.read(REG_IRQ_ENABLE, value);
+      if (value != (group_mask() | ERR_BIT)) tb_error($sformatf("IRQ_ENABLE reads 0x%05h", value));
+      for (int g = 0; g < IRQ_GROUPS; g++) begin
+        run_job(g, g, 1'b1);
+        check_lines(32'd1 << g, 0, $sformatf("group %0d pending", g));
+        env.apb.write(REG_IRQ_STATUS, group_mask() & ~(32'd1 << g));
+        check_status(32'd1 << g, $sformatf("group %0d after W1C of other bits", g));
+        env.apb.write(REG_IRQ_STATUS, 32'd1 << g);
+        check_status(0, $sformatf("group %0d after W1C", g));
+        check_lines(0, 0, $sformatf("group %0d after W1C", g));
+      end
+
+      // IRQ_ENABLE masks the line, not the pending bit
+      env.apb.write(REG_IRQ_ENABLE, ERR_BIT);
+      run_job(IRQ_GROUPS - 1, IRQ_GROUPS - 1, 1'b0);
+      check_lines(0, 0, "group masked");
+      env.apb.write(REG_IRQ_ENABLE, group_mask() | ERR_BIT);
+      check_lines(32'd1 << (IRQ_GROUPS - 1), 0, "group enabled while pending");
+      env.apb.write(REG_IRQ_STATUS, group_mask());
+
+      // the group comes from the captured context
+      env.commit(0, enc_ctx(0, IRQ_GROUPS - 1));
+      run_job(0, IRQ_GROUPS - 1, 1'b1);
+      env.apb.write(REG_IRQ_STATUS, group_mask());
+      env.commit(0, enc_ctx(0, 0));
+      run_job(0, 0, 1'b1);
+      env.apb.write(REG_IRQ_STATUS, group_mask());
+      check_lines(0, 0, "groups cleared");
+
+      // error interrupt on a refused doorbell, enabled and masked
+      refuse_doorbell(0, 9, "error interrupt");
+      env.clocks(4);
+      check_status(ERR_BIT, "refused doorbell");
+      check_lines(0, 1, "refused doorbell");
+      env.apb.write(REG_IRQ_STATUS, ERR_BIT);
+      check_status(0, "error W1C");
+      check_lines(0, 0, "error W1C");
+      env.apb.write(REG_IRQ_ENABLE, group_mask());
+      refuse_doorbell(0, 10, "masked error interrupt");
+      env.clocks(4);
+      check_status(ERR_BIT, "masked refused doorbell");
+      check_lines(0, 0, "masked refused doorbell");
+      env.apb.write(REG_IRQ_ENABLE, group_mask() | ERR_BIT);
+      check_lines(0, 1, "error enabled while pending");
+      env.apb.write(REG_IRQ_STATUS, ERR_BIT);
+      env.clear_log();
+
+      // ten refused doorbells against an eight-entry log
+      for (int i = 0; i < 10; i++) refuse_doorbell(0, 9 + i, "log fill");
+      env.apb.read(REG_LOG_STATUS, value);
+      if (value[3:0] != 8 || !value[8])
+        tb_error($sformatf("LOG_STATUS 0x%03h after ten entries, expected 8 held and overflow",
+                           value));
+      for (int i = 0; i < 8; i++) begin
+        env.pop_log(code, log_q, info, addr, entries);
+        if (entries != 8 - i || code != LOG_DOORBELL || log_q != 0 ||
+            info != (env.sq_prod[0] + 9 + i) % 128)
+          tb_error($sformatf("log entry %0d: %0d held, code %0d queue %0d info %0d", i, entries,
+                             code, log_q, info));
+      end
+      env.apb.read(REG_LOG_STATUS, value);
+      if (value[3:0] != 0 || !value[8])
+        tb_error($sformatf("LOG_STATUS 0x%03h after eight pops, expected empty with overflow",
+                           value));
+      env.apb.write(REG_LOG_STATUS, 32'h100);
+      env.apb.read(REG_LOG_STATUS, value);
+      if (value[8]) tb_error("overflow flag not cleared");
+      env.apb.write(REG_IRQ_STATUS, ERR_BIT);
+      check_lines(0, 0, "end of log test");
+      env.apb.qwrite(0, Q_CMD, CMD_CLR_DBREF);
+
+      // traffic on every group afterwards
+      for (int g = 0; g < IRQ_GROUPS; g++) repeat (3) env.submit(enc_job(g, OP_ENC_BCH, 32, 864));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Doorbell rule at 64 entries and CQ_CONS refusal
+  // ===========================================================================
+  class test_doorbell_s64 extends mrn_test;
+    task fill(int count);
+      repeat (count) env.queue_job(enc_job(0, OP_ENC_DCI, 24, 108));
+    endtask
+
+    task expect_sq_prod(int expected, string what);
+      bit [31:0] value;
+      env.apb.qread(0, Q_SQ_PROD, value);
+      if (value[6:0] != expected[6:0])
+        tb_error($sformatf("%s: SQ_PROD %0d, expected %0d", what, value[6:0], expected));
+    endtask
+
+    task expect_refused(int value_written, string what);
+      bit [31:0] value;
+      bit        err;
+      bit        found = 0;
+      int        code;
+      int        log_q;
+      int        info;
+      bit [31:0] addr;
+      int        entries;
+      env.clear_log();
+      env.apb.write_err(QREG_BASE + Q_SQ_PROD, value_written, err);
+      if (err) tb_error($sformatf("%s: refused doorbell asserted PSLVERR", what));
+      expect_sq_prod(env.sq_prod[0], what);
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[4]) tb_error($sformatf("%s: DB_REFUSED not set", what));
+      for (int i = 0; i < 8 && !found; i++) begin
+        env.pop_log(code, log_q, info, addr, entries);
+        if (entries == 0) break;
+        if (code == LOG_DOORBELL) begin
+          found = 1;
+          if (log_q != 0 || info != value_written)
+            tb_error($sformatf("%s: DOORBELL entry queue %0d info %0d", what, log_q, info));
+        end
+      end
+      if (!found) tb_error($sformatf("%s: no DOORBELL log entry", what));
+      env.apb.qwrite(0, Q_CMD, CMD_CLR_DBREF);
+    endtask
+
+    task expect_no_refusal(int value_written, string what);
+      bit [31:0] value;
+      bit        err;
+      env.clear_log();
+      env.apb.write_err(QREG_BASE + Q_SQ_PROD, value_written, err);
+      if (err) tb_error($sformatf("%s: doorbell asserted PSLVERR", what));
+      expect_sq_prod(value_written, what);
+      env.apb.qread(0, Q_STATUS, value);
+      if (value[4]) tb_error($sformatf("%s: DB_REFUSED set", what));
+      env.apb.read(REG_LOG_STATUS, value);
+      if (value[3:0] != 0) tb_error($sformatf("%s: %0d error log entries", what, value[3:0]));
+    endtask
+
+    task expect_accepted(string what);
+      bit [31:0] value;
+      env.doorbell(0);
+      expect_sq_prod(env.sq_prod[0], what);
+      env.apb.qread(0, Q_STATUS, value);
+      if (value[4]) tb_error($sformatf("%s: DB_REFUSED set", what));
+    endtask
+
+    task cq_cons(int value_written, bit refuse, string what);
+      bit [31:0] value;
+      bit        err;
+      env.apb.write_err(QREG_BASE + Q_CQ_CONS, value_written, err);
+      if (err != refuse)
+        tb_error($sformatf("%s: CQ_CONS write of %0d %s PSLVERR", what, value_written,
+                           err ? "got" : "did not get"));
+      if (!refuse) env.cq_cons[0] = value_written % 128;
+      env.apb.qread(0, Q_CQ_CONS, value);
+      if (value[6:0] != env.cq_cons[0][6:0])
+        tb_error($sformatf("%s: CQ_CONS reads %0d, expected %0d", what, value[6:0],
+                           env.cq_cons[0]));
+    endtask
+
+    virtual task body();
+      env.setup_queue(0, 6, enc_ctx());
+      env.poll_on = 0;
+
+      // one step of 64 fills the ring
+      fill(64);
+      expect_accepted("step of 64 into an empty ring");
+      expect_refused(0, "step of 64 from a full ring");
+      expect_refused(65, "step of 1 from a full ring");
+      expect_no_refusal(64, "step of 0 on a full ring");
+      env.wait_done(100000);
+      expect_refused(0, "step of 64 with 64 records unconsumed");
+      expect_refused(63, "step of 127 with 64 records unconsumed");
+
+      // CQ_CONS past CQ_PROD
+      cq_cons(65, 1, "one past CQ_PROD");
+      cq_cons(127, 1, "far past CQ_PROD");
+      cq_cons(64, 0, "step of 64 to CQ_PROD");
+      cq_cons(65, 1, "one past CQ_PROD after consuming");
+
+      // full step of 64 again, across the index wrap
+      fill(64);
+      expect_accepted("step of 64 to index 0");
+      env.wait_done(100000);
+      cq_cons(96, 0, "partial consume");
+      fill(32);
+      expect_accepted("step of 32 with 32 unconsumed");
+      expect_refused(33, "step of 1 beyond the free space");
+      env.wait_done(100000);
+      cq_cons(33, 1, "one past CQ_PROD after the wrap");
+      cq_cons(32, 0, "consume to CQ_PROD");
+
+      // single steps
+      for (int i = 0; i < 6; i++) begin
+        fill(1);
+        expect_accepted("step of 1");
+      end
+      env.poll_on = 1;
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Round robin of completion records between queues
+  // ===========================================================================
+  typedef struct {
+    bit [31:0]   addr;
+    int          beats;
+    int unsigned cycle;
+  } data_write_t;
+
+  class mrn_record_monitor extends mrn_tb_listener;
+    mrn_tb_listener next;
+    mrn_tb_sb       sb;
+    data_write_t     data_b[$];
+    int unsigned    record_aw[16][$];
+
+    virtual function void on_apb_write(bit [11:0] addr, bit [31:0] data, bit err,
+                                       int unsigned cycle);
+      next.on_apb_write(addr, data, err, cycle);
+    endfunction
+
+    virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      next.on_ar(id, addr, beats, cycle);
+    endfunction
+
+    virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                                    int unsigned cycle);
+      next.on_r_last(id, addr, beats, resp, cycle);
+    endfunction
+
+    virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      if (id == 0) begin
+        int q = sb.queue_of_cq(addr);
+        if (q >= 0) record_aw[q].push_back(cycle);
+      end
+      next.on_aw(id, addr, beats, cycle);
+    endfunction
+
+    virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                               int unsigned cycle);
+      if (id != 0) begin
+        data_write_t write;
+        write.addr  = addr;
+        write.beats = beats;
+        write.cycle = cycle;
+        data_b.push_back(write);
+      end
+      next.on_b(id, addr, beats, resp, cycle);
+    endfunction
+
+    function int unsigned data_done(mrn_tb_job job);
+      int unsigned last = 0;
+      foreach (data_b[i]) begin
+        bit [31:0] hi = data_b[i].addr + 16 * data_b[i].beats - 1;
+        if (data_b[i].addr <= job.out_addr + job.out_bytes() - 1 && hi >= job.out_addr &&
+            data_b[i].cycle > last)
+          last = data_b[i].cycle;
+      end
+      return last;
+    endfunction
+  endclass
+
+  class test_cpl_rr extends mrn_test;
+    localparam int SLACK     = 32;
+    localparam int JOBS_EACH = 24;
+
+    virtual task body();
+      mrn_record_monitor monitor = new();
+      mrn_tb_job         jobs[16][$];
+      int                nq = (NUM_QUEUES > 6) ? 6 : NUM_QUEUES;
+      int                worst = 0;
+      int                contended = 0;
+      monitor.next = env.sb;
+      monitor.sb   = env.sb;
+      env.axi.listener  = monitor;
+      env.axi.latency   = 20;
+      env.axi.b_latency = 30;
+      env.axi.set_backpressure(100, 10);
+      for (int q = 0; q < nq; q++) env.setup_queue(q, 5, enc_ctx(q % 4));
+      for (int n = 0; n < JOBS_EACH; n++)
+        for (int q = 0; q < nq; q++) begin
+          mrn_tb_job job = enc_job(q, (n % 2) ? OP_ENC_BCH : OP_ENC_DCI, (n % 2) ? 32 : 24,
+                                   (n % 2) ? 864 : 108);
+          env.queue_job(job);
+          jobs[q].push_back(job);
+        end
+      // Record responses are held at first, so every queue builds a backlog.
+      env.axi.hold_b[0] = 1;
+      ring_all();
+      env.clocks(6000);
+      env.axi.hold_b[0] = 0;
+      env.wait_done(400000);
+
+      // A record is ready once its data and the queue's previous record have responses.
+      for (int p = 0; p < nq; p++) begin
+        if (monitor.record_aw[p].size() != jobs[p].size()) begin
+          tb_error($sformatf("q%0d: %0d record writes for %0d jobs", p, monitor.record_aw[p].size(),
+                             jobs[p].size()));
+          continue;
+        end
+        for (int k = 0; k < jobs[p].size(); k++) begin
+          int unsigned ready = monitor.data_done(jobs[p][k]);
+          int unsigned issue = monitor.record_aw[p][k];
+          if (k > 0 && jobs[p][k - 1].done_cycle > ready) ready = jobs[p][k - 1].done_cycle;
+          ready += SLACK;
+          if (ready >= issue) continue;
+          contended++;
+          for (int q = 0; q < nq; q++) begin
+            int ahead = 0;
+            if (q == p) continue;
+            for (int j = 0; j < monitor.record_aw[q].size(); j++)
+              if (monitor.record_aw[q][j] > ready && monitor.record_aw[q][j] < issue) ahead++;
+            if (ahead > worst) worst = ahead;
+            if (ahead > 1)
+              tb_error($sformatf("%s: record waited from cycle %0d to %0d behind %0d records of q%0d",
+                                 jobs[p][k].name(), ready, issue, ahead, q));
+          end
+        end
+      end
+      tb_info($sformatf("%0d records waited more than %0d cycles after ready, at most %0d records of one other queue went first",
+                        contended, SLACK, worst));
+      if (contended == 0) tb_error("no record ever waited, so the round robin was not exercised");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_test_select(string name);
@@ -905,6 +1591,11 @@ package mrn_tests_pkg;
       "comb_chain":    begin test_comb_chain    t = new(); return t; end
       "abort":         begin test_abort         t = new(); return t; end
       "eng_offline":   begin test_eng_offline   t = new(); return t; end
+      "ecc_inject":    begin test_ecc_inject    t = new(); return t; end
+      "commit_isolation": begin test_commit_isolation t = new(); return t; end
+      "irq":           begin test_irq           t = new(); return t; end
+      "doorbell_s64":  begin test_doorbell_s64  t = new(); return t; end
+      "cpl_rr":        begin test_cpl_rr        t = new(); return t; end
       default:         return null;
     endcase
   endfunction
