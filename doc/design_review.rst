@@ -59,7 +59,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - A double error turns queue 5's stored generation from 6 to 5; a commit writes 6 with fresh check bits, and new jobs at L = 4 report the same generation as old ones at L = 8.
      - high
      - Generations are registers outside the SECDED context store, and a commit is a plain write.
-     - ``test-unit-csr`` injects single and double errors, commits again and checks GEN, the counters and the capture port. A top-level test of the same with BAD_DESC and the error log is missing.
+     - ``test-unit-csr`` injects single and double errors, commits again and checks GEN, the counters and the capture port. Top-level ``ecc_inject`` does the same through APB with jobs running, and checks BAD_DESC, the error log, the pause and GEN after every commit.
    * - R9
      - A reset of the block in mid-traffic with the memory side not reset: an open write burst is finished by the next record's beats, and a new descriptor read returns pre-reset data.
      - high
@@ -84,7 +84,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Comparing runs with and without commits fails by construction, because a commit that changes L, priority or combining legitimately changes its own queue's load by 135 to 1,100 cycles.
      - high
      - The target is the stall the commit mechanism causes. The comparison commits timing-neutral values with backpressure drawn per transaction, and an assertion counts the cycles a commit blocks another queue.
-     - The counting assertion is in ``mrn_sched_chk`` and runs in every simulation that binds the checkers. The seeded comparison run is missing.
+     - The counting assertion is in ``mrn_sched_chk`` and runs in every top-level test. Top-level ``commit_isolation`` replays the same seeded traffic with and without timing-neutral commits every 20 cycles on one queue and compares every other job's completion cycle.
    * - S1
      - Buffer 17 was left invalid by COMB_LAST of a sequence with A = 117 and E = 1,024, and a new sequence with A = 40 and E = 512 starts without COMB_FIRST. Its parameters were not stored, so its second repetition got BAD_DESC and a job with the old sizes was combined with a different code.
      - high
@@ -109,4 +109,4 @@ that covers it. A covering test that does not exist yet is named as missing.
      - A one-cycle context RAM conflict delays job Y's capture by one cycle, so an older job X takes the only free engine buffer and Y waits a whole decode, far beyond 16 cycles.
      - medium
      - Active contexts are held in flip-flops with a capture port apart from the write port and a same-cycle bypass, so a commit never delays a capture.
-     - Top-level ``gen_capture`` commits at t + 1, t + 2 and t + 3 around a capture and checks each generation, and the commit-stall assertion in ``mrn_sched_chk`` runs in every simulation that binds the checkers.
+     - Top-level ``gen_capture`` commits at t + 1, t + 2 and t + 3 around a capture and checks each generation, and the commit-stall assertion in ``mrn_sched_chk`` runs in every top-level test.

@@ -64,11 +64,11 @@ pprot_i        in    3     APB protection (ignored)
 prdata_o       out   32    APB read data
 pready_o       out   1     APB ready
 pslverr_o      out   1     APB error
-awid ... awprot      ...   AXI4 write address (ID 4, address 32, len 8)
-wdata ... wlast      ...   AXI4 write data (data 128, strobe 16)
-bid, bresp ...       ...   AXI4 write response
-arid ... arprot      ...   AXI4 read address
-rid ... rlast        ...   AXI4 read data
+m_axi_aw*      out   ...   AXI4 write address (ID 4, address 32, len 8, size, burst, cache, prot)
+m_axi_w*       out   ...   AXI4 write data (data 128, strobe 16, last)
+m_axi_b*       in    ...   AXI4 write response (ID, response)
+m_axi_ar*      out   ...   AXI4 read address (ID 4, address 32, len 8, size, burst, cache, prot)
+m_axi_r*       in    ...   AXI4 read data (ID, data 128, response, last)
 irq_o          out   NG    Completion interrupt per group, level
 irq_err_o      out   1     Error interrupt, level
 ============== ===== ===== ===================================================
@@ -101,28 +101,28 @@ only for the refused writes named below.
 
 The global registers are listed below.
 
-======= ============== ====== ==========================================================
-Offset  Name           Access Fields
-======= ============== ====== ==========================================================
-0x000   ID             RO     [7:0] NQ, [11:8] NE, [15:12] maximum L, [23:16] PEs a path,
-                              [31:24] job table entries
-0x004   ENG_CTRL       RW     [e] take engine e offline (1) or online (0)
-0x008   ENG_STATUS     RO     [e] engine e decoding, [8+e] engine e offline and idle
-0x00C   AGE_LIMIT      RW     [15:0] age promotion limit in cycles, 0 disables, reset 2048
-0x010   COMB_BASE      RW     [31:4] base address of combining buffer 0, [3:0] read 0
-0x014   COMB_INV       WO     [5:0] buffer whose contents-valid bit is cleared
-0x018   ECC_INJECT     RW     [21:0] bits flipped in the next context RAM write, then cleared
-0x01C   ECC_COUNT      RW     [15:0] corrected errors, [31:16] uncorrectable errors,
-                              saturating, any write clears both
-0x020   IRQ_STATUS     W1C    [g] group g pending, [16] error interrupt pending
-0x024   IRQ_ENABLE     RW     [g] group g enabled, [16] error interrupt enabled
-0x028   LOG_STATUS     RW     [3:0] entries held, [8] overflow, write 1 to [8] clears it
-0x02C   LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
-0x030   LOG_ADDR       RO     head entry address
-0x034   LOG_POP        WO     any write removes the head entry
-0x040+8g COAL_COUNT    RW     [7:0] completions before group g raises, 0 and 1 mean every one
-0x044+8g COAL_TIMER    RW     [15:0] cycles from the first unreported completion, 0 disables
-======= ============== ====== ==========================================================
+========= ============== ====== ==========================================================
+Offset    Name           Access Fields
+========= ============== ====== ==========================================================
+0x000     ID             RO     [7:0] NQ, [11:8] NE, [15:12] maximum L, [23:16] PEs a path,
+                                [31:24] job table entries
+0x004     ENG_CTRL       RW     [e] take engine e offline (1) or online (0)
+0x008     ENG_STATUS     RO     [e] engine e decoding, [8+e] engine e offline and idle
+0x00C     AGE_LIMIT      RW     [15:0] age promotion limit in cycles, 0 disables, reset 2048
+0x010     COMB_BASE      RW     [31:4] base address of combining buffer 0, [3:0] read 0
+0x014     COMB_INV       WO     [5:0] buffer whose contents-valid bit is cleared
+0x018     ECC_INJECT     RW     [21:0] bits flipped in the next context RAM write, then cleared
+0x01C     ECC_COUNT      RW     [15:0] corrected errors, [31:16] uncorrectable errors,
+                                saturating, any write clears both
+0x020     IRQ_STATUS     W1C    [g] group g pending, [16] error interrupt pending
+0x024     IRQ_ENABLE     RW     [g] group g enabled, [16] error interrupt enabled
+0x028     LOG_STATUS     RW     [3:0] entries held, [8] overflow, write 1 to [8] clears it
+0x02C     LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
+0x030     LOG_ADDR       RO     head entry address
+0x034     LOG_POP        WO     any write removes the head entry
+0x040+8g  COAL_COUNT     RW     [7:0] completions before group g raises, 0 and 1 mean every one
+0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unreported completion, 0 disables
+========= ============== ====== ==========================================================
 
 5.3 Queue registers
 -------------------
@@ -373,7 +373,7 @@ Internal LLRs are 8-bit and clamp to [-127, 127] (sat8). The decoder walks the
 code tree in successive-cancellation order from the channel LLRs at the root.
 For a node of 2m LLRs a with left-child decisions b:
 
-* f(a_i, a_{i+m}) = s_i * min(|a_i|, |a_{i+m}|), where s_i is -1 when exactly
+* f(a_i, a_{i+m}) = s_i * min(``|a_i|``, ``|a_{i+m}|``), where s_i is -1 when exactly
   one of them is negative and +1 otherwise.
 * g(a_i, a_{i+m}, b_i) = sat8(a_{i+m} + a_i) when b_i = 0 and
   sat8(a_{i+m} - a_i) when b_i = 1.
@@ -396,26 +396,26 @@ marked. The decoder stops at the first marked node on its way down.
 The path metric is unsigned, 16 bits and saturating. Decisions and penalties
 are as follows.
 
-* Frozen leaf: decision 0, penalty |a| when a < 0.
-* Information leaf: the two candidates 0 and 1 each add |a| when they differ
+* Frozen leaf: decision 0, penalty ``|a|`` when a < 0.
+* Information leaf: the two candidates 0 and 1 each add ``|a|`` when they differ
   from HD(a). At L = 1 the decision is HD(a).
 * Parity-check leaf: the decision is the path's parity register bit y0, with
-  penalty |a| when it differs from HD(a).
-* Rate-0 node: all decisions 0, penalty the sum of |a_i| over a_i < 0.
+  penalty ``|a|`` when it differs from HD(a).
+* Rate-0 node: all decisions 0, penalty the sum of ``|a_i|`` over a_i < 0.
 * Repetition node: candidate v sets every bit to v with penalty the sum of
-  |a_i| over HD(a_i) != v. At L = 1 the decision is HD(r), where r is formed
+  ``|a_i|`` over HD(a_i) != v. At L = 1 the decision is HD(r), where r is formed
   by repeatedly replacing the vector with sat8(a_i + a_{i+m}) pairwise, in the
   order the g operations would use, until one value remains.
 * Rate-1 node (L > 1): the path takes the hard decisions, then makes
   min(L - 1, size) fork steps over its least reliable positions in ascending
-  (|a|, index) order, where each candidate keeps or flips that position and a
-  flip adds |a|.
+  (``|a|``, index) order, where each candidate keeps or flips that position and a
+  flip adds ``|a|``.
 * Single-parity-check node (L > 1): the path takes the hard decisions, and
   when their parity is odd flips its least reliable position and adds its
-  |a|. It then makes min(L, size) - 1 fork steps over the next least reliable
-  positions in ascending (|a|, index) order, where a flip of position i also
-  flips the least reliable position and adds |a_i| plus or minus the least
-  reliable |a| so that the parity stays even.
+  ``|a|``. It then makes min(L, size) - 1 fork steps over the next least reliable
+  positions in ascending (``|a|``, index) order, where a flip of position i also
+  flips the least reliable position and adds ``|a_i|`` plus or minus the least
+  reliable ``|a|`` so that the parity stays even.
 
 The numbers of Rate-1 and single-parity-check fork steps follow the
 context's L, not the number of paths active. A fork-step candidate that keeps

@@ -62,39 +62,49 @@ The top-level tests below run in ``make test-top``. A test named in
 ``dv/tests/known_issues.txt`` still runs and is reported, but does not fail the
 target.
 
-============== ====================================================================
-Test           Stimulus and check
-============== ====================================================================
-enc_dci        ENC_DCI at every aggregation level and a sweep of A
-enc_bch        ENC_BCH at E = 864
-enc_uci        ENC_UCI for A = 12 to 19 (both nPC_wm values) and larger A with
-               repetition, puncturing and shortening
-dec_l1         DEC_UCI and DEC_DCI at L = 1, noiseless and AWGN blocks, planted zero
-               LLRs, shifted inputs, E = 8,192 with saturating sums
-dec_alt_n      Back-to-back jobs alternating N = 32 and N = 1,024
-dec_dci_rnti   DEC_DCI with the right and a wrong RNTI
-crc_fail       Blocks that fail their CRC
-dec_list       Decoding at L = 2, 4 and 8
-axi_err_data   SLVERR and DECERR on LLR reads, payload writes, encoder reads and
-               writes, then more traffic
-desc_axi_err   SLVERR and DECERR on descriptor reads
-cpl_err        SLVERR on a completion write, then recovery through CQ_BASE and resume
-ring_wrap      Ring wrap and the doorbell and CQ_CONS rules
-priority_age   Strict priority, round robin and age promotion
-gen_capture    Commits at t - 2 to t + 4 around a capture in cycle t
-bad_desc       Every BAD_DESC rule
-unaligned      Payloads and LLRs at many byte offsets and lengths
-outstanding    Outstanding limits under heavy backpressure
-reset_mid      Reset with transactions outstanding, then a doorbell and an APB access
-               in the first cycle after reset
-random_mix     Random jobs of all operations on several queues
-rand_init      random_mix from a random start state
-throughput     The mix of the throughput target in a steady-state window
-occupancy      Decode occupancy at N = 1,024 and K = 128
-comb_chain     A combining sequence with write-back and a final repetition
-abort          Abort with jobs in every unit
-eng_offline    An engine taken offline and back online under traffic
-============== ====================================================================
+================ ==================================================================
+Test             Stimulus and check
+================ ==================================================================
+enc_dci          ENC_DCI at every aggregation level and a sweep of A
+enc_bch          ENC_BCH at E = 864
+enc_uci          ENC_UCI for A = 12 to 19 (both nPC_wm values) and larger A with
+                 repetition, puncturing and shortening
+dec_l1           DEC_UCI and DEC_DCI at L = 1, noiseless and AWGN blocks, planted
+                 zero LLRs, shifted inputs, E = 8,192 with saturating sums
+dec_alt_n        Back-to-back jobs alternating N = 32 and N = 1,024
+dec_alt_l        Back-to-back jobs alternating N while the list size changes
+dec_dci_rnti     DEC_DCI with the right and a wrong RNTI
+crc_fail         Blocks that fail their CRC
+dec_list         Decoding at L = 2, 4 and 8
+axi_err_data     SLVERR and DECERR on LLR reads, payload writes, encoder reads and
+                 writes, then more traffic
+desc_axi_err     SLVERR and DECERR on descriptor reads
+cpl_err          SLVERR on a completion write, then recovery through CQ_BASE and
+                 resume
+ring_wrap        Ring wrap and the doorbell and CQ_CONS rules
+priority_age     Strict priority, round robin and age promotion
+gen_capture      Commits at t - 2 to t + 4 around a capture in cycle t
+bad_desc         Every BAD_DESC rule
+unaligned        Payloads and LLRs at many byte offsets and lengths
+outstanding      Outstanding limits under heavy backpressure
+reset_mid        Reset with transactions outstanding, then a doorbell and an APB
+                 access in the first cycle after reset
+random_mix       Random jobs of all operations on several queues
+rand_init        random_mix from a random start state
+throughput       The mix of the throughput target in a steady-state window
+occupancy        Decode occupancy at N = 1,024 and K = 128
+ecc_inject       Single and double errors injected into context words, with jobs
+                 running
+commit_isolation Seeded traffic replayed with and without timing-neutral commits on
+                 one queue, every other job's completion compared
+irq              Group and error interrupts, enables, W1C, the error log and its
+                 overflow
+doorbell_s64     The doorbell and CQ_CONS rules at 64 entries
+cpl_rr           Record order between queues with a backlog of completion writes
+comb_chain       A combining sequence with write-back and a final repetition
+abort            Abort with jobs in every unit
+eng_offline      An engine taken offline and back online under traffic
+================ ==================================================================
 
 5. Cover points
 ===============
@@ -123,8 +133,6 @@ feature they need is not built.
   repetition without COMB_FIRST, checking COMB_VALID.
 * An engine taken offline while its recalled job holds a lock and the waiting
   list is full of jobs waiting for it.
-* The commit-isolation comparison of the same seeded traffic with and without
-  timing-neutral commits.
 
 7. Mutants
 ==========
