@@ -13,9 +13,11 @@ any of them can hold the stream with its ready signal. The arithmetic follows
 the interface specification, section 11, bit for bit.
 
 Every path lane, LLR half-bank, partial-sum register, path bit bank and
-pointer table is built for the build's maximum list size. The controller
-activates slot 0 alone, so every job decodes at L = 1, whatever list size its
-context asks for.
+pointer table is built for the build's maximum list size (8 on the large
+build, 4 on the small one). A job runs in lockstep on the first L slots, where
+L is its context's list size, and starts with one path in slot 0. The list
+grows at every fork step until L slots hold a path. At L = 1 no fork step is
+taken and every decision is the successive-cancellation decision.
 
 The engine files are listed in ``rtl/sc/engine.f`` and the bound checkers in
 ``rtl/sc/engine_chk.f``.
@@ -61,17 +63,18 @@ a buffer to the report.
 The operations are listed below. A chunk covers C = min(P, m) output values of
 a node of 2m values, or min(P, 2^s) values of a node at stage s.
 
-=========== ============================================================ ==================
-Operation   Action                                                       Units that act
-=========== ============================================================ ==================
-DOP_START   clear metrics, pointers, CRC and parity registers            list, sel
-DOP_F       f of stage s into stage s-1, one chunk                       sc, list
+=========== ============================================================= ==============
+Operation   Action                                                        Units that act
+=========== ============================================================= ==============
+DOP_START   clear metrics, pointers, CRC and parity registers             list, sel
+DOP_F       f of stage s into stage s-1, one chunk                        sc, list
 DOP_G       g of stage s into stage s-1 with the stored left partial sums sc, list, sel
 DOP_NODE    Rate-0 node, repetition node or leaf, one chunk               sc, list, sel
-DOP_COMBINE parent partial sums from the stored left child and the right sel, list
-DOP_END     final choice, payload write, report                          sel
-DOP_SKIP    report without decoding                                      sel
-=========== ============================================================ ==================
+DOP_COMBINE parent partial sums from the stored left child and the right  sel, list
+DOP_UBIT    one u bit of a Rate-1 or single-parity-check node             sel
+DOP_END     final choice, traceback, payload write, report                sel
+DOP_SKIP    report without decoding                                       sel
+=========== ============================================================= ==============
 
 The first chunk of an operation is issued only when every unit is idle, which
 orders each operation after the results of the one before it. Later chunks of
@@ -86,11 +89,17 @@ The walk starts with F at the root, which is always descended. At each node
 below the root the node map and leaf flags are read. A leaf becomes a DOP_NODE
 of kind ZERO (frozen), REP (information) or PC. A node marked Rate-0 becomes a
 ZERO node of any size, and a node marked repetition of at most P leaves a REP
-node. Every other node, including Rate-1 and single-parity-check nodes of a
-map built for L > 1, is descended with F, then G after its left child. After a
-node, a left child continues with G at its parent and a right child issues
-DOP_COMBINE until the chain reaches a left child. The walk ends when node 3,
-the right child of the root, completes.
+node. For L > 1 a node marked Rate-1 or single-parity-check of at most P
+leaves becomes a DOP_NODE of kind RATE1 or SPC, followed by one DOP_UBIT per
+leaf. Every other node is descended with F, then G after its left child.
+After a node, a left child continues with G at its parent and a right child
+issues DOP_COMBINE until the chain reaches a left child. The walk ends when
+node 3, the right child of the root, completes.
+
+For L > 1 an information leaf, a REP node, a RATE1 node and an SPC node carry
+the ``fork_step`` flag. A DOP_UBIT takes two cycles, because the syndrome
+column and interleaver entry of its information bit are read from the input
+buffer tables in the cycle before it is issued.
 
 4. Datapath
 ===========
@@ -129,16 +138,86 @@ or more at t+3+log2(P). The reduction forms the penalty sums for decision 0
 and 1 and the repetition fold, whose level k+1 pairs lanes i and i + P/2^(k+1),
 the order of the g operations the node replaces. Decision and penalty are
 combinational on the last level, and ``mrn_list`` and ``mrn_sel`` take them in
-that cycle.
+that cycle. The penalties of both candidates (``pen_zero``, ``pen_one``) are
+given as well for fork steps.
 
-5. Path metrics and pointers
-============================
+A RATE1 or SPC node also enters a three-cycle side pipeline in every path.
+The first cycle registers the hard decisions and the key (outside the node,
+magnitude) of each lane. The second ranks every lane against all others by
+(magnitude, lane), the order of section 11.3 of the interface specification.
+The third keeps the positions and magnitudes of ranks 0 to MAX_L - 1 and the
+parity of the hard decisions, and raises ``spec_valid``. The ranking needs
+P(P - 1) eight-bit comparisons a path, which is the largest block of logic the
+list adds.
 
-``mrn_list`` adds the penalty of each NODE chunk to the metric of each active
+5. Path metrics, selection and pointers
+=======================================
+
+5.1 Metrics and pointers
+------------------------
+
+``mrn_list`` adds the penalty of each NODE chunk to the metric of each live
 path, saturating at 65,535. It holds one pointer table for the LLR stages and
 one for the partial-sum stages, each with one slot number per path and stage.
 A write always goes to the path's own bank, so every F, G or store sets the
 written stage's pointer to the path itself. The tables are reset at DOP_START.
+Writes into the banks of slots that hold no path are harmless, because no
+pointer names such a bank before the slot has written it.
+
+5.2 Fork step
+-------------
+
+A fork step forms 2 * MAX_L candidates. Candidate c is bit c mod 2 of slot
+c/2, so the candidate index orders ties by (parent slot, bit value). A
+candidate of a slot that holds no path sorts behind every live one. The
+pipeline of one step is given below, counted from the cycle in which the
+penalties are valid.
+
+====== ====================================================================
+Cycle  Work
+====== ====================================================================
+p      candidate metrics, saturating sum of metric and penalty, register
+p+1    pairwise order of all candidates, register
+p+2    rank of each candidate (number ahead of it), survivor of rank r into
+       slot r, register
+p+3    ``fork_valid``: metrics, live set, pointer rows, CRC and parity
+       registers and the fork log are updated from the survivors' parents
+====== ====================================================================
+
+A survivor copies the pointer rows of its parent. When the node is a left
+child, the stage it stores then points at the survivor itself, because
+``mrn_sel`` writes the decision into the survivor's own partial-sum bank.
+With c live slots the live set after the step is the first min(2c, L)
+slots. ``idle_list`` is low from the NODE operation to the last update, so
+the next operation sees the permuted tables.
+
+5.3 Rate-1 and single-parity-check nodes
+----------------------------------------
+
+For a RATE1 or SPC node ``mrn_list`` keeps the side pipeline's results for
+the slot each path held when the node started (its origin), and every slot
+keeps its origin and one flip flag per step. A single-parity-check node first
+adds the least reliable magnitude to every path whose hard decisions have odd
+parity. The node then takes its fork steps one after another through the
+pipeline of section 5.2, with the penalties listed below. A survivor takes
+its parent's origin and flags and sets the flag of the step to its bit value.
+
+============ ============= ======================= ===============================
+Node         Steps         Positions               Penalty of bit value 1
+============ ============= ======================= ===============================
+RATE1        min(L-1, S)   ranks 0 upwards         magnitude of the position
+SPC          min(L, S) - 1 ranks 1 upwards         magnitude of the position,
+                                                   minus the least reliable
+                                                   magnitude when that position
+                                                   is already flipped, plus it
+                                                   otherwise
+============ ============= ======================= ===============================
+
+L is the context's list size and S the node size. The node's decisions of
+every slot (``spec_beta``) are the origin's hard decisions with the flagged
+positions flipped, and for SPC the least reliable position flipped when the
+parity of the origin's hard decisions and the flags is odd. They are
+registered, so ``idle_list`` stays low for one more cycle after the last step.
 
 6. Selection unit
 =================
@@ -165,16 +244,49 @@ CRC11 registers shift in every information bit in decoding order and pass at
 zero. A DCI path starts from the initial syndrome, XORs the column of every
 bit decided as 1 and passes at {8'h00, RNTI}.
 
-The information bit k is written at bit k of the path's bank, or for DCI at
-the source index the interleaver table gives for k, so the first A bits of the
-bank are the payload in original order.
+At a fork step every survivor takes the parity and CRC registers of its
+parent before its own bit is applied. For a RATE1 or SPC node the registers
+are only permuted at the fork steps. The first DOP_UBIT stores the node's
+decisions as partial sums, and every DOP_UBIT then forms u = x G of the
+decisions, rotates the parity register by one and, for an information leaf,
+applies u bit j to the parity and CRC registers.
 
-6.2 Final choice and report
+6.2 Path bits
+-------------
+
+At L = 1 the information bit k is written at bit k of slot 0's bank, or for
+DCI at the source index the interleaver table gives for k, so the first A
+bits of the bank are the payload in original order.
+
+For L > 1 no bank is written while decoding. Each fork step and each
+information DOP_UBIT writes one entry of the fork log (2N entries of
+UIDX_W + MAX_L * (SLOT_W + 1) + 1 bits, through the RAM wrapper), listed
+below.
+
+=============== ========================== ====================================
+Field           Bits                       Content
+=============== ========================== ====================================
+address         UIDX_W                     bit address of the information bit
+parent          MAX_L * SLOT_W             parent slot of every survivor, or
+                                           the slot itself for a DOP_UBIT
+bit             MAX_L                      bit value of every slot
+has bit         1                          clear for the fork steps of RATE1 and
+                                           SPC nodes, which decide no bit alone
+=============== ========================== ====================================
+
+After the final choice the log is read backwards from the last entry, one
+entry a cycle. The winner's slot selects its bit, which is written into slot
+0's bank at the entry's address when the entry has a bit, and its parent
+becomes the slot for the next entry. The payload is then read from slot 0's
+bank as at L = 1.
+
+6.3 Final choice and report
 ---------------------------
 
-DOP_END starts a scan of one slot a cycle. The winner is the passing slot with
-the smallest metric, the lowest slot on a tie, or the slot with the smallest
-metric when none passes. The payload is written as ceil(A/128) beats from
+DOP_END starts a scan of one slot a cycle over the live slots. The winner is
+the passing slot with the smallest metric, the lowest slot on a tie, or the
+slot with the smallest metric when none passes. For L > 1 the traceback
+follows. The payload is written as ceil(A/128) beats from
 ``job.out_addr``, with strobes on the first ceil(A/8) bytes and padding bits
 set to 0. After the write response the report carries OK, CRC_FAIL, or AXI_ERR
 on a write error, the winner's metric and the cycle count, which runs from the
@@ -193,8 +305,18 @@ mrn_dec_op_if   valid, kind,   mrn_sc       operation, chunk, node kind, store f
                 last, ...                   node's information bit, job fields
 mrn_dec_op_if   ready_list,    mrn_list,    stream hold and drain state
                 idle_list, ... mrn_sel
+mrn_dec_op_if   fork_step      mrn_sc       the NODE operation is a fork step
 mrn_dec_op_if   ps_ptr, metric mrn_list     partial-sum pointers and path metrics
+mrn_dec_op_if   live           mrn_list     slots that hold a path
+mrn_dec_op_if   fork_valid,    mrn_list     one fork step done, parent slot and
+                fork_parent,                bit value of every survivor
+                fork_bit
+mrn_dec_op_if   spec_beta      mrn_list     RATE1 or SPC node decisions per slot
 mrn_dec_llr_if  pen_valid, pen mrn_sc       penalty of each NODE chunk per path
+mrn_dec_llr_if  pen_zero,      mrn_sc       penalties of the two candidates of a
+                pen_one                     fork step
+mrn_dec_llr_if  spec_valid,    mrn_sc       hard decisions, parity, least reliable
+                spec_hd, ...                positions and magnitudes per path
 mrn_dec_llr_if  llr_ptr        mrn_list     LLR bank pointer per path and stage
 mrn_dec_bit_if  dec_valid,     mrn_sc       decision of each node per path
                 dec_bit
@@ -211,30 +333,57 @@ write into the running buffer, one release and one report per job, stable
 write requests, data and reports while held, data beats only inside a request
 with the last flag on the last beat, contiguous strobes, the report after the
 write response, pointers inside the list, slot 0 pointing at its own banks
-with one path, and path metrics that never decrease.
+with one path, and path metrics that never decrease on a penalty. For list
+decoding they also cover a live set that is a prefix of the list size, fork
+steps only while one is awaited, and survivors in ascending metric order.
 
 9. Occupancy
 ============
 
 The unit testbench measures the cycle count of DEC_UCI with A = 117 and
-E = 1,024 (N = 1,024, K = 128) at L = 1 with the model's construction. The
-count includes the payload write under the testbench's random backpressure,
-so it moves by a few cycles from seed to seed. The measured values are given
-below.
+E = 1,024 (N = 1,024, K = 128) with the model's construction at every list
+size. The count includes the traceback and the payload write under the
+testbench's random backpressure, so it moves by a few cycles from seed to
+seed and with the channel noise. The ranges below cover seeds 1 to 4 of the
+unit test (seed 3 alone on the small build), against the specification's
+limit of 2,400 cycles at L = 8.
 
-======= ===== ===================
-Build   P     Cycles, L = 1
-======= ===== ===================
-large   32    1,850 to 1,866
-small   16    2,045
-======= ===== ===================
+======= ===== ============= ============= ============= =============
+Build   P     L = 1         L = 2         L = 4         L = 8
+======= ===== ============= ============= ============= =============
+large   32    1,850-1,863   1,372-1,379   1,524-1,535   1,657-1,677
+small   16    2,045         1,579         1,743-1,757   n/a
+======= ===== ============= ============= ============= =============
 
-10. Limitations
+A list job takes fewer cycles than L = 1 because its node map also holds
+Rate-1 and single-parity-check nodes, which replace whole subtrees of F, G
+and leaf operations.
+
+10. Points the specification leaves open
+========================================
+
+The interface specification does not settle the points below, and the
+engine resolves them as stated.
+
+* A candidate's metric saturates at 65,535 before the candidates are
+  ordered, so saturated candidates tie and fall back on (parent slot, bit
+  value), as in the model.
+* A node map that marks a Rate-1 or single-parity-check node of more than P
+  leaves, or marks one for an L = 1 job, is not produced by construction. The
+  engine descends such a node with F and G operations and leaves, which
+  decodes correctly but does not give the fast-node metrics.
+* The cycle count of a list job includes the final choice, the traceback and
+  the payload write, because the engine is not free for the next job before
+  they end.
+
+11. Limitations
 ===============
 
-List decoding is not built. Jobs whose context asks for L > 1 decode as L = 1,
-and the fork steps, the 2L-to-L sorter, Rate-1 and single-parity-check nodes,
-the fork log and the traceback are missing. The design has not been
-synthesized, so its timing at 80 MHz is not known. The partial-sum registers
-are flip-flops outside the RAM wrapper because a store writes up to 512 bits
-at once.
+The design has not been synthesized, so its timing at 80 MHz is not known.
+The paths most at risk are the lane ranking of the RATE1 and SPC side
+pipeline, the 16-candidate rank and survivor multiplexers, and the u bit of a
+DOP_UBIT, which passes the x G transform and the CRC update in one cycle. The
+fork log takes 2N entries of 43 bits on the large build, which is sized for
+the worst case of one fork step per information bit plus up to L - 1 steps
+per special node. The partial-sum registers are flip-flops outside the RAM
+wrapper because a store writes up to 512 bits at once.

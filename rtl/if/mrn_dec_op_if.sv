@@ -10,53 +10,67 @@
 // an operation never overtakes the results of the one before it. store marks
 // a NODE whose result, or a COMBINE whose parent, is a left child, so that
 // mrn_sel keeps it for the G operation of its parent.
+//
+// fork_step marks a NODE that is a list fork step. fork_valid pulses once per
+// fork step, after the selection, with the parent slot and bit value of every
+// surviving slot, and live is the set of slots that hold a path. spec_beta
+// holds every slot's decisions of the Rate-1 or single-parity-check node just
+// decided.
 interface mrn_dec_op_if;
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
   import mrn_eng_pkg::*;
 
   // controller
-  logic                                               valid;
-  dop_e                                               kind;
-  logic     [STAGE_W-1:0]                             stage;
-  logic     [CHUNK_W-1:0]                             chunk;
-  logic                                               last;
-  nk_e                                                node_kind;
-  logic                                               store;
-  logic     [  SYN_W-1:0]                             crc_col;
-  logic     [ UIDX_W-1:0]                             bit_addr;
-  logic     [  MAX_L-1:0]                             active;
-  eng_job_t                                           job;
+  logic                                                valid;
+  dop_e                                                kind;
+  logic     [STAGE_W-1:0]                              stage;
+  logic     [CHUNK_W-1:0]                              chunk;
+  logic                                                last;
+  nk_e                                                 node_kind;
+  logic                                                store;
+  logic     [  SYN_W-1:0]                              crc_col;
+  logic     [ UIDX_W-1:0]                              bit_addr;
+  logic     [  MAX_L-1:0]                              active;
+  logic                                                fork_step;
+  eng_job_t                                            job;
 
   // units that follow the stream
-  logic                                               ready_list;
-  logic                                               ready_sel;
-  logic                                               idle_list;
-  logic                                               idle_sel;
+  logic                                                ready_list;
+  logic                                                ready_sel;
+  logic                                                idle_list;
+  logic                                                idle_sel;
 
   // mrn_list state shared with mrn_sel
-  logic     [  MAX_L-1:0][NUM_STAGES-1:0][SLOT_W-1:0] ps_ptr;
-  logic     [  MAX_L-1:0][  METRIC_W-1:0]             metric;
+  logic     [  MAX_L-1:0][ NUM_STAGES-1:0][SLOT_W-1:0] ps_ptr;
+  logic     [  MAX_L-1:0][   METRIC_W-1:0]             metric;
+  logic     [  MAX_L-1:0]                              live;
+  logic                                                fork_valid;
+  logic     [  MAX_L-1:0][     SLOT_W-1:0]             fork_parent;
+  logic     [  MAX_L-1:0]                              fork_bit;
+  logic     [  MAX_L-1:0][PE_PER_PATH-1:0]             spec_beta;
 
   modport ctl(
-      output valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, job,
+      output valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
       input ready_list, ready_sel, idle_list, idle_sel
   );
 
   modport list(
-      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, job,
+      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
       input ready_sel,
-      output ready_list, idle_list, ps_ptr, metric
+      output ready_list, idle_list, ps_ptr, metric, live, fork_valid, fork_parent, fork_bit,
+      output spec_beta
   );
 
   modport sel(
-      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, job,
-      input ready_list, ps_ptr, metric,
+      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
+      input ready_list, ps_ptr, metric, live, fork_valid, fork_parent, fork_bit, spec_beta,
       output ready_sel, idle_sel
   );
 
   modport mon(
-      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, job,
-      input ready_list, ready_sel, idle_list, idle_sel, ps_ptr, metric
+      input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
+      input ready_list, ready_sel, idle_list, idle_sel, ps_ptr, metric, live, fork_valid,
+      input fork_parent, fork_bit, spec_beta
   );
 endinterface

@@ -22,6 +22,7 @@ package mrn_eng_pkg;
   localparam int unsigned UIDX_W = MAX_N_LOG;
   localparam int unsigned NODE_W = MAX_N_LOG;
   localparam int unsigned PEN_W = LLR_W - 1 + LOG_P;
+  localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SYN_W = 24;
   localparam int unsigned XSUM_W = MAX_N / 2;
   localparam int unsigned PSUM_W = MAX_N;
@@ -48,15 +49,19 @@ package mrn_eng_pkg;
     DOP_NODE    = 3'd3,
     DOP_COMBINE = 3'd4,
     DOP_END     = 3'd5,
-    DOP_SKIP    = 3'd6
+    DOP_SKIP    = 3'd6,
+    DOP_UBIT    = 3'd7
   } dop_e;
 
   // Node operation kinds: ZERO is a Rate-0 node or frozen leaf, REP a
-  // repetition node or information leaf, PC a parity-check leaf
-  typedef enum logic [1:0] {
-    NK_ZERO = 2'd0,
-    NK_REP  = 2'd1,
-    NK_PC   = 2'd2
+  // repetition node or information leaf, PC a parity-check leaf, RATE1 and
+  // SPC the list-only Rate-1 and single-parity-check nodes
+  typedef enum logic [2:0] {
+    NK_ZERO  = 3'd0,
+    NK_REP   = 3'd1,
+    NK_PC    = 3'd2,
+    NK_RATE1 = 3'd3,
+    NK_SPC   = 3'd4
   } nk_e;
 
   // Job fields that mrn_sel needs, sent with DOP_START and DOP_SKIP

@@ -28,13 +28,19 @@ bind mrn_sc mrn_sc_chk #(
 );
 
 bind mrn_list mrn_list_chk u_list_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .active   (active_q),
-    .pen_valid(lane.pen_valid),
-    .metric   (metric_q),
-    .llr_ptr  (llr_ptr_q),
-    .ps_ptr   (ps_ptr_q)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .active     (active_q),
+    .live       (live_q),
+    .fork_wait  (fork_wait_q),
+    .fork_done  (fork_done_q),
+    .surv_parent(surv_parent_q),
+    .surv_metric(surv_metric_q),
+    .surv_live  (surv_live_q),
+    .pen_valid  (lane.pen_valid),
+    .metric     (metric_q),
+    .llr_ptr    (llr_ptr_q),
+    .ps_ptr     (ps_ptr_q)
 );
 
 bind mrn_sel mrn_sel_chk u_sel_chk (

@@ -52,6 +52,8 @@ module mrn_sc_ctl
     S_G,
     S_NODE,
     S_CLIMB,
+    S_UBIT_RD,
+    S_UBIT,
     S_END
   } state_e;
 
@@ -76,6 +78,10 @@ module mrn_sc_ctl
   logic   [CHUNK_W-1:0] chunk_max;
   logic   [ UIDX_W-1:0] leaf_index;
   node_e                node_type;
+  logic                 list_job;
+  logic                 special;
+
+  assign list_job = (job_q.ctx.list_log2 != '0);
 
   // ===========================================================================
   // Chunk count of the current operation
@@ -85,6 +91,8 @@ module mrn_sc_ctl
     if ((state_q == S_F) || (state_q == S_G)) begin
       if (stage_q > STAGE_W'(LOG_P + 1))
         chunk_max = CHUNK_W'((1 << (int'(stage_q) - 1 - LOG_P)) - 1);
+    end else if (state_q == S_UBIT) begin
+      chunk_max = CHUNK_W'((1 << int'(stage_q)) - 1);
     end else if (stage_q > STAGE_W'(LOG_P)) begin
       chunk_max = CHUNK_W'((1 << (int'(stage_q) - LOG_P)) - 1);
     end
@@ -125,6 +133,10 @@ module mrn_sc_ctl
         op.valid = all_idle && (node_q != (NODE_W + 1)'(3));
         op.kind  = DOP_COMBINE;
       end
+      S_UBIT: begin
+        op.valid = all_idle;
+        op.kind  = DOP_UBIT;
+      end
       S_END: begin
         op.valid = all_idle;
         op.kind  = DOP_END;
@@ -141,8 +153,17 @@ module mrn_sc_ctl
   assign op.crc_col   = crc_i;
   assign op.bit_addr  = code_q.in_ilv ? UIDX_W'(ilv_i) : info_q;
 
-  // List decoding is not built yet, so every job runs with slot 0 alone.
-  assign op.active    = MAX_L'(1);
+  // Every slot of the context's list size takes part in the lockstep
+  // operations, and mrn_list tracks which of them hold a path.
+  always_comb begin
+    op.active = '0;
+    for (int unsigned l = 0; l < MAX_L; l++) begin
+      op.active[l] = (l < (1 << job_q.ctx.list_log2));
+    end
+  end
+
+  assign special      = (nk_q == NK_RATE1) || (nk_q == NK_SPC);
+  assign op.fork_step = list_job && ((nk_q == NK_REP) || special);
 
   always_comb begin
     op.job          = '0;
@@ -222,6 +243,12 @@ module mrn_sc_ctl
           end else if ((node_type == NODE_REP) && (stage_q <= STAGE_W'(LOG_P))) begin
             nk_q    <= NK_REP;
             state_q <= S_NODE;
+          end else if (list_job && (node_type == NODE_RATE1) && (stage_q <= STAGE_W'(LOG_P))) begin
+            nk_q    <= NK_RATE1;
+            state_q <= S_NODE;
+          end else if (list_job && (node_type == NODE_SPC) && (stage_q <= STAGE_W'(LOG_P))) begin
+            nk_q    <= NK_SPC;
+            state_q <= S_NODE;
           end else begin
             state_q <= S_F;
           end
@@ -247,6 +274,30 @@ module mrn_sc_ctl
             if (last_chunk) begin
               chunk_q <= '0;
               if (nk_q == NK_REP) info_q <= info_q + 1'b1;
+              if (special) begin
+                state_q <= S_UBIT_RD;
+              end else if (node_q[0]) begin
+                state_q <= S_CLIMB;
+              end else begin
+                node_q  <= node_q >> 1;
+                stage_q <= stage_q + 1'b1;
+                state_q <= S_G;
+              end
+            end else begin
+              chunk_q <= chunk_q + 1'b1;
+            end
+          end
+        end
+
+        // One u bit of a Rate-1 or single-parity-check node a step, after the
+        // table read of its syndrome column and interleaver entry
+        S_UBIT_RD: state_q <= S_UBIT;
+
+        S_UBIT: begin
+          if (fire_o) begin
+            if ((nk_q == NK_RATE1) || (chunk_q != '0)) info_q <= info_q + 1'b1;
+            if (last_chunk) begin
+              chunk_q <= '0;
               if (node_q[0]) begin
                 state_q <= S_CLIMB;
               end else begin
@@ -256,6 +307,7 @@ module mrn_sc_ctl
               end
             end else begin
               chunk_q <= chunk_q + 1'b1;
+              state_q <= S_UBIT_RD;
             end
           end
         end

@@ -331,6 +331,7 @@ module mrn_sc_dp
   logic  [MAX_L-1:0] node_busy;
   logic  [MAX_L-1:0] pen_valid;
   logic  [MAX_L-1:0] dec_valid;
+  logic  [MAX_L-1:0] spec_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -341,6 +342,8 @@ module mrn_sc_dp
 
   for (genvar l = 0; l < MAX_L; l++) begin : g_pe
     logic [PEN_W-1:0] pen;
+    logic [PEN_W-1:0] pen_zero;
+    logic [PEN_W-1:0] pen_one;
 
     always_comb begin
       for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
@@ -365,26 +368,36 @@ module mrn_sc_dp
     end
 
     mrn_sc_node u_node (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .valid_i    (s2_valid_q && (s2_kind_q == DOP_NODE)),
-        .last_i     (s2_last_q),
-        .kind_i     (s2_nk_q),
-        .stage_i    (s2_stage_q),
-        .llr_i      (s2_a_q[l] & node_lanes),
-        .pc_bit_i   (bits.pc_bit[l]),
-        .busy_o     (node_busy[l]),
-        .pen_valid_o(pen_valid[l]),
-        .pen_o      (pen),
-        .dec_valid_o(dec_valid[l]),
-        .dec_bit_o  (bits.dec_bit[l])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (s2_valid_q && (s2_kind_q == DOP_NODE)),
+        .last_i      (s2_last_q),
+        .kind_i      (s2_nk_q),
+        .stage_i     (s2_stage_q),
+        .llr_i       (s2_a_q[l] & node_lanes),
+        .pc_bit_i    (bits.pc_bit[l]),
+        .busy_o      (node_busy[l]),
+        .pen_valid_o (pen_valid[l]),
+        .pen_o       (pen),
+        .pen_zero_o  (pen_zero),
+        .pen_one_o   (pen_one),
+        .dec_valid_o (dec_valid[l]),
+        .dec_bit_o   (bits.dec_bit[l]),
+        .spec_valid_o(spec_valid[l]),
+        .spec_hd_o   (lane.spec_hd[l]),
+        .spec_odd_o  (lane.spec_odd[l]),
+        .spec_pos_o  (lane.spec_pos[l]),
+        .spec_mag_o  (lane.spec_mag[l])
     );
 
-    assign lane.pen[l] = active_q[l] ? pen : '0;
+    assign lane.pen[l]      = active_q[l] ? pen : '0;
+    assign lane.pen_zero[l] = active_q[l] ? pen_zero : '0;
+    assign lane.pen_one[l]  = active_q[l] ? pen_one : '0;
   end
 
-  assign lane.pen_valid = pen_valid[0];
-  assign bits.dec_valid = dec_valid[0];
-  assign idle_o         = !s1_valid_q && !s2_valid_q && !node_busy[0];
+  assign lane.pen_valid  = pen_valid[0];
+  assign bits.dec_valid  = dec_valid[0];
+  assign lane.spec_valid = spec_valid[0];
+  assign idle_o          = !s1_valid_q && !s2_valid_q && !node_busy[0];
 
 endmodule

@@ -21,8 +21,17 @@ module mrn_sc_node
     output logic             busy_o,
     output logic             pen_valid_o,
     output logic [PEN_W-1:0] pen_o,
+    output logic [PEN_W-1:0] pen_zero_o,
+    output logic [PEN_W-1:0] pen_one_o,
     output logic             dec_valid_o,
-    output logic             dec_bit_o
+    output logic             dec_bit_o,
+
+    // Rate-1 and single-parity-check nodes
+    output logic                              spec_valid_o,
+    output logic [PE_PER_PATH-1:0]            spec_hd_o,
+    output logic                              spec_odd_o,
+    output logic [      MAX_L-1:0][LOG_P-1:0] spec_pos_o,
+    output logic [      MAX_L-1:0][MAG_W-1:0] spec_mag_o
 );
 
   // ===========================================================================
@@ -115,10 +124,97 @@ module mrn_sc_node
     endcase
   end
 
-  assign busy_o      = |valid_q;
-  assign pen_valid_o = valid_q[LOG_P];
-  assign pen_o       = decision ? one_q[LOG_P][0] : zero_q[LOG_P][0];
-  assign dec_valid_o = valid_q[LOG_P] && last_q[LOG_P];
-  assign dec_bit_o   = decision;
+  // ===========================================================================
+  // Least reliable positions, three cycles
+  // ===========================================================================
+  // Lanes are ranked by (|a|, lane) with the lanes outside the node last, and
+  // the first MAX_L ranks are kept with their magnitudes.
+  localparam int unsigned KEY_W = MAG_W + 1;
+
+  logic                              e1_valid_q;
+  logic                              e2_valid_q;
+  logic                              e3_valid_q;
+  logic [PE_PER_PATH-1:0][KEY_W-1:0] e1_key_q;
+  logic [PE_PER_PATH-1:0]            e1_hd_q;
+  logic [PE_PER_PATH-1:0][KEY_W-1:0] e2_key_q;
+  logic [PE_PER_PATH-1:0][LOG_P-1:0] e2_rank_q;
+  logic [PE_PER_PATH-1:0]            e2_hd_q;
+  logic [PE_PER_PATH-1:0]            e3_hd_q;
+  logic                              e3_odd_q;
+  logic [      MAX_L-1:0][LOG_P-1:0] e3_pos_q;
+  logic [      MAX_L-1:0][MAG_W-1:0] e3_mag_q;
+  logic                              spec_in;
+
+  assign spec_in = valid_i && ((kind_i == NK_RATE1) || (kind_i == NK_SPC));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e2_valid_q <= 1'b0;
+      e3_valid_q <= 1'b0;
+    end else begin
+      e1_valid_q <= spec_in;
+      e2_valid_q <= e1_valid_q;
+      e3_valid_q <= e2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spec_in) begin
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        logic in_node;
+        in_node = (i < (1 << stage_i));
+        e1_key_q[i] <= {!in_node, mag8(llr_i[i])};
+        e1_hd_q[i]  <= in_node && llr_i[i][LLR_W-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e1_valid_q) begin
+      e2_key_q <= e1_key_q;
+      e2_hd_q  <= e1_hd_q;
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        logic [LOG_P:0] rank;
+        rank = '0;
+        for (int unsigned j = 0; j < PE_PER_PATH; j++) begin
+          if (j < i) rank = rank + (LOG_P + 1)'(e1_key_q[j] <= e1_key_q[i]);
+          else if (j > i) rank = rank + (LOG_P + 1)'(e1_key_q[j] < e1_key_q[i]);
+        end
+        e2_rank_q[i] <= rank[LOG_P-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e2_valid_q) begin
+      e3_hd_q  <= e2_hd_q;
+      e3_odd_q <= ^e2_hd_q;
+      for (int unsigned k = 0; k < MAX_L; k++) begin
+        e3_pos_q[k] <= '0;
+        e3_mag_q[k] <= '0;
+        for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+          if (32'(e2_rank_q[i]) == k) begin
+            e3_pos_q[k] <= LOG_P'(i);
+            e3_mag_q[k] <= e2_key_q[i][MAG_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  assign spec_valid_o = e3_valid_q;
+  assign spec_hd_o    = e3_hd_q;
+  assign spec_odd_o   = e3_odd_q;
+  assign spec_pos_o   = e3_pos_q;
+  assign spec_mag_o   = e3_mag_q;
+
+  assign busy_o       = (|valid_q) || e1_valid_q || e2_valid_q || e3_valid_q;
+  assign pen_valid_o  = valid_q[LOG_P];
+  assign pen_o        = decision ? one_q[LOG_P][0] : zero_q[LOG_P][0];
+  assign pen_zero_o   = zero_q[LOG_P][0];
+  assign pen_one_o    = one_q[LOG_P][0];
+  assign dec_valid_o  = valid_q[LOG_P] && last_q[LOG_P];
+  assign dec_bit_o    = decision;
 
 endmodule

@@ -20,10 +20,11 @@ module mrn_sel
   localparam int unsigned BEAT_A_W = $clog2(BITMEM_D);
   localparam int unsigned BIT_A_W = $clog2(BITMEM_W);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_RUN,
     S_CHOOSE,
+    S_TRACE,
     S_REQ,
     S_DATA_RD,
     S_DATA,
@@ -32,6 +33,7 @@ module mrn_sel
   } state_e;
 
   state_e                 state_q;
+  logic                   decide;
 
   // Status is taken from the operation itself when a job is skipped.
   // verilator lint_off UNUSEDSIGNAL
@@ -52,13 +54,26 @@ module mrn_sel
   logic [    SYN_W-1:0] node_col_q;
   logic [MAX_N_LOG-1:0] node_addr_q;
   logic                 node_store_q;
+  logic                 node_fork_q;
+  logic                 node_spec_q;
+  logic                 ubit;
+  logic                 ubit_info;
+
+  // u bit of a Rate-1 or single-parity-check node; the first leaf of a
+  // single-parity-check node is frozen
+  assign ubit      = fire && (op.kind == DOP_UBIT);
+  assign ubit_info = ubit && !((op.node_kind == NK_SPC) && (op.chunk == '0));
+
+  // A fork step decides when mrn_list has placed the survivors, not when the
+  // node unit reports, so its own decision is ignored.
+  assign decide    = (bits.dec_valid && !node_fork_q) || op.fork_valid;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       node_pend_q <= 1'b0;
     end else if (fire && (op.kind == DOP_NODE) && op.last) begin
       node_pend_q <= 1'b1;
-    end else if (bits.dec_valid) begin
+    end else if (decide) begin
       node_pend_q <= 1'b0;
     end
   end
@@ -70,6 +85,8 @@ module mrn_sel
       node_col_q   <= op.crc_col;
       node_addr_q  <= op.bit_addr;
       node_store_q <= op.store;
+      node_fork_q  <= op.fork_step;
+      node_spec_q  <= (op.node_kind == NK_RATE1) || (op.node_kind == NK_SPC);
     end
   end
 
@@ -88,6 +105,18 @@ module mrn_sel
     return twice[{1'b0, amount}+:5];
   endfunction
 
+  // u = x G over one word, which is its own inverse
+  function automatic logic [PE_PER_PATH-1:0] transform(logic [PE_PER_PATH-1:0] value);
+    logic [PE_PER_PATH-1:0] result;
+    result = value;
+    for (int unsigned w = 1; w < PE_PER_PATH; w = w * 2) begin
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        if ((i & w) == 0) result[i] = result[i] ^ result[i+w];
+      end
+    end
+    return result;
+  endfunction
+
   function automatic logic [SYN_W-1:0] crc_shift(logic [10:0] state, logic bit_in, crc_kind_e kind);
     logic [SYN_W-1:0] next;
     next = '0;
@@ -103,19 +132,36 @@ module mrn_sel
     // The top stage and bit 0 are never combined: the root vector is not
     // needed and stage s starts at bit 2^s.
     // verilator lint_off UNUSEDSIGNAL
-    logic [    PSUM_W-1:0]             xmem_read;
+    logic [     PSUM_W-1:0]             xmem_read;
     // verilator lint_on UNUSEDSIGNAL
-    logic [NUM_STAGES-1:0][XSUM_W-1:0] combine_val;
-    logic [    XSUM_W-1:0]             store_src;
-    logic [   STAGE_W-1:0]             store_stage;
-    logic [NUM_STAGES-1:0][PSUM_W-1:0] store_val;
-    logic [NUM_STAGES-1:0][PSUM_W-1:0] store_mask;
-    logic                              decision;
+    logic [ NUM_STAGES-1:0][XSUM_W-1:0] combine_val;
+    logic [     XSUM_W-1:0]             store_src;
+    logic [    STAGE_W-1:0]             store_stage;
+    logic [ NUM_STAGES-1:0][PSUM_W-1:0] store_val;
+    logic [ NUM_STAGES-1:0][PSUM_W-1:0] store_mask;
+    logic                               decision;
+    logic [     SLOT_W-1:0]             source;
+    logic [PE_PER_PATH-1:0]             u_bits;
+    logic                               u_bit;
 
-    assign xmem_read   = xmem_q[op.ps_ptr[l][op.stage]];
-    assign decision    = bits.dec_bit[l];
-    assign store_src   = bits.dec_valid ? {XSUM_W{decision}} : combine_val[op.stage];
-    assign store_stage = bits.dec_valid ? node_stage_q : op.stage + 1'b1;
+    assign u_bits    = transform(op.spec_beta[l]);
+    assign u_bit     = u_bits[op.chunk[LOG_P-1:0]];
+
+    assign xmem_read = xmem_q[op.ps_ptr[l][op.stage]];
+    assign decision  = node_fork_q ? op.fork_bit[l] : bits.dec_bit[l];
+    assign source    = node_fork_q ? op.fork_parent[l] : SLOT_W'(l);
+    always_comb begin
+      if (decide) begin
+        store_src   = {XSUM_W{decision}};
+        store_stage = node_stage_q;
+      end else if (ubit) begin
+        store_src   = XSUM_W'(op.spec_beta[l]);
+        store_stage = op.stage;
+      end else begin
+        store_src   = combine_val[op.stage];
+        store_stage = op.stage + 1'b1;
+      end
+    end
 
     // parent vector (left xor right, right) and left-child store, per stage
     for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
@@ -142,9 +188,30 @@ module mrn_sel
       end else if (fire && (op.kind == DOP_START)) begin
         pc_q[l]  <= '0;
         crc_q[l] <= op.job.is_dci ? op.crc_col : '0;
-      end else if (bits.dec_valid && active_q[l]) begin
+      end else if (decide && node_spec_q && active_q[l]) begin
+        pc_q[l]  <= pc_q[source];
+        crc_q[l] <= crc_q[source];
+      end else if (ubit && active_q[l]) begin
         logic [4:0] pc_next;
-        pc_next = rotate(pc_q[l], pc_rotation(node_stage_q[1:0]));
+        pc_next = rotate(pc_q[l], 3'd1);
+        if (op.chunk == '0) begin
+          xcur_q[l] <= XSUM_W'(op.spec_beta[l]);
+          if (op.store && (store_stage < STAGE_W'(NUM_STAGES))) begin
+            xmem_q[l] <= (xmem_q[l] & ~store_mask[store_stage]) | store_val[store_stage];
+          end
+        end
+        if (ubit_info) begin
+          pc_next[0] = pc_next[0] ^ u_bit;
+          if (job_q.is_dci) begin
+            crc_q[l] <= crc_q[l] ^ (u_bit ? op.crc_col : '0);
+          end else begin
+            crc_q[l] <= crc_shift(crc_q[l][10:0], u_bit, job_q.crc_kind);
+          end
+        end
+        pc_q[l] <= pc_next;
+      end else if (decide && active_q[l]) begin
+        logic [4:0] pc_next;
+        pc_next = rotate(pc_q[source], pc_rotation(node_stage_q[1:0]));
         xcur_q[l] <= {XSUM_W{decision}};
         if (node_store_q) begin
           xmem_q[l] <= (xmem_q[l] & ~store_mask[store_stage]) | store_val[store_stage];
@@ -152,9 +219,9 @@ module mrn_sel
         if (node_kind_q == NK_REP) begin
           pc_next[0] = pc_next[0] ^ decision;
           if (job_q.is_dci) begin
-            crc_q[l] <= crc_q[l] ^ (decision ? node_col_q : '0);
+            crc_q[l] <= crc_q[source] ^ (decision ? node_col_q : '0);
           end else begin
-            crc_q[l] <= crc_shift(crc_q[l][10:0], decision, job_q.crc_kind);
+            crc_q[l] <= crc_shift(crc_q[source][10:0], decision, job_q.crc_kind);
           end
         end
         pc_q[l] <= pc_next;
@@ -222,6 +289,9 @@ module mrn_sel
   // ===========================================================================
   // Path bit memory, one write-once bank a slot
   // ===========================================================================
+  // At L = 1 slot 0 writes its bits straight into its bank. In a list every
+  // information bit is a fork step, so the bits go into the fork log instead
+  // and the traceback writes the winner's bits into bank 0.
   logic [BEAT_A_W-1:0]               beat_q;
   logic [BEAT_A_W-1:0]               beats_last;
   logic [   MAX_L-1:0][BITMEM_W-1:0] bitmem_rdata;
@@ -229,21 +299,41 @@ module mrn_sel
   logic                              bit_we;
   logic [BEAT_A_W-1:0]               bit_word;
   logic [BITMEM_W-1:0]               bit_mask;
+  logic                              trace_we;
+  logic [  UIDX_W-1:0]               trace_addr;
+  logic                              trace_bit;
 
-  assign bit_we   = bits.dec_valid && (node_kind_q == NK_REP);
+  assign bit_we   = decide && (node_kind_q == NK_REP) && !node_fork_q;
   assign bit_word = node_addr_q[BIT_A_W+:BEAT_A_W];
   assign bit_mask = BITMEM_W'(1) << node_addr_q[BIT_A_W-1:0];
 
   for (genvar l = 0; l < MAX_L; l++) begin : g_bitmem
+    logic                we;
+    logic [BEAT_A_W-1:0] waddr;
+    logic [BITMEM_W-1:0] wdata;
+    logic [BITMEM_W-1:0] wmask;
+
+    if (l == 0) begin : g_trace_port
+      assign we    = trace_we || (bit_we && active_q[l]);
+      assign waddr = trace_we ? trace_addr[BIT_A_W+:BEAT_A_W] : bit_word;
+      assign wdata = trace_we ? {BITMEM_W{trace_bit}} : {BITMEM_W{bits.dec_bit[l]}};
+      assign wmask = trace_we ? (BITMEM_W'(1) << trace_addr[BIT_A_W-1:0]) : bit_mask;
+    end else begin : g_own
+      assign we    = bit_we && active_q[l];
+      assign waddr = bit_word;
+      assign wdata = {BITMEM_W{bits.dec_bit[l]}};
+      assign wmask = bit_mask;
+    end
+
     mrn_ram_1r1w #(
         .WIDTH(BITMEM_W),
         .DEPTH(BITMEM_D)
     ) u_bits (
         .clk_i  (clk_i),
-        .we_i   (bit_we && active_q[l]),
-        .waddr_i(bit_word),
-        .wdata_i({BITMEM_W{bits.dec_bit[l]}}),
-        .wmask_i(bit_mask),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .wmask_i(wmask),
         .re_i   (state_q == S_DATA_RD),
         .raddr_i(beat_q),
         .rdata_o(bitmem_rdata[l])
@@ -260,9 +350,111 @@ module mrn_sel
   logic [METRIC_W-1:0] best_metric_q;
   logic                better;
 
-  assign better = active_q[scan_q]
+  assign better = op.live[scan_q]
                && ((pass[scan_q] && !best_pass_q)
                 || ((pass[scan_q] == best_pass_q) && (op.metric[scan_q] < best_metric_q)));
+
+  // ===========================================================================
+  // Fork log and traceback
+  // ===========================================================================
+  // One entry per fork step: the bit address of the step, then the parent
+  // slot and the bit value of every survivor.
+  localparam int unsigned LOG_W = UIDX_W + MAX_L * (SLOT_W + 1) + 1;
+  localparam int unsigned LOG_D = 2 * MAX_N;
+  localparam int unsigned LOG_A_W = $clog2(LOG_D);
+  localparam int unsigned PARENT_LSB = UIDX_W;
+  localparam int unsigned BIT_LSB = UIDX_W + MAX_L * SLOT_W;
+  localparam int unsigned HAS_BIT = LOG_W - 1;
+
+  logic [ LOG_A_W:0] forks_q;
+  logic [ LOG_A_W:0] trace_left_q;
+  logic [ LOG_A_W:0] trace_idx_q;
+  logic              trace_rd_q;
+  logic [SLOT_W-1:0] trace_slot_q;
+  logic [ LOG_W-1:0] log_wdata;
+  logic [ LOG_W-1:0] log_rdata;
+  logic              trace_re;
+
+  // A fork step inside a Rate-1 or single-parity-check node logs parents
+  // only, and each information u bit of such a node logs the bits of every
+  // slot with each slot its own parent.
+  logic              log_we;
+  logic [ MAX_L-1:0] u_now;
+
+  for (genvar l = 0; l < MAX_L; l++) begin : g_u_now
+    assign u_now[l] = g_path[l].u_bit;
+  end
+
+  assign log_we = (op.fork_valid || ubit_info) && (state_q == S_RUN);
+
+  always_comb begin
+    log_wdata = '0;
+    if (ubit_info) begin
+      log_wdata[UIDX_W-1:0] = op.bit_addr;
+      log_wdata[HAS_BIT]    = 1'b1;
+      for (int unsigned l = 0; l < MAX_L; l++) begin
+        log_wdata[PARENT_LSB+l*SLOT_W+:SLOT_W] = SLOT_W'(l);
+        log_wdata[BIT_LSB+l]                   = u_now[l];
+      end
+    end else begin
+      log_wdata[UIDX_W-1:0] = node_addr_q;
+      log_wdata[HAS_BIT]    = !node_spec_q;
+      for (int unsigned l = 0; l < MAX_L; l++) begin
+        log_wdata[PARENT_LSB+l*SLOT_W+:SLOT_W] = op.fork_parent[l];
+        log_wdata[BIT_LSB+l]                   = op.fork_bit[l];
+      end
+    end
+  end
+
+  assign trace_re   = (state_q == S_TRACE) && (trace_left_q != '0);
+  assign trace_we   = trace_rd_q && log_rdata[HAS_BIT];
+  assign trace_addr = log_rdata[UIDX_W-1:0];
+  assign trace_bit  = log_rdata[BIT_LSB+32'(trace_slot_q)];
+
+  mrn_ram_1r1w #(
+      .WIDTH(LOG_W),
+      .DEPTH(LOG_D)
+  ) u_fork_log (
+      .clk_i  (clk_i),
+      .we_i   (log_we),
+      .waddr_i(forks_q[LOG_A_W-1:0]),
+      .wdata_i(log_wdata),
+      .wmask_i('1),
+      .re_i   (trace_re),
+      .raddr_i(trace_idx_q[LOG_A_W-1:0]),
+      .rdata_o(log_rdata)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      forks_q      <= '0;
+      trace_left_q <= '0;
+      trace_idx_q  <= '0;
+      trace_rd_q   <= 1'b0;
+      trace_slot_q <= '0;
+    end else begin
+      trace_rd_q <= trace_re;
+      if (fire && (op.kind == DOP_START)) begin
+        forks_q <= '0;
+      end else if (log_we) begin
+        forks_q <= forks_q + 1'b1;
+      end
+
+      if (state_q == S_CHOOSE) begin
+        trace_left_q <= forks_q;
+        trace_idx_q  <= forks_q - 1'b1;
+      end else if (trace_re) begin
+        trace_left_q <= trace_left_q - 1'b1;
+        trace_idx_q  <= trace_idx_q - 1'b1;
+      end
+
+      if ((state_q == S_CHOOSE) && (better || (scan_q == '0))) begin
+        trace_slot_q <= scan_q;
+      end else if (trace_rd_q) begin
+        trace_slot_q <= log_rdata[PARENT_LSB+32'(trace_slot_q)*SLOT_W+:SLOT_W];
+      end
+    end
+  end
 
   // ===========================================================================
   // Payload write and report
@@ -336,9 +528,17 @@ module mrn_sel
           end
           if (scan_q == SLOT_W'(MAX_L - 1)) begin
             beat_q  <= '0;
-            state_q <= S_REQ;
+            state_q <= (forks_q != '0) ? S_TRACE : S_REQ;
           end else begin
             scan_q <= scan_q + 1'b1;
+          end
+        end
+
+        // The winner's bits end up in bank 0.
+        S_TRACE: begin
+          if ((trace_left_q == '0) && !trace_rd_q) begin
+            winner_q <= '0;
+            state_q  <= S_REQ;
           end
         end
 

@@ -19,6 +19,7 @@ package eng_tb_pkg;
     int           e_len;
     int           rnti;
     int           list_log2;
+    int           cons_p;
     int           llr_shift;
     int           n_log;
     int           k_len;
@@ -50,6 +51,7 @@ package eng_tb_pkg;
       this.a_len     = a_len;
       this.e_len     = e_len;
       this.list_log2 = list_log2;
+      this.cons_p    = int'(PE_PER_PATH);
       this.label     = label;
       this.rnti      = int'($urandom_range(0, 65535));
       this.llr_shift = 0;
@@ -67,7 +69,7 @@ package eng_tb_pkg;
 
     // tables from the model's construction at the job's list size
     function void construct();
-      mrn_model_construct(op, a_len, e_len, list_log2, int'(PE_PER_PATH), n_log, k_len, rm_mode,
+      mrn_model_construct(op, a_len, e_len, list_log2, cons_p, n_log, k_len, rm_mode,
                           n_pc, n_pc_wm, frozen, pc, node, crc_col, ilv);
     endfunction
 
@@ -107,10 +109,9 @@ package eng_tb_pkg;
       end
     endfunction
 
-    // The engine decodes every job at L = 1 in this landing.
     function void predict();
       int metric;
-      exp_status = mrn_model_decode_mother(op, a_len, e_len, rnti, 0, int'(PE_PER_PATH), mother,
+      exp_status = mrn_model_decode_mother(op, a_len, e_len, rnti, list_log2, cons_p, mother,
                                            metric, exp_payload);
       exp_metric = metric;
       if (code_bad) begin
@@ -223,6 +224,7 @@ package eng_tb_pkg;
     int                releases;
     int                submitted;
     int                occupancy;
+    int                occupancy_list;
     int                rpt_stall_pct;
     int                gap_pct;
 
@@ -243,6 +245,7 @@ package eng_tb_pkg;
       this.releases      = 0;
       this.submitted     = 0;
       this.occupancy     = -1;
+      this.occupancy_list = -1;
       this.rpt_stall_pct = 30;
       this.gap_pct       = 20;
     endfunction
@@ -458,16 +461,20 @@ package eng_tb_pkg;
         $display("report %-28s N=%4d K=%4d L=%0d status=%0d metric=%5d cycles=%0d", job.label,
                  job.n(), job.k_len, 1 << job.list_log2, rpt.status, rpt.metric, rpt.cycles);
         if (job.label == "occupancy") occupancy = int'(rpt.cycles);
+        if (job.label == "occupancy list") occupancy_list = int'(rpt.cycles);
       end
     endtask
 
     // -------------------------------------------------------------------------
     // Job mixes
     // -------------------------------------------------------------------------
+    // A special-node limit of one leaf (cons_p = 1) gives a map of Rate-0
+    // nodes and leaves only, so every information bit is a leaf fork.
     function eng_job coded(int op, int a_len, int e_len, int list_log2, string label, int amplitude,
-                           int noise, int zero_pct);
+                           int noise, int zero_pct, int cons_p = 0);
       eng_job job;
       job           = new(op, a_len, e_len, list_log2, label);
+      if (cons_p != 0) job.cons_p = cons_p;
       job.llr_shift = int'($urandom_range(0, 1));
       job.construct();
       job.make_llrs(amplitude, noise, zero_pct);
@@ -538,9 +545,25 @@ package eng_tb_pkg;
       job = coded(OP_DEC_UCI, 60, 500, 0, "uci zeros", 2, 3, 30);
       submit(job);
 
-      // list sizes above one run as L = 1
-      submit(coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "uci L=max", 20, 20, 0));
-      submit(coded(OP_DEC_DCI, 60, 300, 1, "dci L=2", 20, 20, 0));
+      // list decoding at every list size of the build
+      submit(coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "occupancy list", 40, 10, 0));
+      for (int list_log2 = 1; list_log2 <= $clog2(MAX_L); list_log2++) begin
+        submit(coded(OP_DEC_UCI, 117, 1024, list_log2, "uci list noisy", 6, 40, 0));
+        submit(coded(OP_DEC_DCI, 60, 300, list_log2, "dci list", 8, 30, 0));
+        submit(coded(OP_DEC_UCI, 17, 240, list_log2, "uci crc6 pc list", 8, 30, 5));
+        submit(coded(OP_DEC_UCI, 40, 3000, list_log2, "uci repetition list", 3, 6, 0));
+        submit(coded(OP_DEC_UCI, 117, 1024, list_log2, "uci leaf forks", 6, 40, 0, 1));
+        submit(coded(OP_DEC_DCI, 60, 300, list_log2, "dci leaf forks", 8, 30, 0, 1));
+      end
+      job = coded(OP_DEC_UCI, 15, 40, $clog2(MAX_L), "uci ties", 1, 1, 60);
+      submit(job);
+
+      // shortened codes end in frozen leaves, which add penalties after the
+      // last fork
+      for (int i = 0; i < 16; i++) begin
+        submit(coded(OP_DEC_UCI, 12 + i % 8, 40 + 4 * (i % 4), $clog2(MAX_L), "uci shortened list",
+                     6, 30, 0));
+      end
 
       // mother LLRs drawn at random
       job = coded(OP_DEC_UCI, 30, 256, 0, "random mother", 10, 0, 0);
@@ -649,6 +672,7 @@ package eng_tb_pkg;
       if (reports != submitted) fail($sformatf("%0d reports for %0d jobs", reports, submitted));
       if (occupancy < 0) fail("occupancy job did not report");
       $display("occupancy N=1024 K=128 L=1: %0d cycles", occupancy);
+      $display("occupancy N=1024 K=128 L=%0d: %0d cycles", MAX_L, occupancy_list);
       if (errors == 0) $display("PASS test-unit-engine jobs=%0d", submitted);
       else $error("FAIL test-unit-engine errors=%0d", errors);
       $finish;

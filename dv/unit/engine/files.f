@@ -6,6 +6,8 @@ rtl/if/mrn_eng_if.sv
 rtl/if/mrn_wr_if.sv
 rtl/if/mrn_rpt_if.sv
 rtl/common/mrn_ram_1r1w.sv
+rtl/common/mrn_ram_tile_2p.sv
+-f rtl/common/macros/macros.f
 -f rtl/sc/engine.f
 -f rtl/sc/engine_chk.f
 +incdir+dv/model
