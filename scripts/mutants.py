@@ -6,7 +6,9 @@
 """Mutant table handling.
 
 draw UNIT...   add rows for the named units to dv/mutants/mutants.tsv
-run            apply every enabled row to a copy of the tree and run its test
+run [ID...]    apply every enabled row, or the named rows, to a copy of the
+               tree and run its test, or its equivalence proof when the row
+               is listed in dv/mutants/equivalent.txt
 """
 
 import os
@@ -20,7 +22,11 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled.txt")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+SURVIVORS = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
+EQUIV_DIR = os.path.join(ROOT, "dv", "mutants", "equiv")
 WORK = os.path.join(ROOT, "build", "mutants")
+PROOF_TIMEOUT = 1800
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 PER_UNIT = 3
 
@@ -65,6 +71,23 @@ def write_table(rows):
         handle.write("# never to the product. Columns: " + " ".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def read_reasons(path):
+    """Lines "id: reason"; a repeated or malformed line stops the run."""
+    reasons = {}
+    if not os.path.exists(path):
+        return reasons
+    with open(path) as handle:
+        for number, line in enumerate(handle, start=1):
+            text = line.split("#")[0].strip()
+            if not text:
+                continue
+            match = re.match(r"^(\d+):\s*(\S.*)$", text)
+            if not match or match.group(1) in reasons:
+                sys.exit(f"{os.path.relpath(path, ROOT)}:{number}: expected one \"id: reason\" line per row")
+            reasons[match.group(1)] = match.group(2)
+    return reasons
 
 
 def candidates(unit):
@@ -112,18 +135,76 @@ def draw(units, test_of):
     write_table(rows)
 
 
+def mutate(lines, row):
+    """Apply the row to its line. A line that only moved is found again by its
+    text when that text occurs exactly once in the file."""
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines = list(lines)
+    lines[number - 1] = indent + row["new"] + "\n"
+    return lines
+
+
+def prove_one(row):
+    """Run the row's equivalence proof against a mutated, renamed copy."""
+    ident = row["id"]
+    job = os.path.join(EQUIV_DIR, ident, f"{ident}.sby")
+    if not os.path.exists(job):
+        return row, "NO PROOF"
+    work = os.path.join(WORK, f"e{int(ident):02d}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = mutate(handle.readlines(), row)
+    if lines is None:
+        return row, "LINE GONE"
+
+    # the mutated copy is renamed so that the miter holds both modules
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    pattern = re.compile(rf"^module\s+{module}\b")
+    renamed = 0
+    for index, text in enumerate(lines):
+        if pattern.match(text):
+            lines[index] = pattern.sub(f"module {module}_mut", text, count=1)
+            renamed += 1
+    if renamed != 1:
+        return row, "NO MODULE"
+    mutant = os.path.join(work, "mutant.sv")
+    with open(mutant, "w") as handle:
+        handle.writelines(lines)
+
+    env = dict(os.environ, MRN_ROOT=ROOT, MRN_MUTANT=mutant)
+    try:
+        proof = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job], cwd=work,
+                               env=env, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "PROOF TIMED OUT"
+    except OSError:
+        return row, "NO PROVER"
+    with open(os.path.join(work, "sby.log"), "w") as handle:
+        handle.write(proof.stdout + proof.stderr)
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", proof.stdout)
+    if proof.returncode == 0 and done and done[-1] == ("PASS", "0"):
+        return row, "PROVED"
+    if done and done[-1][0] == "FAIL":
+        return row, "NOT EQUIVALENT"
+    return row, "PROOF UNDECIDED"
+
+
 def run_one(row):
     copy = os.path.join(WORK, f"m{int(row['id']):02d}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        lines = mutate(handle.readlines(), row)
+    if lines is None:
         return row, "LINE GONE"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build"))
@@ -140,7 +221,7 @@ def run_one(row):
     return row, "KILLED" if test.returncode != 0 else "SURVIVED"
 
 
-def run():
+def run(wanted):
     rows = read_table()
     if not rows:
         print("mutant table is empty")
@@ -148,23 +229,48 @@ def run():
     enabled = set()
     if os.path.exists(ENABLED):
         enabled = {l.split("#")[0].strip() for l in open(ENABLED)} - {""}
+    equivalent = read_reasons(EQUIVALENT)
+    survivors = read_reasons(SURVIVORS)
+    known = {r["id"] for r in rows}
+    for ident in sorted(set(equivalent) | set(survivors) | set(wanted), key=int):
+        if ident not in known:
+            print(f"mutant {ident} is listed but not in the table")
+            return 1
+    for ident in sorted(set(equivalent) & set(survivors), key=int):
+        print(f"mutant {ident} is listed as both equivalent and survivor")
+        return 1
+    if wanted:
+        rows = [r for r in rows if r["id"] in wanted]
     active = [r for r in rows if r["unit"] in enabled]
-    waived = {}
     for row in rows:
         if row["unit"] not in enabled:
             print(f"mutant {row['id']:>2} {row['unit']:<6} not run: unit tests not yet passing")
     os.makedirs(WORK, exist_ok=True)
+
+    def one(row):
+        return prove_one(row) if row["id"] in equivalent else run_one(row)
+
     with ThreadPoolExecutor(max_workers=max(1, os.cpu_count() // 2)) as pool:
-        results = list(pool.map(run_one, active))
-    killed = 0
+        results = list(pool.map(one, active))
+    passed = 0
     failed = 0
+    surviving = 0
     for row, verdict in results:
-        print(f"mutant {row['id']:>2} {row['unit']:<6} {row['test']:<24} {verdict}")
-        if verdict == "KILLED":
-            killed += 1
-        elif row["id"] not in waived:
+        how = "proof" if row["id"] in equivalent else row["test"]
+        note = ""
+        if verdict in ("KILLED", "PROVED"):
+            passed += 1
+            if row["id"] in survivors:
+                note = "  (listed in survivors.txt, remove it)"
+        elif row["id"] in survivors and verdict == "SURVIVED":
+            surviving += 1
+            note = f"  KNOWN SURVIVOR: {survivors[row['id']]}"
+        else:
             failed += 1
-    print(f"{killed} passed, {failed} failed")
+        print(f"mutant {row['id']:>2} {row['unit']:<6} {how:<24} {verdict}{note}")
+    if surviving:
+        print(f"{surviving} known survivors, not counted as failures")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
@@ -173,7 +279,7 @@ def main():
         print(__doc__)
         return 2
     if sys.argv[1] == "run":
-        return run()
+        return run(set(sys.argv[2:]))
     if sys.argv[1] == "draw":
         test_of = dict(arg.split("=") for arg in sys.argv[2:])
         draw(list(test_of), test_of)

@@ -7,7 +7,7 @@ MUT_BUILD := $(BUILD_DIR)/mut
 MUT_MODEL := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 MUT_CASES := $(MUT_BUILD)/construction.lst
 
-# name, file list, model sources, top, run arguments, pass marker
+# name, file list, model sources, top, run arguments, pass marker, seeds
 define mut_test
 .PHONY: mut-$(1) mut-$(1)-build
 mut-$(1)-build:
@@ -17,8 +17,11 @@ mut-$(1)-build:
 mut-$(1):
 	@mkdir -p $(MUT_BUILD)
 	@ls dv/tests/cases/construction_*.txt > $(MUT_CASES)
-	@TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_RUN) +define+MRN_BUILD_LARGE -f $(2) $(3) --top $(4) $(5) \
-	  $(SIM_SEED) 1 > $(MUT_BUILD)/$(1).log 2>&1 && grep -q "$(6)" $(MUT_BUILD)/$(1).log
+	@for seed in $(or $(7),1); do \
+	  TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_RUN) +define+MRN_BUILD_LARGE -f $(2) $(3) --top $(4) $(5) \
+	    $(SIM_SEED) $$$$seed > $(MUT_BUILD)/$(1)_$$$$seed.log 2>&1 && \
+	    grep -q "$(6)" $(MUT_BUILD)/$(1)_$$$$seed.log || exit 1; \
+	done
 endef
 
 $(eval $(call mut_test,csr,dv/unit/csr/tb.f,,tb_csrcpl,,csr tb: done))
@@ -27,4 +30,4 @@ $(eval $(call mut_test,dma,dv/unit/dma/tb.f,,tb,,dma tb: done))
 $(eval $(call mut_test,cons,dv/unit/cons/cons_tb.f,$(MUT_MODEL),tb,+CASES=$(abspath $(MUT_CASES)),PASS tb_cons))
 $(eval $(call mut_test,enc,dv/unit/cons/enc_tb.f,$(MUT_MODEL),tb_enc,,PASS tb_enc))
 $(eval $(call mut_test,rrec,dv/unit/rrec/tb_rrec.f,$(MUT_MODEL),tb_rrec,,PASS tb_rrec))
-$(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine))
+$(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine,1 2))

@@ -133,6 +133,14 @@ package sched_tb_pkg;
     bit          arb_valid;
     int          arb_checks;
 
+    // record hand-off order
+    bit          cpl_stop    [NQ];
+    int          ready_age   [NQ];
+    int          last_start;
+    bit          prev_cpl_valid;
+    bit          prev_cpl_hs;
+    int          order_checks;
+
     // descriptor memory
     logic [255:0] memory [logic [31:0]];
     logic [31:0]  rd_addr [$];
@@ -210,6 +218,7 @@ package sched_tb_pkg;
       submit_on     = 1'b1;
       job_taken     = 1'b1;
       churn_on      = 1'b1;
+      last_start    = -1;
       age_limit     = 16'(urand(0, 1) ? urand(16, 400) : 0);
       for (int q = 0; q < NQ; q++) begin
         active_ctx[q]           = '0;
@@ -635,6 +644,53 @@ package sched_tb_pkg;
       cpl_done_q.push_back(q);
     endfunction
 
+    // =========================================================================
+    // Record hand-off order, round robin over queues with a record ready
+    // =========================================================================
+    // A queue counts as ready only after READY_SETTLE samples in a row, so
+    // that the check allows the retire point its pipeline latency. A start
+    // that passes over such a queue in round-robin order fails.
+    localparam int READY_SETTLE = 4;
+
+    function bit record_ready(int q);
+      job_item it;
+      if (outstanding[q] == 0 || rec_busy[q] || cpl_stop[q]) return 0;
+      it = items[q][retire_next[q]];
+      if (it == null || !it.captured) return 0;
+      if (it.read_err || it.bad) return 1;
+      return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
+    endfunction
+
+    function void check_record_order(bit cpl_hs);
+      int q;
+      if (s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs)) begin
+        q = int'(s_cpl_rec.queue);
+        if (last_start >= 0 && q < NQ) begin
+          order_checks++;
+          for (int k = 1; k < NQ; k++) begin
+            int r;
+            r = (last_start + k) % NQ;
+            if (r == q) break;
+            if (ready_age[r] >= READY_SETTLE) begin
+              fail($sformatf("record of queue %0d started after queue %0d, passing over ready queue %0d",
+                             q, last_start, r));
+              break;
+            end
+          end
+        end
+        if (q < NQ) last_start = q;
+      end
+      prev_cpl_valid = s_cpl_valid;
+      prev_cpl_hs    = cpl_hs;
+    endfunction
+
+    function void update_record_ready();
+      for (int q = 0; q < NQ; q++) begin
+        if (cmd_resume[q]) cpl_stop[q] = 1'b0;
+        ready_age[q] = record_ready(q) ? ready_age[q] + 1 : 0;
+      end
+    endfunction
+
     function void sample_units(bit [NE-1:0] eng_hs, bit enc_hs, bit rrec_hs);
       for (int e = 0; e < NE; e++) begin
         if (eng_hs[e]) begin
@@ -672,6 +728,7 @@ package sched_tb_pkg;
         q = cpl_done_q[0];
         rec_busy[q] = 1'b0;
         if (cpl_done_err) begin
+          cpl_stop[q]   = 1'b1;
           dut_paused[q] = 1'b1;
           fw_paused[q]  = 1'b1;
           resume_at[q]  = cycle + urand(20, 300);

@@ -211,11 +211,13 @@ module tb;
     env.sample_status();
     env.sample_present(job_hs);
     env.snapshot_arb();
+    env.check_record_order(cpl_hs);
     env.sample_units(eng_hs_vec, enc_hs, rrec_hs);
     env.sample_fetch(req_hs, beat_hs);
     env.sample_dispatch(job_hs);
     env.sample_record(cpl_hs);
     env.sample_done();
+    env.update_record_ready();
     env.sample_error_log();
     env.apply_commits();
     env.cycle++;
@@ -286,8 +288,8 @@ module tb;
 
     total_completed += env.completed;
     total_errors    += env.errors;
-    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d ring clears, %0d errors",
-             total_completed, env.dispatched_count, env.arb_checks, env.rings_cleared, total_errors);
+    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d record starts checked, %0d ring clears, %0d errors",
+             total_completed, env.dispatched_count, env.arb_checks, env.order_checks, env.rings_cleared, total_errors);
     if (total_errors != 0) $fatal(1, "sched unit: FAILED");
     $display("1 passed, 0 failed");
     $finish;
