@@ -16,9 +16,10 @@ Module              Contents
 mrn_sched_arb       Fetch arbiter: priority levels, round robin, age promotion
 mrn_sched_fetch     Request register, reads in flight, capture, checks
 mrn_sched_table     Job entries, snapshot store, waiting order, dispatch,
-                    engine buffer reservations, report merge
+                    engine buffer reservations, report merge, combining
+                    locks, abort marks
 mrn_sched_retire    Per-queue record order, record register, write results
-mrn_sched           Queue state (SQ_CONS, pause), eligibility, wiring
+mrn_sched           Queue state (SQ_CONS, pause, abort), eligibility, wiring
 =================== ==========================================================
 
 2. Ports
@@ -38,13 +39,22 @@ rpt_enc     mrn_rpt_if.dst          Encoder report
 rpt_rrec    mrn_rpt_if.dst          Rate-recovery report of combining jobs
 rpt_eng[e]  mrn_rpt_if.dst          Engine report of every dispatched decode
 cpl         mrn_cpl_if.src          Completion records and their write results
-ctl         mrn_ctl_if.src          Abort broadcast, held low
-lock        mrn_lock_if.sched       Combining locks, never requested
+ctl         mrn_ctl_if.src          Abort broadcast
+lock        mrn_lock_if.sched       Combining lock acquire and release
 err         mrn_err_if.src          Error log pushes
 =========== ======================= ==========================================
 
 Every report port and the descriptor data port are ready in every cycle out of
 reset and not ready in reset.
+
+The module has one parameter.
+
+=========== ======= ============================================================
+Parameter   Default Use
+=========== ======= ============================================================
+COMB_LOCK   0       1 acquires and releases combining locks (section 5.4), 0
+                    dispatches combining jobs without a lock
+=========== ======= ============================================================
 
 3. Fetch
 ========
@@ -53,8 +63,9 @@ reset and not ready in reset.
 ---------------
 
 A queue is waiting when RING_SIZE is not 0, the queue is not paused,
-SQ_PROD differs from SQ_CONS and fewer than two of its jobs are fetched and
-not yet dispatched. A waiting queue is eligible when its class has room, a
+SQ_PROD differs from SQ_CONS, fewer than two of its jobs are fetched and
+not yet dispatched, and its oldest waiting job is not waiting for a combining
+lock. A waiting queue is eligible when its class has room, a
 job-table entry is free and the read tracker has room. The class room limits
 are given below, counted over jobs fetched and not yet dispatched.
 
@@ -68,6 +79,11 @@ encode       jobs < 2
 The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
 kept for the count until the job leaves the waiting list, even when the
 captured context names the other class.
+
+An aborting queue whose completion stream is not stopped is eligible while
+SQ_PROD differs from SQ_CONS, a job-table entry is free and the read tracker
+has room. Class room and the two-job limit do not apply, because such a job
+retires at its capture.
 
 3.2 Arbitration
 ---------------
@@ -106,10 +122,15 @@ the descriptor is not checked. The results are given below.
 ============================== ============ ============= ==============
 Case                           Status       Log code      Queue
 ============================== ============ ============= ==============
+queue aborting                 ABORTED      none          unchanged
 dat_err on a beat              AXI_ERR      none here     unchanged
 rule 3 (context double error)  BAD_DESC     ECC_DOUBLE    paused
 rules 1, 2, 4, 5 or 6          BAD_DESC     BAD_DESC      unchanged
+rule 8 (lock answer, 5.4)      BAD_DESC     none          unchanged
 ============================== ============ ============= ==============
+
+The rows are in order of precedence. A read of an aborting queue is not
+checked, and its TAG is still 0 after a read error.
 
 A log entry carries the queue, the descriptor TAG as its information and the
 descriptor address, and is pushed one cycle after the capture. A combining
@@ -143,8 +164,9 @@ tag, generation, interrupt group, status, metric, cycles) sit in flip-flops.
 
 An allocation matrix records, for every entry, which entries were taken
 before it, and a same-queue matrix is written at allocation. A waiting entry
-is a candidate when no older waiting entry of its queue exists and, for a
-decode job, an online engine has a free input buffer. The oldest candidate is
+is a candidate when no older waiting entry of its queue exists, it is not
+aborted, a combining job holds its lock and, for a decode job, an online
+engine has a free input buffer. The oldest candidate is
 dispatched. Its snapshot is read from the RAM and presented on ``job`` in the
 next cycle, held until ``job.ready``. The next choice is made in the
 handshake cycle, so one job a cycle can be dispatched.
@@ -164,6 +186,57 @@ the precedence ABORTED > BAD_DESC > AXI_ERR > CRC_FAIL > OK, and metric and
 cycles are taken from the engine or encoder report. The entry is DONE when no
 report is outstanding.
 
+5.4 Combining locks
+-------------------
+
+With COMB_LOCK set, the oldest waiting entry that is the head of its queue,
+is a combining job, holds no lock and is not aborted asks for the lock of its
+COMB_BUF. The acquire takes three cycles: the job's (OP, A, E) is read from a
+small parameter RAM written at capture, ``acq_valid`` is raised for one
+cycle, and the answer is taken in the next. Only one acquire is in that
+pipeline at a time. The answers are handled as below.
+
+============= ================================================================
+Answer        Action
+============= ================================================================
+granted       The entry holds the lock and becomes a dispatch candidate
+refused       Nothing, the entry is asked for again
+acq_bad       The entry leaves the waiting list with BAD_DESC, and releases
+              nothing at retirement
+============= ================================================================
+
+The lock is released in the cycle the record is loaded into the record
+register, as the table below gives.
+
+=========== ===================================================================
+Signal      Value
+=========== ===================================================================
+rel_flip    Status OK or CRC_FAIL
+rel_last    COMB_LAST
+rel_first   COMB_FIRST
+=========== ===================================================================
+
+``rel_valid_after`` is combinational in that cycle and goes into the record
+as COMB_VALID. The entry keeps it, so that a record sent again after a failed
+write carries the same value and releases nothing.
+
+5.5 Abort
+---------
+
+CMD abort sets the queue's aborting state and pauses it. In the command
+cycle every entry of the queue whose record has not been handed off gets
+ABORTED as its status, which no later capture or report overrides. An
+aborted waiting entry is not dispatched and is moved to DONE, one a cycle.
+An entry with an acquire in the pipeline waits for its answer first, and a
+lock it was granted is released at its record with no flip. Aborted jobs
+already dispatched retire when their units report.
+
+While the queue is aborting, the remaining descriptors are fetched (3.1),
+each capture gets ABORTED, and the job goes straight to DONE. The aborting
+state ends when SQ_CONS equals SQ_PROD and no job of the queue is in the
+table. ``ctl.abort_q`` and ``q_aborting`` show it. A resume during the abort
+clears a stopped completion stream but not the pause.
+
 6. Retire point
 ===============
 
@@ -179,7 +252,7 @@ Field       Value
 =========== ===================================================================
 TAG         Descriptor TAG, 0 after a failed read
 STATUS      Merged status
-COMB_VALID  0
+COMB_VALID  ``rel_valid_after`` of the job's release, 0 when it released nothing
 Queue/index Queue and descriptor index
 Generation  Captured GEN
 Metric      Engine metric for a decode that ends OK or CRC_FAIL, else 0
@@ -203,29 +276,35 @@ sq_cons        Consumer index, cleared by ``ring_clear``
 q_idle         No job of the queue in the table
 q_paused       Paused and no job of the queue in the table
 q_cpl_stopped  A record write failed and no resume has followed
-q_aborting     0
+q_aborting     Abort in progress (5.5)
 eng_idle[e]    Engine not busy and neither of its buffers reserved
 eng[e].offline ``qctl.eng_offline[e]``
 ============== ============================================================
 
-A pause is set by CMD pause, by a capture with a context double error and by
-a failed record write, and cleared by resume. A pause and a resume of one
+A pause is set by CMD pause, CMD abort, a capture with a context double error
+and a failed record write, and cleared by a resume outside an abort. A pause and a resume of one
 queue in one cycle leave it paused. A pause does not stop a read that is
 already in the request register, because SQ_CONS has moved for it.
 
 8. Not built
 ============
 
-The features below are not built. Their hooks are listed with each one.
+The features below are not built or not enabled.
 
-* Abort: ``cmd_abort`` is not acted on, ``ctl.abort_q`` and ``q_aborting``
-  are 0. The status merge already ranks ABORTED highest.
+* Combining locks are built but COMB_LOCK is 0 in both builds. Rate recovery
+  takes no LLR data while its stored-slot read waits for the read channel,
+  and the read channel takes no second request of a client before every
+  burst of the first is issued. A combining job that reads its slot can
+  therefore stall for good, as the second job of the top-level comb_chain
+  test (E = 1,024) does. The unit testbench also
+  fails on any lock request. ``mrn_top`` can set the parameter once both are
+  fixed.
 * Engine offline with recall: dispatch avoids offline engines, but a job
   already dispatched to an engine that goes offline is not recalled. The
   entry keeps its engine and buffer fields.
-* Combining locks: no acquire or release is requested, and a combining job is
-  dispatched without a lock. The wait for the rate-recovery report is built.
-  COMB_VALID is always 0.
+* A rule 8 failure is not logged.
+* A COMB_FIRST job aborted before it holds its lock does not invalidate the
+  buffer.
 
 9. Verification
 ===============
@@ -257,6 +336,14 @@ a_rec_after_reports   A record waits for every report of its job
 a_done_sent           A write result belongs to a record in flight
 a_commit_stall        A capture refused while another queue commits counts
                       at most 16 cycles in a row
+a_abort_no_dispatch   No job of a queue that was aborting at the choice is
+                      dispatched
+a_abort_paused        A queue is paused when its abort ends
+a_acq_single          One acquire request at a time
+a_acq_enabled         No acquire without COMB_LOCK
+a_rel_held            A release names a buffer held by a grant
+a_disp_locked         A combining job is dispatched only while it owns the
+                      lock of its buffer (COMB_LOCK set)
 ===================== =========================================================
 
 The unit testbench in ``dv/unit/sched`` drives the block with a register
@@ -268,7 +355,9 @@ pauses, resumes and takes engines offline. A reference model in the
 testbench predicts every read address, capture, dispatched job and record,
 and every error log entry, and checks the waiting-job limits per queue and
 per class. Each run resets the block in mid-traffic and rings
-a doorbell in the first cycle after reset. ``make test-unit-sched`` runs three
+a doorbell in the first cycle after reset. The unit testbench issues no
+abort and answers no lock request, so both are exercised only by the
+top-level tests. ``make test-unit-sched`` runs three
 seeds of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 

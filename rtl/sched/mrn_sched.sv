@@ -6,7 +6,9 @@
 module mrn_sched
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
-(
+#(
+  parameter bit COMB_LOCK = 1'b0
+) (
   input  logic   clk_i,
   input  logic   rst_ni,
 
@@ -73,6 +75,9 @@ module mrn_sched
   logic [RIDX_W-1:0] sq_cons_q     [NQ];
   logic [NQ-1:0]     paused_q;
   logic [NQ-1:0]     cpl_stopped_q;
+  logic [NQ-1:0]     aborting_q;
+  logic [NQ-1:0]     abort_end;
+  logic [NQ-1:0]     lock_wait;
   logic [NQ-1:0]     stop;
   logic [PEND_W-1:0] inflight      [NQ];
 
@@ -93,6 +98,7 @@ module mrn_sched
   logic                 fetch_room;
   logic                 fetch_take;
   logic [NQ-1:0]        waiting;
+  logic [NQ-1:0]        abort_read;
   logic [NQ-1:0]        eligible;
   logic                 grant_valid;
   logic [QW-1:0]        grant_queue;
@@ -108,12 +114,18 @@ module mrn_sched
   assign dec_room = 32'(dec_pend) < DEC_PER_ENG * 32'(online_count);
   assign enc_room = 32'(enc_pend) < ENC_PEND_MAX;
 
+  // An aborting queue reads its remaining descriptors for their tags only.
+  // Those jobs retire at capture, so neither class room nor the queue limit
+  // holds them back, but a stopped completion stream does.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      waiting[q]  = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
-                    (qctl.sq_prod[q] != sq_cons_q[q]) && (32'(q_pend[q]) < Q_PEND_MAX);
-      eligible[q] = waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
-                    free_valid && fetch_room;
+      waiting[q]    = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
+                      (qctl.sq_prod[q] != sq_cons_q[q]) && (32'(q_pend[q]) < Q_PEND_MAX) &&
+                      !lock_wait[q];
+      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && (qctl.ring_log2[q] != '0) &&
+                      (qctl.sq_prod[q] != sq_cons_q[q]);
+      eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room)) ||
+                       abort_read[q]) && free_valid && fetch_room;
     end
   end
 
@@ -122,7 +134,7 @@ module mrn_sched
   ) u_arb (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .waiting_i     (waiting),
+    .waiting_i     (waiting | abort_read),
     .eligible_i    (eligible),
     .prio_i        (qctl.q_prio),
     .age_limit_i   (qctl.age_limit),
@@ -167,6 +179,7 @@ module mrn_sched
     .cap_ctx_i     (qctl.cap_ctx),
     .cap_gen_i     (qctl.cap_gen),
     .cap_ecc_dbl_i (qctl.cap_ecc_dbl),
+    .cap_abort_i   (aborting_q),
     .cap_fire_o    (cap_fire),
     .cap_entry_o   (cap_entry),
     .cap_job_o     (cap_job),
@@ -193,54 +206,73 @@ module mrn_sched
   logic [GRP_W-1:0]    ent_group [JE];
 
   mrn_sched_table #(
-    .NQ (NQ),
-    .NE (NE),
-    .JE (JE)
+    .NQ        (NQ),
+    .NE        (NE),
+    .JE        (JE),
+    .COMB_LOCK (COMB_LOCK)
   ) u_table (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .alloc_i       (pick),
-    .alloc_queue_i (grant_queue),
-    .alloc_idx_i   (sq_cons_q[grant_queue]),
-    .alloc_dec_i   (qctl.q_is_decode[grant_queue]),
-    .free_valid_o  (free_valid),
-    .free_entry_o  (free_entry),
-    .cap_fire_i    (cap_fire),
-    .cap_entry_i   (cap_entry),
-    .cap_job_i     (cap_job),
-    .cap_status_i  (cap_status),
-    .job_valid_o   (job.valid),
-    .job_ready_i   (job.ready),
-    .job_o         (job.job),
-    .eng_offline_i (qctl.eng_offline),
-    .rel_valid_i   (rel_valid),
-    .rel_buf_i     (rel_buf),
-    .resv_o        (resv),
-    .enc_valid_i   (rpt_enc.valid),
-    .enc_id_i      (rpt_enc.job_id),
-    .enc_status_i  (rpt_enc.status),
-    .enc_metric_i  (rpt_enc.metric),
-    .enc_cycles_i  (rpt_enc.cycles),
-    .rrec_valid_i  (rpt_rrec.valid),
-    .rrec_id_i     (rpt_rrec.job_id),
-    .rrec_status_i (rpt_rrec.status),
-    .eng_valid_i   (eng_rpt_valid),
-    .eng_id_i      (eng_rpt_id),
-    .eng_status_i  (eng_rpt_status),
-    .eng_metric_i  (eng_rpt_metric),
-    .eng_cycles_i  (eng_rpt_cycles),
-    .send_i        (send),
-    .send_entry_i  (send_entry),
-    .done_ok_i     (done_ok),
-    .done_err_i    (done_err),
-    .done_entry_i  (done_entry),
-    .ready_vec_o   (ready_vec),
-    .ent_queue_o   (ent_queue),
-    .ent_rec_o     (ent_rec),
-    .ent_group_o   (ent_group),
-    .q_pend_o      (q_pend),
-    .dec_pend_o    (dec_pend),
-    .enc_pend_o    (enc_pend)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_i           (pick),
+    .alloc_queue_i     (grant_queue),
+    .alloc_idx_i       (sq_cons_q[grant_queue]),
+    .alloc_dec_i       (qctl.q_is_decode[grant_queue]),
+    .free_valid_o      (free_valid),
+    .free_entry_o      (free_entry),
+    .cap_fire_i        (cap_fire),
+    .cap_entry_i       (cap_entry),
+    .cap_job_i         (cap_job),
+    .cap_status_i      (cap_status),
+    .job_valid_o       (job.valid),
+    .job_ready_i       (job.ready),
+    .job_o             (job.job),
+    .eng_offline_i     (qctl.eng_offline),
+    .rel_valid_i       (rel_valid),
+    .rel_buf_i         (rel_buf),
+    .resv_o            (resv),
+    .acq_valid_o       (lock.acq_valid),
+    .acq_job_id_o      (lock.acq_job_id),
+    .acq_buf_o         (lock.acq_buf),
+    .acq_op_o          (lock.acq_op),
+    .acq_a_len_o       (lock.acq_a_len),
+    .acq_e_len_o       (lock.acq_e_len),
+    .acq_first_o       (lock.acq_first),
+    .acq_done_i        (lock.acq_done),
+    .acq_granted_i     (lock.acq_granted),
+    .acq_bad_i         (lock.acq_bad),
+    .rel_valid_o       (lock.rel_valid),
+    .rel_buf_o         (lock.rel_buf),
+    .rel_flip_o        (lock.rel_flip),
+    .rel_last_o        (lock.rel_last),
+    .rel_first_o       (lock.rel_first),
+    .rel_valid_after_i (lock.rel_valid_after),
+    .abort_mark_i      (qctl.cmd_abort),
+    .enc_valid_i       (rpt_enc.valid),
+    .enc_id_i          (rpt_enc.job_id),
+    .enc_status_i      (rpt_enc.status),
+    .enc_metric_i      (rpt_enc.metric),
+    .enc_cycles_i      (rpt_enc.cycles),
+    .rrec_valid_i      (rpt_rrec.valid),
+    .rrec_id_i         (rpt_rrec.job_id),
+    .rrec_status_i     (rpt_rrec.status),
+    .eng_valid_i       (eng_rpt_valid),
+    .eng_id_i          (eng_rpt_id),
+    .eng_status_i      (eng_rpt_status),
+    .eng_metric_i      (eng_rpt_metric),
+    .eng_cycles_i      (eng_rpt_cycles),
+    .send_i            (send),
+    .send_entry_i      (send_entry),
+    .done_ok_i         (done_ok),
+    .done_err_i        (done_err),
+    .done_entry_i      (done_entry),
+    .ready_vec_o       (ready_vec),
+    .ent_queue_o       (ent_queue),
+    .ent_rec_o         (ent_rec),
+    .ent_group_o       (ent_group),
+    .q_pend_o          (q_pend),
+    .lock_wait_o       (lock_wait),
+    .dec_pend_o        (dec_pend),
+    .enc_pend_o        (enc_pend)
   );
 
   // ===========================================================================
@@ -278,22 +310,36 @@ module mrn_sched
   );
 
   // ===========================================================================
-  // Consumer index, pause and stopped completion stream
+  // Consumer index, pause, abort and stopped completion stream
   // ===========================================================================
-  // Pause and resume of one queue in the same cycle leave it paused.
+  // Pause and resume of one queue in the same cycle leave it paused. A resume
+  // during an abort restarts a stopped completion stream but leaves the queue
+  // paused, because an abort always ends paused.
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      abort_end[q] = aborting_q[q] && !qctl.cmd_abort[q] && (inflight[q] == '0) &&
+                     (qctl.sq_prod[q] == sq_cons_q[q]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       paused_q      <= '0;
       cpl_stopped_q <= '0;
+      aborting_q    <= '0;
       for (int unsigned q = 0; q < NQ; q++) sq_cons_q[q] <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         if (qctl.ring_clear[q]) sq_cons_q[q] <= '0;
         else if (pick && (grant_queue == QW'(q))) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
 
-        if (qctl.cmd_pause[q] || stop[q] || (cap_pause && (cap_queue == QW'(q)))) begin
+        if (qctl.cmd_abort[q]) aborting_q[q] <= 1'b1;
+        else if (abort_end[q]) aborting_q[q] <= 1'b0;
+
+        if (qctl.cmd_pause[q] || qctl.cmd_abort[q] || stop[q] ||
+            (cap_pause && (cap_queue == QW'(q)))) begin
           paused_q[q] <= 1'b1;
-        end else if (qctl.cmd_resume[q]) begin
+        end else if (qctl.cmd_resume[q] && !aborting_q[q]) begin
           paused_q[q] <= 1'b0;
         end
 
@@ -312,29 +358,10 @@ module mrn_sched
     end
   end
 
-  // ===========================================================================
-  // Abort and combining locks, not built yet
-  // ===========================================================================
-  // Abort requests are not acted on and no combining lock is requested, so
-  // the broadcast and the lock port stay idle.
-  assign qctl.q_aborting = '0;
-  assign ctl.abort_q     = '0;
-
-  assign lock.acq_valid  = 1'b0;
-  assign lock.acq_job_id = '0;
-  assign lock.acq_buf    = '0;
-  assign lock.acq_op     = '0;
-  assign lock.acq_a_len  = '0;
-  assign lock.acq_e_len  = '0;
-  assign lock.acq_first  = 1'b0;
-  assign lock.rel_valid  = 1'b0;
-  assign lock.rel_buf    = '0;
-  assign lock.rel_flip   = 1'b0;
-  assign lock.rel_last   = 1'b0;
-  assign lock.rel_first  = 1'b0;
+  assign qctl.q_aborting = aborting_q;
+  assign ctl.abort_q     = aborting_q;
 
   logic unused_inputs;
-  assign unused_inputs = (^qctl.cmd_abort) ^ lock.acq_done ^ lock.acq_granted ^
-                         lock.acq_bad ^ lock.rel_valid_after ^ (^qctl.cmd_commit);
+  assign unused_inputs = ^qctl.cmd_commit;
 
 endmodule

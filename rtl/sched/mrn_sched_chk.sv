@@ -47,7 +47,19 @@ module mrn_sched_chk
   input  cpl_rec_t              cpl_rec,
   input  logic                  cpl_done,
   input  logic [JOB_ID_W-1:0]   cpl_done_id,
-  input  logic                  cpl_done_err
+  input  logic                  cpl_done_err,
+
+  // abort and combining locks
+  input  logic [NUM_QUEUES-1:0] q_aborting,
+  input  logic [NUM_QUEUES-1:0] q_paused,
+  input  logic                  lock_en,
+  input  logic                  acq_valid,
+  input  logic [JOB_ID_W-1:0]   acq_job_id,
+  input  logic [CBUF_W-1:0]     acq_buf,
+  input  logic                  acq_done,
+  input  logic                  acq_granted,
+  input  logic                  lock_rel,
+  input  logic [CBUF_W-1:0]     lock_rel_buf
 );
 
   localparam int unsigned NQ = NUM_QUEUES;
@@ -78,6 +90,11 @@ module mrn_sched_chk
   logic [RIDX_W-1:0]     dist_last;
   logic [5:0]            stall_count;
   logic                  commit_stall;
+  logic [2**CBUF_W-1:0]  held;
+  logic [JOB_ID_W-1:0]   owner       [2**CBUF_W];
+  logic [CBUF_W-1:0]     acq_buf_q;
+  logic [NUM_QUEUES-1:0] aborting_prev;
+  logic [JOB_ID_W-1:0]   acq_id_q;
 
   assign job_fire  = job_valid && job_ready;
   assign cpl_fire  = cpl_valid && cpl_ready;
@@ -166,6 +183,35 @@ module mrn_sched_chk
     cpl_done |-> sent[cpl_done_id]);
 
   // ===========================================================================
+  // Abort
+  // ===========================================================================
+  // A job chosen in the cycle of the abort command is presented one cycle
+  // later, so the check looks at the queue state of the choice cycle.
+  a_abort_no_dispatch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_new |-> !aborting_prev[job.queue]);
+
+  for (genvar q = 0; q < NQ; q++) begin : g_abort
+    a_abort_paused : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $fell(q_aborting[q]) |-> q_paused[q]);
+  end
+
+  // ===========================================================================
+  // Combining locks
+  // ===========================================================================
+  a_acq_single : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acq_valid |=> !acq_valid);
+
+  a_acq_enabled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acq_valid |-> lock_en);
+
+  a_rel_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lock_rel |-> held[lock_rel_buf]);
+
+  a_disp_locked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire && lock_en && op_is_decode(job.op) && job.ctx.comb_en |->
+      held[job.comb_buf] && (owner[job.comb_buf] == job.job_id));
+
+  // ===========================================================================
   // Commit isolation
   // ===========================================================================
   // A capture that is asked for while another queue commits and is not served
@@ -179,6 +225,25 @@ module mrn_sched_chk
   // ===========================================================================
   // Shadow state
   // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held          <= '0;
+      aborting_prev <= '0;
+    end else begin
+      aborting_prev <= q_aborting;
+      if (acq_done && acq_granted) held[acq_buf_q] <= 1'b1;
+      if (lock_rel) held[lock_rel_buf] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acq_valid) begin
+      acq_buf_q <= acq_buf;
+      acq_id_q  <= acq_job_id;
+    end
+    if (acq_done && acq_granted) owner[acq_buf_q] <= acq_id_q;
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rec_busy    <= '0;
@@ -280,5 +345,15 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .cpl_rec      (cpl.rec),
   .cpl_done     (cpl.done),
   .cpl_done_id  (cpl.done_job_id),
-  .cpl_done_err (cpl.done_err)
+  .cpl_done_err (cpl.done_err),
+  .q_aborting   (qctl.q_aborting),
+  .q_paused     (qctl.q_paused),
+  .lock_en      (COMB_LOCK),
+  .acq_valid    (lock.acq_valid),
+  .acq_job_id   (lock.acq_job_id),
+  .acq_buf      (lock.acq_buf),
+  .acq_done     (lock.acq_done),
+  .acq_granted  (lock.acq_granted),
+  .lock_rel     (lock.rel_valid),
+  .lock_rel_buf (lock.rel_buf)
 );

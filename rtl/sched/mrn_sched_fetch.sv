@@ -43,6 +43,7 @@ module mrn_sched_fetch
   input  ctx_t                  cap_ctx_i,
   input  logic [GEN_W-1:0]      cap_gen_i,
   input  logic                  cap_ecc_dbl_i,
+  input  logic [NQ-1:0]         cap_abort_i,
 
   // captured job into the table
   output logic                  cap_fire_o,
@@ -87,6 +88,7 @@ module mrn_sched_fetch
   logic                  comb_job;
   logic [5:0]            rule_fail;
   logic                  bad;
+  logic                  abort_read;
 
   err_entry_t            err_entry_q;
   logic                  err_valid_q;
@@ -207,10 +209,20 @@ module mrn_sched_fetch
     cap_job_o.gen        = cap_gen_i;
   end
 
-  assign cap_fire_o   = last_beat;
-  assign cap_entry_o  = head.entry;
-  assign cap_status_o = read_err ? ST_AXI_ERR : (bad ? ST_BAD_DESC : ST_OK);
-  assign cap_pause_o  = last_beat && !read_err && rule_fail[2];
+  // A read of an aborting queue is only for the tag. It is not checked, so
+  // it neither logs nor pauses.
+  assign abort_read = cap_abort_i[head.qid];
+
+  always_comb begin
+    if (abort_read) cap_status_o = ST_ABORTED;
+    else if (read_err) cap_status_o = ST_AXI_ERR;
+    else if (bad) cap_status_o = ST_BAD_DESC;
+    else cap_status_o = ST_OK;
+  end
+
+  assign cap_fire_o  = last_beat;
+  assign cap_entry_o = head.entry;
+  assign cap_pause_o = last_beat && !read_err && !abort_read && rule_fail[2];
 
   // ===========================================================================
   // Error log entry
@@ -221,7 +233,7 @@ module mrn_sched_fetch
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= last_beat && !read_err && bad;
+      err_valid_q <= last_beat && !read_err && !abort_read && bad;
     end
   end
 

@@ -10,6 +10,7 @@ module mrn_sched_table
   parameter int unsigned NQ = NUM_QUEUES,
   parameter int unsigned NE = NUM_ENGINES,
   parameter int unsigned JE = JOB_ENTRIES,
+  parameter bit          COMB_LOCK = 1'b0,
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
   localparam int unsigned EW = (NE > 1) ? $clog2(NE) : 1,
   localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
@@ -43,6 +44,27 @@ module mrn_sched_table
   input  logic [NE-1:0]       rel_buf_i,
   output logic [1:0]          resv_o [NE],
 
+  // combining locks
+  output logic                acq_valid_o,
+  output logic [JW-1:0]       acq_job_id_o,
+  output logic [CBUF_W-1:0]   acq_buf_o,
+  output logic [3:0]          acq_op_o,
+  output logic [ALEN_W-1:0]   acq_a_len_o,
+  output logic [ELEN_W-1:0]   acq_e_len_o,
+  output logic                acq_first_o,
+  input  logic                acq_done_i,
+  input  logic                acq_granted_i,
+  input  logic                acq_bad_i,
+  output logic                rel_valid_o,
+  output logic [CBUF_W-1:0]   rel_buf_o,
+  output logic                rel_flip_o,
+  output logic                rel_last_o,
+  output logic                rel_first_o,
+  input  logic                rel_valid_after_i,
+
+  // abort
+  input  logic [NQ-1:0]       abort_mark_i,
+
   // reports
   input  logic                enc_valid_i,
   input  logic [JW-1:0]       enc_id_i,
@@ -71,6 +93,7 @@ module mrn_sched_table
 
   // occupancy for fetch eligibility
   output logic [PEND_W-1:0]   q_pend_o     [NQ],
+  output logic [NQ-1:0]       lock_wait_o,
   output logic [PEND_W-1:0]   dec_pend_o,
   output logic [PEND_W-1:0]   enc_pend_o
 );
@@ -103,6 +126,12 @@ module mrn_sched_table
   logic                need_rrec_q [JE];
   logic [JE-1:0]       older_q     [JE];
   logic [JE-1:0]       same_q      [JE];
+  logic [CBUF_W-1:0]   cbuf_q      [JE];
+  logic                cfirst_q    [JE];
+  logic                clast_q     [JE];
+  logic [JE-1:0]       locked_q;
+  logic [JE-1:0]       cvalid_q;
+  logic [JE-1:0]       sent_q;
 
   logic [1:0]          resv_q      [NE];
   logic                job_valid_q;
@@ -163,6 +192,10 @@ module mrn_sched_table
   logic          take;
   logic          bad_cap;
   logic [JE-1:0] wait_vec;
+  logic [JE-1:0] aborted;
+  logic [JE-1:0] comb_need;
+  logic [JE-1:0] lock_need;
+  logic [JE-1:0] queue_head;
 
   always_comb begin
     for (int unsigned e = 0; e < NE; e++) begin
@@ -180,12 +213,19 @@ module mrn_sched_table
     pick_ibuf = resv_q[pick_engine][0];
   end
 
-  // A job waits behind every older waiting job of its own queue.
+  // A job waits behind every older waiting job of its own queue. A combining
+  // job also waits for its lock, and an aborted job is never dispatched.
   always_comb begin
-    for (int unsigned i = 0; i < JE; i++) wait_vec[i] = (state_q[i] == E_WAIT);
     for (int unsigned i = 0; i < JE; i++) begin
-      cand[i] = wait_vec[i] && ((older_q[i] & same_q[i] & wait_vec) == '0) &&
-                (!op_dec_q[i] || eng_avail);
+      wait_vec[i]  = (state_q[i] == E_WAIT);
+      aborted[i]   = (status_q[i] == ST_ABORTED);
+      comb_need[i] = op_dec_q[i] && comb_q[i];
+      lock_need[i] = COMB_LOCK && comb_need[i];
+    end
+    for (int unsigned i = 0; i < JE; i++) begin
+      queue_head[i] = wait_vec[i] && ((older_q[i] & same_q[i] & wait_vec) == '0);
+      cand[i]       = queue_head[i] && !aborted[i] && (!lock_need[i] || locked_q[i]) &&
+                      (!op_dec_q[i] || eng_avail);
     end
     disp_entry = '0;
     for (int unsigned i = 0; i < JE; i++) begin
@@ -196,6 +236,145 @@ module mrn_sched_table
   assign take      = !job_valid_q || job_ready_i;
   assign disp_fire = take && (cand != '0);
   assign bad_cap   = cap_fire_i && (cap_status_i != ST_OK);
+
+  // ===========================================================================
+  // Lock acquire
+  // ===========================================================================
+  // The oldest queue head that needs a lock asks for it. One acquire is in
+  // the pipeline at a time: parameter read, request, answer. A refused
+  // acquire leaves the entry waiting, so it is asked again.
+  typedef struct packed {
+    logic [3:0]        op;
+    logic [ALEN_W-1:0] a_len;
+    logic [ELEN_W-1:0] e_len;
+  } seq_t;
+
+  seq_t          cap_seq;
+  seq_t          acq_seq;
+  logic [JE-1:0] want_lock;
+  logic          acq_start;
+  logic [JW-1:0] acq_pick;
+  logic          acq_read_q;
+  logic          acq_req_q;
+  logic          acq_wait_q;
+  logic [JW-1:0] acq_entry_q;
+  logic          acq_busy;
+  logic          lock_grant;
+  logic          lock_bad;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      want_lock[i] = queue_head[i] && lock_need[i] && !locked_q[i] && !aborted[i];
+    end
+    acq_pick = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (want_lock[i] && ((want_lock & older_q[i]) == '0)) acq_pick = JW'(i);
+    end
+    lock_wait_o = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (want_lock[i]) lock_wait_o[queue_q[i]] = 1'b1;
+    end
+  end
+
+  assign acq_busy   = acq_read_q || acq_req_q || acq_wait_q;
+  assign acq_start  = !acq_busy && (want_lock != '0);
+  assign lock_grant = acq_wait_q && acq_done_i && acq_granted_i;
+  assign lock_bad   = acq_wait_q && acq_done_i && acq_bad_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      acq_read_q  <= 1'b0;
+      acq_req_q   <= 1'b0;
+      acq_wait_q  <= 1'b0;
+      acq_entry_q <= '0;
+    end else begin
+      acq_read_q <= acq_start;
+      acq_req_q  <= acq_read_q;
+      acq_wait_q <= acq_req_q;
+      if (acq_start) acq_entry_q <= acq_pick;
+    end
+  end
+
+  assign cap_seq = '{op: cap_job_i.op, a_len: cap_job_i.a_len, e_len: cap_job_i.e_len};
+
+  mrn_ram_1r1w #(
+    .WIDTH ($bits(seq_t)),
+    .DEPTH (JE)
+  ) u_seq (
+    .clk_i   (clk_i),
+    .we_i    (cap_fire_i),
+    .waddr_i (cap_entry_i),
+    .wdata_i (cap_seq),
+    .wmask_i ({$bits(seq_t){1'b1}}),
+    .re_i    (acq_start),
+    .raddr_i (acq_pick),
+    .rdata_o (acq_seq)
+  );
+
+  assign acq_valid_o  = acq_req_q;
+  assign acq_job_id_o = acq_entry_q;
+  assign acq_buf_o    = cbuf_q[acq_entry_q];
+  assign acq_first_o  = cfirst_q[acq_entry_q];
+  assign acq_op_o     = acq_seq.op;
+  assign acq_a_len_o  = acq_seq.a_len;
+  assign acq_e_len_o  = acq_seq.e_len;
+
+  // ===========================================================================
+  // Abort drop
+  // ===========================================================================
+  // Aborted waiting jobs leave for the retire point one a cycle. A lock
+  // refused as bad takes the slot first, and an entry with an acquire in the
+  // pipeline stays until its answer.
+  logic [JE-1:0] drop_vec;
+  logic          drop_fire;
+  logic [JW-1:0] drop_entry;
+  logic [JW-1:0] abort_entry;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      drop_vec[i] = wait_vec[i] && aborted[i] && !(acq_busy && (acq_entry_q == JW'(i)));
+    end
+    abort_entry = '0;
+    for (int unsigned i = JE; i > 0; i--) begin
+      if (drop_vec[i-1]) abort_entry = JW'(i - 1);
+    end
+  end
+
+  assign drop_fire  = lock_bad || (drop_vec != '0);
+  assign drop_entry = lock_bad ? acq_entry_q : abort_entry;
+
+  // ===========================================================================
+  // Lock release at the record hand-off
+  // ===========================================================================
+  // rel_valid_after comes back in the same cycle and goes into the record.
+  // The entry keeps it in case the record write fails and is sent again.
+  assign rel_valid_o = send_i && locked_q[send_entry_i];
+  assign rel_buf_o   = cbuf_q[send_entry_i];
+  assign rel_flip_o  = status_q[send_entry_i] inside {ST_OK, ST_CRC_FAIL};
+  assign rel_last_o  = clast_q[send_entry_i];
+  assign rel_first_o = cfirst_q[send_entry_i];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      locked_q <= '0;
+      cvalid_q <= '0;
+      sent_q   <= '0;
+    end else begin
+      if (alloc_i) begin
+        locked_q[free_entry_o] <= 1'b0;
+        cvalid_q[free_entry_o] <= 1'b0;
+        sent_q[free_entry_o]   <= 1'b0;
+      end
+      if (lock_grant) locked_q[acq_entry_q] <= 1'b1;
+      if (send_i) begin
+        sent_q[send_entry_i] <= 1'b1;
+        if (locked_q[send_entry_i]) begin
+          locked_q[send_entry_i] <= 1'b0;
+          cvalid_q[send_entry_i] <= rel_valid_after_i;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Snapshot store
@@ -310,7 +489,9 @@ module mrn_sched_table
             end
           end
           E_WAIT: begin
-            if (disp_fire && (disp_entry == JW'(i))) begin
+            if (drop_fire && (drop_entry == JW'(i))) begin
+              state_q[i] <= E_DONE;
+            end else if (disp_fire && (disp_entry == JW'(i))) begin
               state_q[i]     <= E_RUN;
               need_main_q[i] <= 1'b1;
               need_rrec_q[i] <= op_dec_q[i] && comb_q[i];
@@ -355,12 +536,23 @@ module mrn_sched_table
         group_q[i]  <= cap_job_i.ctx.irq_group[GRP_W-1:0];
         op_dec_q[i] <= op_is_decode(cap_job_i.op);
         comb_q[i]   <= cap_job_i.ctx.comb_en;
+        cbuf_q[i]   <= cap_job_i.comb_buf;
+        cfirst_q[i] <= cap_job_i.comb_first;
+        clast_q[i]  <= cap_job_i.comb_last;
         status_q[i] <= cap_status_i;
       end
       if ((state_q[i] == E_RUN) && (main_hit[i] || rrec_hit[i])) status_q[i] <= merged[i];
       if ((state_q[i] == E_RUN) && main_hit[i]) begin
         metric_q[i] <= main_metric[i];
         cycles_q[i] <= main_cycles[i];
+      end
+      if (lock_bad && (acq_entry_q == JW'(i))) status_q[i] <= status_merge(status_q[i], ST_BAD_DESC);
+
+      // An abort marks every job of the queue whose record was never handed
+      // off, and wins over a capture or report in the same cycle.
+      if (abort_mark_i[queue_q[i]] && !sent_q[i] &&
+          (state_q[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE})) begin
+        status_q[i] <= ST_ABORTED;
       end
     end
   end
@@ -399,7 +591,8 @@ module mrn_sched_table
   // ===========================================================================
   // Occupancy counters
   // ===========================================================================
-  // A bad capture and a dispatch can fall in one cycle, and both are counted.
+  // A bad capture, a dispatch and a drop can fall in one cycle, and all are
+  // counted.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NQ; q++) q_pend_q[q] <= '0;
@@ -410,16 +603,19 @@ module mrn_sched_table
         q_pend_q[q] <= q_pend_q[q]
                      + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
                      - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
-                     - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)));
+                     - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)))
+                     - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)));
       end
       dec_pend_q <= dec_pend_q
                   + PEND_W'(alloc_i && alloc_dec_i)
                   - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i]);
+                  - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i])
+                  - PEND_W'(drop_fire && cnt_dec_q[drop_entry]);
       enc_pend_q <= enc_pend_q
                   + PEND_W'(alloc_i && !alloc_dec_i)
                   - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i]);
+                  - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i])
+                  - PEND_W'(drop_fire && !cnt_dec_q[drop_entry]);
     end
   end
 
@@ -438,7 +634,7 @@ module mrn_sched_table
       ent_rec_o[i]            = '0;
       ent_rec_o[i].tag        = tag_q[i];
       ent_rec_o[i].status     = status_q[i];
-      ent_rec_o[i].comb_valid = 1'b0;
+      ent_rec_o[i].comb_valid = comb_need[i] && (locked_q[i] ? rel_valid_after_i : cvalid_q[i]);
       ent_rec_o[i].queue[QW-1:0] = queue_q[i];
       ent_rec_o[i].ring_idx   = ring_idx_q[i];
       ent_rec_o[i].gen        = gen_q[i];
