@@ -849,7 +849,12 @@ package mrn_tests_pkg;
         tb_info($sformatf("abort not settled after %0d cycles", env.apb_vif.cycle - start));
       else tb_info($sformatf("abort settled after %0d cycles", env.apb_vif.cycle - start));
       if (env.apb_vif.cycle - start > 3000 + 100) tb_error("abort took more than 3000 cycles");
-      env.apb.qread(0, Q_STATUS, value);
+      // PAUSED follows the last record's write response by a few cycles
+      for (int poll = 0; poll < 4; poll++) begin
+        env.apb.qread(0, Q_STATUS, value);
+        if (value[0]) break;
+        env.clocks(2);
+      end
       if (!value[0]) tb_error("queue not paused after the abort");
       env.apb.qread(0, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
