@@ -13,3 +13,7 @@ ELAB_RUN       = gatesyn lint --rules chip --no-latches
 
 # simulator: compile and elaborate only
 SIM_ELAB       = poppy elab
+
+# synthesis and timing at the slow corner:
+#   $(SYNTH_RUN) FILE_LIST SDC MACRO_MODEL_LIST OUT_DIR THREADS
+SYNTH_RUN      = TMPDIR=$${TMPDIR:-/tmp} gatesyn tools/synth.tcl
