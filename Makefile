@@ -7,11 +7,16 @@ include tools/tools.mk
 
 BUILD_DIR   ?= build
 BUILDS      := large small
+JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci lint lint-verilator lint-slang elab test mutants clean
+.PHONY: ci lint lint-verilator lint-slang elab test mutants synth clean
 
-ci: lint elab test mutants
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) -j $(JOBS) test
+	$(MAKE) mutants
 
 # ------------------------------------------------------------------------------
 # Lint
@@ -59,6 +64,22 @@ test-units: $(UNIT_TESTS)
 
 test-py: model-cli model-dpi
 	python3 dv/py/run_checks.py
+
+# ------------------------------------------------------------------------------
+# Synthesis and timing, slow corner
+# ------------------------------------------------------------------------------
+SYNTH_BUILDS  ?= large
+SYNTH_THREADS ?= 4
+
+synth:
+	@for build in $(SYNTH_BUILDS); do \
+	  out=$(BUILD_DIR)/synth/$$build; \
+	  echo "synth $$build"; \
+	  mkdir -p $$out; \
+	  $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc rtl/common/macros/macros.f \
+	    $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
+	    || { tail -n 5 $$out/messages.log; exit 1; }; \
+	done
 
 # ------------------------------------------------------------------------------
 # Mutants
