@@ -57,6 +57,7 @@ include dv/unit/engine/unit.mk
 include dv/tb/tb.mk
 include dv/model/model.mk
 include dv/mutants/mutants.mk
+include dv/ber/ber.mk
 
 test: test-units test-top test-py
 
