@@ -44,7 +44,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - DEC_UCI with A = 15, E = 40 and L = 8: a trailing Rate-0 node adds 9 to slot 0 after the last fork, and choosing the lowest passing slot returns the worse path.
      - medium
      - The winner is the passing path with the smallest metric, the lowest slot on a tie, and its metric is reported.
-     - ``list_ref.py`` checks the model's final choice over 500 list decodes (12 with several passing paths, 2 of them tied). Top-level ``dec_list`` fails as a known issue, because list decoding is not built in the RTL.
+     - ``list_ref.py`` checks the model's final choice over 500 list decodes (12 with several passing paths, 2 of them tied). Top-level ``dec_list`` runs this case (A = 15, E = 40) at L = 2, 4 and 8 against the model, and ``test-unit-engine`` compares every list decode's status, metric and payload with the model.
    * - R6
      - An engine goes offline while its recalled job holds a lock and the ready pool is full of jobs waiting for that lock, so the recalled job has nowhere to go and nothing completes.
      - high
@@ -74,7 +74,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Copying 8 rows of 1,024 path bits on every fork costs 15 to 31 cycles a fork, 2,605 to 4,253 cycles in all against 2,400.
      - high
      - No row copy. Each slot writes its bits once into its own bank, each fork step logs parent slots, and the winner is traced back at the end.
-     - The banks are built for every path. The fork log and traceback belong to list decoding, which is not built, so the occupancy at L = 8 is not measured. Top-level ``occupancy`` measures L = 1. Synthesis has not been run.
+     - Top-level ``occupancy`` and ``test-unit-engine`` measure the occupancy at N = 1,024, K = 128 and L = 8 with the fork log and traceback.
    * - R12
      - The LLR memory needs a read and a write a cycle, so as two-port macros it would take 128 macros an engine and about 13.5 mm2.
      - medium
@@ -99,7 +99,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Queue 5's completion stream stops on a failed record write and firmware aborts the queue. The abort's tag reads retire about 60 jobs whose records wait behind the failed one, so the job table fills and every queue stops.
      - high
      - While a queue's completion stream is stopped, its abort reads no further descriptors.
-     - The rule is in the specification and the test plan. Abort is not built, and top-level ``abort`` fails as a known issue.
+     - ``mrn_sched`` holds the abort's descriptor reads while the queue's completion stream is stopped. Top-level ``abort`` covers abort without a stopped stream. The case itself is in the test plan and has no test yet.
    * - S4
      - A COMB_FIRST job of an aborted queue may have held its lock (contents-valid cleared) or still been in the ring (old sequence valid), and both records say ABORTED, so firmware cannot tell the buffer's state.
      - medium
