@@ -52,6 +52,15 @@ that reads its stored slot, a second read of N bytes at the current slot.
 Both use the one read channel, so a small tag FIFO records for each request
 whether its data belongs to the front or to the back.
 
+The LLR read is issued first, and the slot read follows while the front is
+already streaming. The read channel takes the next request of a client only
+after every burst of the previous one has been issued, so the front must not
+wait for the slot request to be taken before it consumes LLR data, or both
+would wait for good. The front takes no new job while a slot request is
+still waiting, which keeps the tag order. If the LLR stream ends, or ends in
+error, before the slot request is taken, the back stage waits for the slot
+data (or drains it after an error) as usual.
+
 Every byte x becomes sat6(x >>> LLR_SHIFT), clamped to [-32, 31].
 
 3.2 Channel de-interleaver
@@ -249,7 +258,10 @@ to 120 cycles and random gaps, serves the write-back with random backpressure
 and response delay, and checks every engine word against
 ``mrn_model_rate_recover`` of the transaction model. Combined values and
 written slots are checked against the sum of the model's output and the
-stored slot. The lock table is checked every cycle against a reference of
+stored slot. One phase of combining sequences runs behind a read port that
+takes a request only after every earlier one has streamed, which is stricter
+than the read splitter and would deadlock a front that waits for its slot
+request before consuming LLR data. The lock table is checked every cycle against a reference of
 section 16 under random acquire, release and invalidate traffic. The bound
 checker ``mrn_rrec_chk`` asserts the handshakes, the FIFO bounds, one
 ``done`` per job, one owner per buffer and the ownership of the buffer by the

@@ -47,14 +47,7 @@ err         mrn_err_if.src          Error log pushes
 Every report port and the descriptor data port are ready in every cycle out of
 reset and not ready in reset.
 
-The module has one parameter.
-
-=========== ======= ============================================================
-Parameter   Default Use
-=========== ======= ============================================================
-COMB_LOCK   0       1 acquires and releases combining locks (section 5.4), 0
-                    dispatches combining jobs without a lock
-=========== ======= ============================================================
+The module has no parameters. Its sizes come from the configuration package.
 
 3. Fetch
 ========
@@ -189,9 +182,8 @@ report is outstanding.
 5.4 Combining locks
 -------------------
 
-With COMB_LOCK set, the oldest waiting entry that is the head of its queue,
-is a combining job, holds no lock and is not aborted asks for the lock of its
-COMB_BUF. The acquire takes three cycles: the job's (OP, A, E) is read from a
+The oldest waiting entry that is the head of its queue, is a combining job,
+holds no lock and is not aborted asks for the lock of its COMB_BUF. The acquire takes three cycles: the job's (OP, A, E) is read from a
 small parameter RAM written at capture, ``acq_valid`` is raised for one
 cycle, and the answer is taken in the next. Only one acquire is in that
 pipeline at a time. The answers are handled as below.
@@ -291,14 +283,6 @@ already in the request register, because SQ_CONS has moved for it.
 
 The features below are not built or not enabled.
 
-* Combining locks are built but COMB_LOCK is 0 in both builds. Rate recovery
-  takes no LLR data while its stored-slot read waits for the read channel,
-  and the read channel takes no second request of a client before every
-  burst of the first is issued. A combining job that reads its slot can
-  therefore stall for good, as the second job of the top-level comb_chain
-  test (E = 1,024) does. The unit testbench also
-  fails on any lock request. ``mrn_top`` can set the parameter once both are
-  fixed.
 * Engine offline with recall: dispatch avoids offline engines, but a job
   already dispatched to an engine that goes offline is not recalled. The
   entry keeps its engine and buffer fields.
@@ -340,10 +324,9 @@ a_abort_no_dispatch   No job of a queue that was aborting at the choice is
                       dispatched
 a_abort_paused        A queue is paused when its abort ends
 a_acq_single          One acquire request at a time
-a_acq_enabled         No acquire without COMB_LOCK
 a_rel_held            A release names a buffer held by a grant
 a_disp_locked         A combining job is dispatched only while it owns the
-                      lock of its buffer (COMB_LOCK set)
+                      lock of its buffer
 ===================== =========================================================
 
 The unit testbench in ``dv/unit/sched`` drives the block with a register
@@ -356,12 +339,30 @@ testbench predicts every read address, capture, dispatched job and record,
 and every error log entry, and checks the waiting-job limits per queue and
 per class. Each run resets the block in mid-traffic and rings
 a doorbell in the first cycle after reset. The unit testbench issues no
-abort and answers no lock request, so both are exercised only by the
-top-level tests. ``make test-unit-sched`` runs three
+abort, which is exercised only by the top-level tests.
+
+A lock-table stand-in answers the lock port as the lock table of rate
+recovery does. An owned buffer is refused without ``acq_bad``, a parameter
+mismatch on a valid buffer without COMB_FIRST gives ``acq_bad`` and leaves
+the buffer free, and ``rel_valid_after`` is formed in the release cycle.
+Six in ten descriptors name one of buffers 0 to 3, so that locks meet across
+queues. The testbench checks that each acquire names the oldest waiting
+combining job of a queue with its (OP, A, E) and COMB_FIRST, that a combining
+job is dispatched only while it owns its buffer, that each release comes from
+the owner when its record is due with the flip, last and first values of its
+status and descriptor, that a job refused as bad gets BAD_DESC without
+dispatch, that COMB_VALID in the record equals the release answer, and that
+no buffer is owned after the drain. ``make test-unit-sched`` runs three
 seeds of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
 On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
-priority and round-robin reference. Age promotion runs on odd seeds, where its
-order is not checked beyond the drain of all traffic. The commit stall count
+priority and round-robin reference. A queue whose oldest waiting job is a
+combining job without its lock counts as not eligible. The reference sees
+that state a cycle or two apart from the block, so a pick is compared only
+when no eligible queue at or above its priority changed that state within
+4 cycles of the pick. The other picks are counted and reported apart. Age
+promotion runs on odd seeds, where its order is not checked beyond the drain
+of all traffic. A failed record write and a resume of the same queue in one
+cycle leave the completion stream stopped, as they leave the queue paused. The commit stall count
 is checked only by its assertion.

@@ -84,7 +84,6 @@ module mrn_rrec
   typedef enum logic [2:0] {
     F_IDLE,
     F_REQ,
-    F_CREQ,
     F_STREAM,
     F_FLUSH,
     F_DRAIN,
@@ -151,6 +150,7 @@ module mrn_rrec
   logic              hand;
   logic              hand_abort;
   logic              hand_err;
+  logic              creq_pending_q;
 
   assign pop_combine  = fifo_out.job.ctx.comb_en && op_is_decode(fifo_out.job.op);
 
@@ -178,7 +178,7 @@ module mrn_rrec
   // even its stored slot.
   assign pop_skip   = fifo_out.code.bad || ctl.abort_q[fifo_out.job.queue];
   assign pop_status = fifo_out.code.bad ? ST_BAD_DESC : ST_ABORTED;
-  assign fifo_pop   = (front_q == F_IDLE) && fifo_valid;
+  assign fifo_pop   = (front_q == F_IDLE) && fifo_valid && !creq_pending_q;
 
   assign back_idle  = (back_q == B_IDLE);
   assign acc_free   = (back_q != B_READ);
@@ -201,7 +201,7 @@ module mrn_rrec
   assign req_take = llr_rd.req_valid && llr_rd.req_ready;
   assign dat_take = llr_rd.dat_valid && llr_rd.dat_ready;
   assign dat_end  = dat_take && llr_rd.dat_last;
-  assign tag_in   = (front_q == F_CREQ);
+  assign tag_in   = (front_q != F_REQ);
 
   mrn_fifo #(
     .WIDTH (1),
@@ -263,16 +263,13 @@ module mrn_rrec
     end else begin
       case (front_q)
         F_IDLE: begin
-          if (fifo_valid) begin
+          if (fifo_pop) begin
             front_q        <= pop_skip ? F_HAND : F_REQ;
             front_err_q    <= pop_skip;
             front_status_q <= pop_status;
           end
         end
         F_REQ: begin
-          if (llr_rd.req_ready) front_q <= front_task_q.comb_read ? F_CREQ : F_STREAM;
-        end
-        F_CREQ: begin
           if (llr_rd.req_ready) front_q <= F_STREAM;
         end
         F_STREAM: begin
@@ -296,6 +293,21 @@ module mrn_rrec
 
   always_ff @(posedge clk_i) begin
     if (fifo_pop) front_task_q <= pop_task;
+  end
+
+  // The stored slot is requested after the LLR request, while the front
+  // already streams. The read splitter takes the next request of a client only
+  // once every burst of the previous one is out, so holding the LLR data back
+  // until the slot request is taken would deadlock. The next job is not popped
+  // while this request waits, which keeps the tag order.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      creq_pending_q <= 1'b0;
+    end else if (front_q == F_REQ) begin
+      creq_pending_q <= front_task_q.comb_read;
+    end else if (llr_rd.req_ready) begin
+      creq_pending_q <= 1'b0;
+    end
   end
 
   // Slot addresses are formed while the LLR request waits, off the path from
@@ -325,7 +337,7 @@ module mrn_rrec
     llr_rd.req_len   = 16'(front_task_q.e_len);
     if (front_q == F_REQ) begin
       llr_rd.req_valid = 1'b1;
-    end else if (front_q == F_CREQ) begin
+    end else if (creq_pending_q) begin
       llr_rd.req_valid = 1'b1;
       llr_rd.req_addr  = front_rd_addr_q;
       llr_rd.req_len   = 16'(1'b1) << front_task_q.n_log;

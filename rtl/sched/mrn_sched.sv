@@ -6,9 +6,7 @@
 module mrn_sched
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
-#(
-  parameter bit COMB_LOCK = 1'b0
-) (
+(
   input  logic   clk_i,
   input  logic   rst_ni,
 
@@ -206,10 +204,9 @@ module mrn_sched
   logic [GRP_W-1:0]    ent_group [JE];
 
   mrn_sched_table #(
-    .NQ        (NQ),
-    .NE        (NE),
-    .JE        (JE),
-    .COMB_LOCK (COMB_LOCK)
+    .NQ (NQ),
+    .NE (NE),
+    .JE (JE)
   ) u_table (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),

@@ -52,7 +52,6 @@ module mrn_sched_chk
   // abort and combining locks
   input  logic [NUM_QUEUES-1:0] q_aborting,
   input  logic [NUM_QUEUES-1:0] q_paused,
-  input  logic                  lock_en,
   input  logic                  acq_valid,
   input  logic [JOB_ID_W-1:0]   acq_job_id,
   input  logic [CBUF_W-1:0]     acq_buf,
@@ -201,14 +200,11 @@ module mrn_sched_chk
   a_acq_single : assert property (@(posedge clk_i) disable iff (!rst_ni)
     acq_valid |=> !acq_valid);
 
-  a_acq_enabled : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    acq_valid |-> lock_en);
-
   a_rel_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     lock_rel |-> held[lock_rel_buf]);
 
   a_disp_locked : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_fire && lock_en && op_is_decode(job.op) && job.ctx.comb_en |->
+    job_fire && op_is_decode(job.op) && job.ctx.comb_en |->
       held[job.comb_buf] && (owner[job.comb_buf] == job.job_id));
 
   // ===========================================================================
@@ -348,7 +344,6 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .cpl_done_err (cpl.done_err),
   .q_aborting   (qctl.q_aborting),
   .q_paused     (qctl.q_paused),
-  .lock_en      (COMB_LOCK),
   .acq_valid    (lock.acq_valid),
   .acq_job_id   (lock.acq_job_id),
   .acq_buf      (lock.acq_buf),

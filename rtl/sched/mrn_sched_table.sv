@@ -10,7 +10,6 @@ module mrn_sched_table
   parameter int unsigned NQ = NUM_QUEUES,
   parameter int unsigned NE = NUM_ENGINES,
   parameter int unsigned JE = JOB_ENTRIES,
-  parameter bit          COMB_LOCK = 1'b0,
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
   localparam int unsigned EW = (NE > 1) ? $clog2(NE) : 1,
   localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
@@ -194,7 +193,6 @@ module mrn_sched_table
   logic [JE-1:0] wait_vec;
   logic [JE-1:0] aborted;
   logic [JE-1:0] comb_need;
-  logic [JE-1:0] lock_need;
   logic [JE-1:0] queue_head;
 
   always_comb begin
@@ -220,11 +218,10 @@ module mrn_sched_table
       wait_vec[i]  = (state_q[i] == E_WAIT);
       aborted[i]   = (status_q[i] == ST_ABORTED);
       comb_need[i] = op_dec_q[i] && comb_q[i];
-      lock_need[i] = COMB_LOCK && comb_need[i];
     end
     for (int unsigned i = 0; i < JE; i++) begin
       queue_head[i] = wait_vec[i] && ((older_q[i] & same_q[i] & wait_vec) == '0);
-      cand[i]       = queue_head[i] && !aborted[i] && (!lock_need[i] || locked_q[i]) &&
+      cand[i]       = queue_head[i] && !aborted[i] && (!comb_need[i] || locked_q[i]) &&
                       (!op_dec_q[i] || eng_avail);
     end
     disp_entry = '0;
@@ -264,7 +261,7 @@ module mrn_sched_table
 
   always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
-      want_lock[i] = queue_head[i] && lock_need[i] && !locked_q[i] && !aborted[i];
+      want_lock[i] = queue_head[i] && comb_need[i] && !locked_q[i] && !aborted[i];
     end
     acq_pick = '0;
     for (int unsigned i = 0; i < JE; i++) begin

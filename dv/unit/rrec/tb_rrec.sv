@@ -139,6 +139,7 @@ module tb_rrec;
     int               ready_pct = 70;
     int               valid_pct = 80;
     int               lat_extra = 20;
+    bit               serial    = 0;
     int unsigned      requests;
 
     function new(virtual mrn_rd_if vif);
@@ -169,7 +170,9 @@ module tb_rrec;
           req_time.push_back(cycle + LAT_MIN + $urandom_range(lat_extra));
           requests++;
         end
-        vif.req_ready <= ($urandom_range(99) < ready_pct);
+        // A serial port takes a request only once every earlier one has
+        // streamed, stricter than the read splitter's rule for one client.
+        vif.req_ready <= ($urandom_range(99) < ready_pct) && !(serial && req_addr.size() != 0);
       end
     endtask
 
@@ -982,6 +985,12 @@ module tb_rrec;
     run_comb(6, 1, 0);
     run_comb(6, 2, 25);
     run_comb(4, 3, 25);
+
+    // slot reads behind a port that holds each request until the last
+    // one has streamed
+    mem.serial = 1;
+    run_comb(4, 2, 25);
+    mem.serial = 0;
 
     // one combining job that reads its slot and writes back, at E = 1,024
     mem.valid_pct  = 100;

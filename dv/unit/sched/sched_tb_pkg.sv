@@ -49,6 +49,12 @@ package sched_tb_pkg;
     bit          main_done;
     bit          need_rrec;
     bit          rrec_done;
+    bit          presented;
+    bit          lock_held;
+    bit          lock_bad;
+    bit          lock_released;
+    bit          comb_valid;
+    int          job_id;
     int          main_status;
     int          rrec_status;
     logic [15:0] metric;
@@ -58,10 +64,22 @@ package sched_tb_pkg;
       int status;
       if (read_err) return ST_AXI_ERR;
       if (bad) return ST_BAD_DESC;
+      if (lock_bad) return ST_BAD_DESC;
       status = main_status;
       if (need_rrec && status_rank(rrec_status) > status_rank(status)) status = rrec_status;
       return status;
     endfunction
+  endclass
+
+  // ===========================================================================
+  // Fetch pick waiting for its check
+  // ===========================================================================
+  class pick_item;
+    int queue;
+    int snap_cycle;
+    bit elig     [NQ];
+    int prio     [NQ];
+    bit lockwait [NQ];
   endclass
 
   // ===========================================================================
@@ -132,9 +150,17 @@ package sched_tb_pkg;
     int          rr_ptr      [4];
     bit          arb_valid;
     int          arb_checks;
+    int          arb_unsure;
+    bit          snap_lockwait [NQ];
+    bit          lockwait_prev [NQ];
+    int          lockwait_at   [NQ][$];
+    pick_item    pick_list     [$];
 
     // record hand-off order
     bit          cpl_stop    [NQ];
+    // A failed record write wins over a resume in the same cycle, as it does
+    // over the pause, because firmware can't have seen the failure yet.
+    bit          stop_now    [NQ];
     int          ready_age   [NQ];
     int          last_start;
     bit          prev_cpl_valid;
@@ -175,6 +201,21 @@ package sched_tb_pkg;
     bit           rrec_rpt_valid;
     job_t         rrec_rpt_job;
     int           rrec_rpt_status;
+
+    // lock table stand-in
+    bit           lk_owned  [NUM_COMB_BUFS];
+    bit           lk_slot   [NUM_COMB_BUFS];
+    bit           lk_cvalid [NUM_COMB_BUFS];
+    int           lk_op     [NUM_COMB_BUFS];
+    int           lk_a      [NUM_COMB_BUFS];
+    int           lk_e      [NUM_COMB_BUFS];
+    job_item      lk_owner  [NUM_COMB_BUFS];
+    bit           acq_done;
+    bit           acq_granted;
+    bit           acq_bad;
+    int           lock_grants;
+    int           lock_refusals;
+    int           lock_mismatches;
 
     // error log expectations
     err_entry_t   err_expect [$];
@@ -276,7 +317,7 @@ package sched_tb_pkg;
       if (chance(bad_rate)) d.op = dec ? 4'h1 : 4'h9;
       d.comb_first = chance(50);
       d.comb_last  = chance(50);
-      d.comb_buf   = 6'(urand(0, 63));
+      d.comb_buf   = 6'(chance(60) ? urand(0, 3) : urand(0, 63));
       d.tag        = 16'($urandom);
       d.rnti       = 16'($urandom);
       d.a_len      = 11'(urand(12, 1012));
@@ -495,7 +536,10 @@ package sched_tb_pkg;
     function void sample_present(bit job_hs);
       if (s_job_valid && job_taken) begin
         sel_offline = prev_offline;
-        if (items[s_job.queue][s_job.ring_idx] != null) leave(items[s_job.queue][s_job.ring_idx]);
+        if (items[s_job.queue][s_job.ring_idx] != null) begin
+          items[s_job.queue][s_job.ring_idx].presented = 1'b1;
+          leave(items[s_job.queue][s_job.ring_idx]);
+        end
       end
       job_taken    = !s_job_valid || job_hs;
       prev_offline = s_offline;
@@ -513,34 +557,97 @@ package sched_tb_pkg;
         room = active_ctx[q].is_decode ? (pend_class[1] < 2 * online) : (pend_class[0] < 2);
         snap_elig[q] = !dut_paused[q] && (sq_prod[q] != s_sq_cons[q]) && (pend_q[q] < 2) && room;
         snap_prio[q] = int'(active_ctx[q].prio);
+        snap_lockwait[q] = head_waits_for_lock(q);
+        if (snap_lockwait[q] != lockwait_prev[q]) lockwait_at[q].push_back(cycle);
+        lockwait_prev[q] = snap_lockwait[q];
+        while (lockwait_at[q].size() > 0 && lockwait_at[q][0] < cycle - 4 * LOCK_SETTLE) begin
+          void'(lockwait_at[q].pop_front());
+        end
         if (cmd_pause[q]) dut_paused[q] = 1'b1;
         else if (cmd_resume[q]) dut_paused[q] = 1'b0;
       end
       arb_valid = 1'b1;
+      settle_picks();
+    endfunction
+
+    // A queue whose oldest waiting job is a combining job without its lock is
+    // not eligible. The reference sees that state a cycle or two apart from
+    // the DUT, so a pick is checked LOCK_SETTLE cycles later, and a pick that
+    // another eligible queue's lock state may have decided is counted apart.
+    localparam int LOCK_SETTLE = 4;
+
+    function bit head_waits_for_lock(int q);
+      for (int k = 0; k < 128; k++) begin
+        job_item it;
+        it = items[q][(retire_next[q] + k) % 128];
+        if (it == null || !it.captured || (retire_next[q] + k) % 128 == cap_next[q]) return 0;
+        if (!it.bad && !it.read_err && !it.lock_bad && !it.presented && !it.done) begin
+          return it.desc.op[3] && it.ctx.comb_en && !it.lock_held;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit lockwait_sure(int q, int at);
+      foreach (lockwait_at[q][k]) begin
+        if (lockwait_at[q][k] >= at - LOCK_SETTLE && lockwait_at[q][k] <= at + LOCK_SETTLE) return 0;
+      end
+      return 1;
     endfunction
 
     function void check_pick(int q);
-      int level;
-      int expect_q;
+      pick_item p;
       if (age_limit != 0 || !arb_valid) return;
-      level    = snap_prio[q];
-      expect_q = -1;
-      arb_checks++;
-      if (!snap_elig[q]) fail($sformatf("queue %0d fetched while not eligible", q));
-      for (int k = 0; k < NQ; k++) begin
-        int r;
-        r = (rr_ptr[level] + k) % NQ;
-        if (expect_q < 0 && snap_elig[r] && snap_prio[r] == level) expect_q = r;
-      end
-      for (int r = 0; r < NQ; r++) begin
-        if (snap_elig[r] && snap_prio[r] > level) begin
-          fail($sformatf("queue %0d fetched ahead of queue %0d of higher priority", q, r));
+      p            = new();
+      p.queue      = q;
+      p.snap_cycle = cycle - 1;
+      p.elig       = snap_elig;
+      p.prio       = snap_prio;
+      p.lockwait   = snap_lockwait;
+      pick_list.push_back(p);
+    endfunction
+
+    function void settle_picks();
+      while (pick_list.size() > 0 && cycle > pick_list[0].snap_cycle + LOCK_SETTLE) begin
+        pick_item p;
+        int       q;
+        int       level;
+        int       expect_q;
+        bit       elig [NQ];
+        bit       unsure;
+        p        = pick_list.pop_front();
+        q        = p.queue;
+        level    = p.prio[q];
+        expect_q = -1;
+        unsure   = 1'b0;
+        if (!p.elig[q]) fail($sformatf("queue %0d fetched while not eligible", q));
+        if (p.lockwait[q] && lockwait_sure(q, p.snap_cycle)) begin
+          fail($sformatf("queue %0d fetched while its oldest job waits for a lock", q));
         end
+        for (int r = 0; r < NQ; r++) begin
+          elig[r] = p.elig[r] && !p.lockwait[r];
+          if (p.elig[r] && p.prio[r] >= level && !lockwait_sure(r, p.snap_cycle)) unsure = 1'b1;
+        end
+        if (unsure) begin
+          arb_unsure++;
+        end else begin
+          arb_checks++;
+          for (int k = 0; k < NQ; k++) begin
+            int r;
+            r = (rr_ptr[level] + k) % NQ;
+            if (expect_q < 0 && elig[r] && p.prio[r] == level) expect_q = r;
+          end
+          for (int r = 0; r < NQ; r++) begin
+            if (elig[r] && p.prio[r] > level) begin
+              fail($sformatf("queue %0d fetched ahead of queue %0d of higher priority", q, r));
+            end
+          end
+          if (expect_q >= 0 && expect_q != q) begin
+            fail($sformatf("queue %0d fetched, round robin gives %0d", q, expect_q));
+          end
+        end
+        rr_ptr[level] = (q + 1) % NQ;
       end
-      if (expect_q >= 0 && expect_q != q) begin
-        fail($sformatf("queue %0d fetched, round robin gives %0d", q, expect_q));
-      end
-      rr_ptr[level] = (q + 1) % NQ;
     endfunction
 
     function void sample_dispatch(bit job_hs);
@@ -557,7 +664,7 @@ package sched_tb_pkg;
         job_item older;
         older = items[s_job.queue][(s_job.ring_idx - k + 128) % 128];
         if (older == null || older.done) break;
-        if (!older.captured || (!older.bad && !older.read_err && !older.dispatched)) begin
+        if (!older.captured || (!older.bad && !older.read_err && !older.lock_bad && !older.dispatched)) begin
           fail($sformatf("queue %0d index %0d dispatched ahead of %0d", s_job.queue,
                          s_job.ring_idx, older.idx));
           break;
@@ -576,6 +683,14 @@ package sched_tb_pkg;
       end
       it.dispatched = 1'b1;
       it.need_rrec  = it.desc.op[3] && it.ctx.comb_en;
+      if (it.need_rrec && (!it.lock_held || it.lock_released || it.job_id != int'(s_job.job_id) ||
+                           lk_owner[it.desc.comb_buf] != it)) begin
+        fail($sformatf("queue %0d index %0d dispatched without the lock of buffer %0d", it.queue,
+                       it.idx, it.desc.comb_buf));
+      end
+      if (!it.need_rrec && it.lock_held) begin
+        fail($sformatf("queue %0d index %0d holds a lock but is not a combining job", it.queue, it.idx));
+      end
       uj            = new();
       uj.job        = s_job;
       if (it.desc.op[3]) begin
@@ -618,7 +733,8 @@ package sched_tb_pkg;
         logic [15:0] exp_metric;
         logic [31:0] exp_cycles;
         int          exp_status;
-        if (!it.read_err && !it.bad && (!it.main_done || (it.need_rrec && !it.rrec_done))) begin
+        if (!it.read_err && !it.bad && !it.lock_bad &&
+            (!it.main_done || (it.need_rrec && !it.rrec_done))) begin
           fail($sformatf("queue %0d record %0d before its reports", q, it.idx));
         end
         exp_status = it.final_status();
@@ -628,12 +744,15 @@ package sched_tb_pkg;
         exp_cycles = it.dispatched ? it.cycles : 32'd0;
         if (s_cpl_rec.tag != exp_tag || int'(s_cpl_rec.status) != exp_status ||
             s_cpl_rec.gen != it.gen || s_cpl_rec.metric != exp_metric ||
-            s_cpl_rec.cycles != exp_cycles || s_cpl_rec.comb_valid != 1'b0 ||
+            s_cpl_rec.cycles != exp_cycles || s_cpl_rec.comb_valid != it.comb_valid ||
             s_cpl_rec.word3 != '0 || s_cpl_rec.rsvd0 != 1'b0) begin
           fail($sformatf("queue %0d record %0d: got tag %h status %0d gen %h metric %h cycles %0d, expected %h %0d %h %h %0d",
                          q, it.idx, s_cpl_rec.tag, s_cpl_rec.status, s_cpl_rec.gen,
                          s_cpl_rec.metric, s_cpl_rec.cycles, exp_tag, exp_status, it.gen,
                          exp_metric, exp_cycles));
+        end
+        if (it.lock_held && !it.lock_released) begin
+          fail($sformatf("queue %0d record %0d handed over without its lock release", q, it.idx));
         end
         if (s_cpl_group != int'(it.ctx.irq_group) % IRQ_GROUPS && !it.read_err) begin
           fail($sformatf("queue %0d record %0d interrupt group %0d", q, it.idx, s_cpl_group));
@@ -642,6 +761,107 @@ package sched_tb_pkg;
       cpl_done_at.push_back(cycle + urand(1, 60));
       cpl_done_id.push_back(s_cpl_job_id);
       cpl_done_q.push_back(q);
+    endfunction
+
+    // =========================================================================
+    // Lock table stand-in
+    // =========================================================================
+    // Answers follow the lock table of rate recovery: an owned buffer is
+    // refused without acq_bad, so the scheduler asks again, and a parameter
+    // mismatch gives acq_bad and leaves the buffer free.
+    function void sample_lock(bit acq_valid, int acq_job_id, int acq_buf, int acq_op, int acq_a,
+                              int acq_e, bit acq_first, bit rel_valid, int rel_buf, bit rel_flip,
+                              bit rel_last, bit rel_first, bit rel_valid_after);
+      job_item it;
+      acq_done    = 1'b0;
+      acq_granted = 1'b0;
+      acq_bad     = 1'b0;
+
+      // acquire
+      if (acq_valid) begin
+        it = lock_candidate(acq_buf, acq_op, acq_a, acq_e, acq_first);
+        acq_done = 1'b1;
+        if (it == null) begin
+          fail($sformatf("lock request for buffer %0d matches no waiting combining job", acq_buf));
+        end else if (acq_buf >= NUM_COMB_BUFS) begin
+          fail($sformatf("lock request for buffer %0d outside the build", acq_buf));
+        end else if (lk_owned[acq_buf]) begin
+          if (lk_owner[acq_buf] == it) fail($sformatf("lock of buffer %0d asked for again by its owner", acq_buf));
+          lock_refusals++;
+        end else if (!acq_first && lk_cvalid[acq_buf] &&
+                     (lk_op[acq_buf] != acq_op || lk_a[acq_buf] != acq_a || lk_e[acq_buf] != acq_e)) begin
+          acq_bad     = 1'b1;
+          it.lock_bad = 1'b1;
+          lock_mismatches++;
+          leave(it);
+        end else begin
+          acq_granted       = 1'b1;
+          it.lock_held      = 1'b1;
+          it.job_id         = acq_job_id;
+          lk_owned[acq_buf] = 1'b1;
+          lk_owner[acq_buf] = it;
+          if (acq_first || !lk_cvalid[acq_buf]) begin
+            lk_op[acq_buf] = acq_op;
+            lk_a[acq_buf]  = acq_a;
+            lk_e[acq_buf]  = acq_e;
+          end
+          lock_grants++;
+        end
+      end
+
+      // release, in the cycle the record is handed over
+      if (rel_valid) begin
+        it = null;
+        if (rel_buf < NUM_COMB_BUFS) it = lk_owner[rel_buf];
+        if (rel_buf >= NUM_COMB_BUFS || !lk_owned[rel_buf] || it == null) begin
+          fail($sformatf("release of buffer %0d, which has no owner", rel_buf));
+        end else begin
+          int status;
+          status = it.final_status();
+          if (it.idx != retire_next[it.queue] || rec_busy[it.queue]) begin
+            fail($sformatf("release of buffer %0d before the record of its owner is due", rel_buf));
+          end
+          if (rel_flip != (status == ST_OK || status == ST_CRC_FAIL) ||
+              rel_last != it.desc.comb_last || rel_first != it.desc.comb_first) begin
+            fail($sformatf("release of buffer %0d: flip %0d last %0d first %0d for status %0d",
+                           rel_buf, rel_flip, rel_last, rel_first, status));
+          end
+          lk_owned[rel_buf]  = 1'b0;
+          lk_owner[rel_buf]  = null;
+          lk_cvalid[rel_buf] = rel_valid_after;
+          if (rel_flip) lk_slot[rel_buf] = !lk_slot[rel_buf];
+          it.lock_released = 1'b1;
+          it.comb_valid    = rel_valid_after;
+        end
+      end
+    endfunction
+
+    // The job asking is the oldest waiting job of some queue, so the oldest
+    // job that is neither dispatched nor finished is taken in each queue.
+    function job_item lock_candidate(int acq_buf, int acq_op, int acq_a, int acq_e, bit acq_first);
+      for (int q = 0; q < NQ; q++) begin
+        for (int k = 0; k < 128; k++) begin
+          job_item it;
+          it = items[q][(retire_next[q] + k) % 128];
+          if (it == null || !it.captured || (retire_next[q] + k) % 128 == cap_next[q]) break;
+          if (!it.bad && !it.read_err && !it.lock_bad && !it.presented && !it.dispatched && !it.done) begin
+            if (it.desc.op[3] && it.ctx.comb_en && !it.lock_held &&
+                int'(it.desc.comb_buf) == acq_buf && int'(it.desc.op) == acq_op &&
+                int'(it.desc.a_len) == acq_a && int'(it.desc.e_len) == acq_e &&
+                it.desc.comb_first == acq_first) begin
+              return it;
+            end
+            break;
+          end
+        end
+      end
+      return null;
+    endfunction
+
+    function void check_locks_free();
+      for (int b = 0; b < NUM_COMB_BUFS; b++) begin
+        if (lk_owned[b]) fail($sformatf("buffer %0d still locked after drain", b));
+      end
     endfunction
 
     // =========================================================================
@@ -657,7 +877,7 @@ package sched_tb_pkg;
       if (outstanding[q] == 0 || rec_busy[q] || cpl_stop[q]) return 0;
       it = items[q][retire_next[q]];
       if (it == null || !it.captured) return 0;
-      if (it.read_err || it.bad) return 1;
+      if (it.read_err || it.bad || it.lock_bad) return 1;
       return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
     endfunction
 
@@ -686,7 +906,8 @@ package sched_tb_pkg;
 
     function void update_record_ready();
       for (int q = 0; q < NQ; q++) begin
-        if (cmd_resume[q]) cpl_stop[q] = 1'b0;
+        if (cmd_resume[q] && !stop_now[q]) cpl_stop[q] = 1'b0;
+        stop_now[q] = 1'b0;
         ready_age[q] = record_ready(q) ? ready_age[q] + 1 : 0;
       end
     endfunction
@@ -729,6 +950,7 @@ package sched_tb_pkg;
         rec_busy[q] = 1'b0;
         if (cpl_done_err) begin
           cpl_stop[q]   = 1'b1;
+          stop_now[q]   = 1'b1;
           dut_paused[q] = 1'b1;
           fw_paused[q]  = 1'b1;
           resume_at[q]  = cycle + urand(20, 300);
@@ -903,6 +1125,9 @@ package sched_tb_pkg;
       cpl_done       = 1'b0;
       enc_rpt_valid  = 1'b0;
       rrec_rpt_valid = 1'b0;
+      acq_done       = 1'b0;
+      acq_granted    = 1'b0;
+      acq_bad        = 1'b0;
       for (int e = 0; e < NE; e++) begin
         eng_rpt_valid[e] = 1'b0;
         eng_rel[e]       = 1'b0;
@@ -918,6 +1143,7 @@ package sched_tb_pkg;
         if (!s_q_idle[q]) fail($sformatf("queue %0d not idle after drain", q));
       end
       if (err_expect.size() != 0) fail("error log entries missing");
+      check_locks_free();
     endfunction
 
     function void dump();

@@ -66,11 +66,23 @@ module tb;
     qctl.cap_ecc_dbl = ecc_vec[qctl.cap_queue] && !commit_vec[qctl.cap_queue];
   end
 
-  assign lock.acq_done        = 1'b0;
-  assign lock.acq_granted     = 1'b0;
-  assign lock.acq_bad         = 1'b0;
-  assign lock.rel_valid_after = 1'b0;
-  assign desc_rd.dat_bytes    = 5'd16;
+  assign desc_rd.dat_bytes = 5'd16;
+
+  // ===========================================================================
+  // Lock table stand-in
+  // ===========================================================================
+  // Contents-valid after a release is answered in the release cycle itself.
+  logic [NUM_COMB_BUFS-1:0] lock_cvalid;
+
+  always_comb begin
+    if (lock.rel_flip) begin
+      lock.rel_valid_after = !lock.rel_last;
+    end else if (lock.rel_first) begin
+      lock.rel_valid_after = 1'b0;
+    end else begin
+      lock.rel_valid_after = (32'(lock.rel_buf) < NUM_COMB_BUFS) && lock_cvalid[lock.rel_buf];
+    end
+  end
 
   // ===========================================================================
   // Engine stand-in signals
@@ -134,6 +146,11 @@ module tb;
     desc_rd.dat_err   = env.dat_err;
 
     job.ready = env.job_ready;
+
+    lock.acq_done    = env.acq_done;
+    lock.acq_granted = env.acq_granted;
+    lock.acq_bad     = env.acq_bad;
+    for (int b = 0; b < NUM_COMB_BUFS; b++) lock_cvalid[b] = env.lk_cvalid[b];
 
     rpt_enc.valid  = env.enc_rpt_valid;
     rpt_enc.job_id = env.enc_rpt_job.job_id;
@@ -203,9 +220,7 @@ module tb;
     enc_hs  = rpt_enc.valid && rpt_enc.ready;
     rrec_hs = rpt_rrec.valid && rpt_rrec.ready;
 
-    if (ctl.abort_q != '0 || qctl.q_aborting != '0 || lock.acq_valid || lock.rel_valid) begin
-      env.fail("abort or lock port active");
-    end
+    if (ctl.abort_q != '0 || qctl.q_aborting != '0) env.fail("abort port active");
 
     for (int e = 0; e < NUM_ENGINES; e++) env.s_offline[e] = offline_vec[e];
     env.sample_status();
@@ -217,6 +232,10 @@ module tb;
     env.sample_dispatch(job_hs);
     env.sample_record(cpl_hs);
     env.sample_done();
+    env.sample_lock(lock.acq_valid, int'(lock.acq_job_id), int'(lock.acq_buf), int'(lock.acq_op),
+                    int'(lock.acq_a_len), int'(lock.acq_e_len), lock.acq_first, lock.rel_valid,
+                    int'(lock.rel_buf), lock.rel_flip, lock.rel_last, lock.rel_first,
+                    lock.rel_valid_after);
     env.update_record_ready();
     env.sample_error_log();
     env.apply_commits();
@@ -288,8 +307,10 @@ module tb;
 
     total_completed += env.completed;
     total_errors    += env.errors;
-    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d record starts checked, %0d ring clears, %0d errors",
-             total_completed, env.dispatched_count, env.arb_checks, env.order_checks, env.rings_cleared, total_errors);
+    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d near a lock change not compared, %0d record starts checked, %0d ring clears, %0d errors",
+             total_completed, env.dispatched_count, env.arb_checks, env.arb_unsure, env.order_checks, env.rings_cleared, total_errors);
+    $display("sched unit: %0d locks granted, %0d refused while owned, %0d refused as bad (after the reset)",
+             env.lock_grants, env.lock_refusals, env.lock_mismatches);
     if (total_errors != 0) $fatal(1, "sched unit: FAILED");
     $display("1 passed, 0 failed");
     $finish;
