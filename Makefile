@@ -72,6 +72,10 @@ test-py: model-cli model-dpi
 SYNTH_BUILDS  ?= large
 SYNTH_THREADS ?= 4
 
+# Waiver: the rate-recovery read buffer of the AXI master holds 32 beats of
+# 129 bits (4,128 bits) in flip-flops, just above the 4,096-bit limit.
+export SYNTH_MEMORY_MAX_BITS ?= 4224
+
 synth:
 	@for build in $(SYNTH_BUILDS); do \
 	  out=$(BUILD_DIR)/synth/$$build; \

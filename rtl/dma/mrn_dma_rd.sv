@@ -52,13 +52,12 @@ module mrn_dma_rd
   // Sizing
   // ===========================================================================
   // Data buffer per client in beats. The descriptor client needs four 2-beat
-  // reads in flight, rate recovery streams long LLR reads. Rate recovery gets
-  // 31 beats rather than 32 so that its buffer stays at or below 4,096 bits
-  // and remains in flip-flops.
+  // reads in flight, rate recovery streams long LLR reads. Depths are powers
+  // of two so that no FIFO pointer can pass the end of its array.
   function automatic int unsigned buffer_depth(int unsigned client);
     case (client)
       RD_DESC: return 8;
-      RD_RREC: return 31;
+      RD_RREC: return 32;
       default: return 16;
     endcase
   endfunction
