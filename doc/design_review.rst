@@ -99,7 +99,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Queue 5's completion stream stops on a failed record write and firmware aborts the queue. The abort's tag reads retire about 60 jobs whose records wait behind the failed one, so the job table fills and every queue stops.
      - high
      - While a queue's completion stream is stopped, its abort reads no further descriptors.
-     - ``mrn_sched`` holds the abort's descriptor reads while the queue's completion stream is stopped. Top-level ``abort`` covers abort without a stopped stream. The case itself is in the test plan and has no test yet.
+     - ``mrn_sched`` holds the abort's descriptor reads while the queue's completion stream is stopped. Top-level ``abort_cpl_stop`` fails a record write of a full 64-entry queue, aborts it, checks that other queues keep completing and that no descriptor is read, then recovers and checks one record for every job.
    * - S4
      - A COMB_FIRST job of an aborted queue may have held its lock (contents-valid cleared) or still been in the ring (old sequence valid), and both records say ABORTED, so firmware cannot tell the buffer's state.
      - medium

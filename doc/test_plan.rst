@@ -103,6 +103,8 @@ doorbell_s64     The doorbell and CQ_CONS rules at 64 entries
 cpl_rr           Record order between queues with a backlog of completion writes
 comb_chain       A combining sequence with write-back and a final repetition
 abort            Abort with jobs in every unit
+abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queues
+                 running, then recovery
 eng_offline      An engine taken offline and back online under traffic
 ================ ==================================================================
 
@@ -127,8 +129,6 @@ feature they need is not built.
 * A combining write-back error while the engine decodes from the job's input
   buffer, followed by more decodes on that engine.
 * A combining chain with one AXI ID's write responses held far behind another's.
-* An abort of a queue whose completion stream is stopped by a failed record
-  write, with other queues' traffic continuing.
 * An abort of a COMB_FIRST job, in the ring and holding its lock, followed by a
   repetition without COMB_FIRST, checking COMB_VALID.
 * An engine taken offline while its recalled job holds a lock and the waiting

@@ -880,6 +880,175 @@ package mrn_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Abort of a queue whose completion stream is stopped
+  // ===========================================================================
+  class test_abort_cpl_stop extends mrn_test;
+    localparam int FAIL_INDEX = 2;
+    localparam int WINDOW     = 30000;
+    localparam int MIN_DONE   = 3;
+
+    int stop_queue = (NUM_QUEUES > 4) ? 5 : 1;
+    int others[3]  = '{0, 2, 3};
+    bit stop_feed;
+
+    task feeder(int q);
+      while (!stop_feed) begin
+        if (q == 2) env.submit(dec_job(q, OP_DEC_UCI, 40, 256, 99.0));
+        else env.submit(enc_job(q, (q == 0) ? OP_ENC_DCI : OP_ENC_BCH, (q == 0) ? 40 : 32,
+                                (q == 0) ? 216 : 864));
+        env.clocks($urandom_range(400, 100));
+      end
+    endtask
+
+    function int done_between(int q, int unsigned from, int unsigned to);
+      int count = 0;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].done_count > 0 &&
+            env.sb.all_jobs[i].done_cycle > from && env.sb.all_jobs[i].done_cycle <= to)
+          count++;
+      return count;
+    endfunction
+
+    function int pending_of(int q);
+      int count = 0;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].done_count == 0) count++;
+      return count;
+    endfunction
+
+    task expect_status(bit [31:0] value, int field, bit expected, string what);
+      if (value[field] != expected)
+        tb_error($sformatf("q%0d %s: STATUS 0x%04h, bit %0d expected %0b", stop_queue, what,
+                           value[15:0], field, expected));
+    endtask
+
+    virtual task body();
+      bit [31:0]   value;
+      bit [31:0]   old_base = CQ_REGION + RING_STRIDE * stop_queue;
+      bit [31:0]   new_base = old_base + 32'h8000;
+      bit [6:0]    sq_cons_stopped;
+      int          fetched_stopped;
+      int unsigned waited = 0;
+      int unsigned abort_cycle;
+      int unsigned resume_cycle;
+      int unsigned mid_cycle;
+      mrn_tb_job   stopped_jobs[$];
+
+      env.setup_queue(stop_queue, 6, dec_ctx(0, 0));
+      env.setup_queue(0, 4, enc_ctx());
+      env.setup_queue(2, 4, dec_ctx(0, 0));
+      env.setup_queue(3, 4, enc_ctx());
+      env.clear_log();
+
+      // full 64-entry ring, one record write fails
+      env.axi.add_err_range(old_base + 16 * FAIL_INDEX, old_base + 16 * FAIL_INDEX + 15,
+                            RESP_SLVERR, 1'b0, 1'b1);
+      for (int i = 0; i < 64; i++) begin
+        mrn_tb_job job = dec_job(stop_queue, OP_DEC_UCI, 40, 512, 99.0);
+        job.abort_ok = (i > FAIL_INDEX);
+        env.queue_job(job);
+        stopped_jobs.push_back(job);
+      end
+      env.doorbell(stop_queue);
+      fork
+        feeder(0);
+        feeder(2);
+        feeder(3);
+      join_none
+
+      // stream stopped at the failed record
+      do begin
+        env.clocks(50);
+        waited += 50;
+        env.apb.qread(stop_queue, Q_STATUS, value);
+      end while (!value[3] && waited < 100000);
+      if (!value[3]) tb_error("CPL_STOPPED not set after a failed record write");
+      env.clocks(500);
+      env.apb.qread(stop_queue, Q_STATUS, value);
+      expect_status(value, 1, 1'b1, "after the failed record");
+      expect_status(value, 3, 1'b1, "after the failed record");
+      env.apb.qread(stop_queue, Q_CQ_PROD, value);
+      if (value[6:0] != FAIL_INDEX)
+        tb_error($sformatf("CQ_PROD %0d, expected it held at the failed record %0d", value[6:0],
+                           FAIL_INDEX));
+      env.expect_log(LOG_CPL_WRITE, "record write SLVERR");
+
+      // abort while the stream is stopped
+      env.apb.qread(stop_queue, Q_SQ_CONS, value);
+      sq_cons_stopped = value[6:0];
+      fetched_stopped = env.sb.fetch_next[stop_queue];
+      env.apb.qwrite(stop_queue, Q_CMD, CMD_ABORT);
+      abort_cycle = env.apb.last_cycle;
+      foreach (stopped_jobs[i]) if (!stopped_jobs[i].fetched) stopped_jobs[i].must_abort = 1;
+      tb_info($sformatf("abort at cycle %0d with %0d descriptors of q%0d read", abort_cycle,
+                        fetched_stopped, stop_queue));
+
+      // other queues keep completing while the abort waits
+      env.clocks(WINDOW / 2);
+      mid_cycle = env.apb_vif.cycle;
+      env.clocks(WINDOW / 2);
+      foreach (others[k]) begin
+        int q = others[k];
+        int first_half = done_between(q, abort_cycle, mid_cycle);
+        int second_half = done_between(q, mid_cycle, env.apb_vif.cycle);
+        tb_info($sformatf("q%0d: %0d and %0d records in the two halves of the stopped window", q,
+                          first_half, second_half));
+        if (first_half < MIN_DONE || second_half < MIN_DONE)
+          tb_error($sformatf("q%0d stalled while q%0d was aborting with its stream stopped", q,
+                             stop_queue));
+      end
+      env.apb.qread(stop_queue, Q_STATUS, value);
+      expect_status(value, 2, 1'b1, "while stopped");
+      expect_status(value, 3, 1'b1, "while stopped");
+      env.apb.qread(stop_queue, Q_SQ_CONS, value);
+      if (value[6:0] != sq_cons_stopped || env.sb.fetch_next[stop_queue] != fetched_stopped)
+        tb_error($sformatf("abort read descriptors with the stream stopped (SQ_CONS %0d to %0d)",
+                           sq_cons_stopped, value[6:0]));
+      env.apb.qread(stop_queue, Q_CQ_PROD, value);
+      if (value[6:0] != FAIL_INDEX)
+        tb_error($sformatf("CQ_PROD %0d moved while the stream was stopped", value[6:0]));
+
+      // new ring base, then resume rewrites the failed record and the abort ends
+      env.axi.allow_write(new_base, 16 * 64);
+      env.axi.fill(new_base, 16 * 64, 8'h00);
+      env.apb.qwrite(stop_queue, Q_CQ_BASE, new_base);
+      env.sb.cq_base[stop_queue] = new_base;
+      env.apb.qwrite(stop_queue, Q_CMD, CMD_RESUME);
+      resume_cycle = env.apb.last_cycle;
+      while (pending_of(stop_queue) > 0 && env.apb_vif.cycle < resume_cycle + 50000)
+        env.clocks(10);
+      if (pending_of(stop_queue) > 0)
+        tb_error($sformatf("%0d jobs of q%0d without a record 50000 cycles after resume",
+                           pending_of(stop_queue), stop_queue));
+      else tb_info($sformatf("last record of q%0d %0d cycles after resume", stop_queue,
+                             env.apb_vif.cycle - resume_cycle));
+
+      // PAUSED and the end of ABORTING may follow the last record by a few cycles.
+      for (int poll = 0; poll < 4; poll++) begin
+        env.apb.qread(stop_queue, Q_STATUS, value);
+        if (value[0] && !value[2]) break;
+        env.clocks(2);
+      end
+      expect_status(value, 0, 1'b1, "after the abort");
+      expect_status(value, 2, 1'b0, "after the abort");
+      expect_status(value, 3, 1'b0, "after the abort");
+      env.apb.qread(stop_queue, Q_SQ_CONS, value);
+      if (value[6:0] != env.sq_prod[stop_queue][6:0])
+        tb_error($sformatf("SQ_CONS %0d differs from SQ_PROD %0d after the abort", value[6:0],
+                           env.sq_prod[stop_queue]));
+      env.apb.qread(stop_queue, Q_CQ_PROD, value);
+      if (value[6:0] != env.sq_prod[stop_queue][6:0])
+        tb_error($sformatf("CQ_PROD %0d, expected %0d after the abort", value[6:0],
+                           env.sq_prod[stop_queue]));
+      stop_feed = 1;
+
+      // the queue works again after resume
+      env.apb.qwrite(stop_queue, Q_CMD, CMD_RESUME);
+      repeat (2) env.submit(dec_job(stop_queue, OP_DEC_UCI, 40, 512, 99.0));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Context SECDED injection
   // ===========================================================================
   class test_ecc_inject extends mrn_test;
@@ -1595,6 +1764,7 @@ package mrn_tests_pkg;
       "occupancy":     begin test_occupancy     t = new(); return t; end
       "comb_chain":    begin test_comb_chain    t = new(); return t; end
       "abort":         begin test_abort         t = new(); return t; end
+      "abort_cpl_stop": begin test_abort_cpl_stop t = new(); return t; end
       "eng_offline":   begin test_eng_offline   t = new(); return t; end
       "ecc_inject":    begin test_ecc_inject    t = new(); return t; end
       "commit_isolation": begin test_commit_isolation t = new(); return t; end
