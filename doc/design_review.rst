@@ -34,12 +34,12 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Buffer 17 ends a sequence without COMB_LAST, and a new COMB_FIRST sequence of other sizes gets BAD_DESC forever, found only after an engine buffer was reserved that never frees. A failed COMB_FIRST job leaves the old data valid.
      - high
      - COMB_FIRST overwrites the stored parameters, the check runs at lock acquisition before any reservation, a COMB_FIRST job that ends without a flip clears contents-valid, COMB_INV invalidates, and the engine releases its input buffer after every job, also one that failed after dispatch.
-     - ``test-unit-rrec`` checks the lock table every cycle against a reference of these rules. Top-level ``axi_err_data`` and ``bad_desc`` run more decodes on the engine after a job failed after dispatch. The top-level combining cases are missing, because the scheduler does not take combining locks yet.
+     - ``test-unit-rrec`` checks the lock table every cycle against a reference of these rules, and ``test-unit-sched`` checks acquisition and release against a lock-table stand-in. Top-level ``comb_chain`` reuses an abandoned buffer with other sizes through COMB_FIRST and checks rule 8, ``comb_cases`` covers a failed COMB_FIRST job and COMB_INV, and ``axi_err_data`` and ``bad_desc`` run more decodes on the engine after a job failed after dispatch.
    * - R4
      - Queue 5 holds three repetitions on one buffer and two more jobs, and they fill the ready pool for about 2,000 cycles a repetition, so nothing else is fetched. Decodes waiting for engines crowd encodes below 128 a window.
      - medium
      - Each queue has an operation class, fetch needs room in that class, a queue waits while its oldest job waits for a lock or while it has two jobs waiting, and waiting jobs are an ordered list of job-table entries.
-     - ``test-unit-sched`` checks the per-queue and per-class waiting limits, and top-level ``throughput`` keeps the decode queues full while it counts encodes. The lock hold and the combining chain beside encode traffic are missing, because locks are not built.
+     - ``test-unit-sched`` checks the per-queue and per-class waiting limits and the hold behind a lock, and top-level ``throughput`` keeps the decode queues full while it counts encodes. A combining chain beside encode traffic with the encode rate checked is not yet a test.
    * - R5
      - DEC_UCI with A = 15, E = 40 and L = 8: a trailing Rate-0 node adds 9 to slot 0 after the last fork, and choosing the lowest passing slot returns the worse path.
      - medium
@@ -54,7 +54,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - A combining job on N = 32 retires on its payload write while its write-back is still held behind encoder bursts on another ID, the slot flips, and the next repetition reads stale data. An error on that write-back would be hidden.
      - high
      - ``mrn_rrec`` reports each combining job, with the write-back status, after every write-back response, and the retire point waits for that report as well.
-     - ``test-unit-rrec`` checks the report after the write responses with random response delays and write-back errors. The top-level test with one ID held far behind another is missing, and top-level ``comb_chain`` fails as a known issue.
+     - ``test-unit-rrec`` checks the report after the write responses with random response delays and write-back errors. Top-level ``comb_cases`` holds the write-back ID's responses far behind another ID's and fails one write-back with SLVERR, and ``comb_chain`` checks every slot against the model.
    * - R8
      - A double error turns queue 5's stored generation from 6 to 5; a commit writes 6 with fresh check bits, and new jobs at L = 4 report the same generation as old ones at L = 8.
      - high
@@ -89,12 +89,12 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Buffer 17 was left invalid by COMB_LAST of a sequence with A = 117 and E = 1,024, and a new sequence with A = 40 and E = 512 starts without COMB_FIRST. Its parameters were not stored, so its second repetition got BAD_DESC and a job with the old sizes was combined with a different code.
      - high
      - At lock acquisition the parameters are stored when COMB_FIRST is set or contents-valid is clear.
-     - ``test-unit-rrec`` (lock table against a reference with this rule). The top-level case is missing until the scheduler takes locks.
+     - ``test-unit-rrec`` (lock table against a reference with this rule) and top-level ``comb_cases``, whose start without COMB_FIRST combines correctly but fails on the record of the following rule-8 job (COMB_VALID 0, no log entry), a listed known issue.
    * - S2
      - A combining job's write-back fails while the engine decodes from its input buffer, and rate recovery frees that buffer, so the next job is dispatched into it and later overwritten.
      - high
      - Only the engine releases an input buffer, once for each job. A failure before the LLR hand-over is passed to the engine with the buffer's completion, and a later write-back error only sets the job's status at the retire point.
-     - ``test-unit-rrec`` checks that a write-back error gives a plain hand-over and an AXI_ERR report. ``test-unit-engine`` checks one release for each job, also for skipped jobs. The top-level combining case is missing.
+     - ``test-unit-rrec`` checks that a write-back error gives a plain hand-over and an AXI_ERR report. ``test-unit-engine`` checks one release for each job, also for skipped jobs. Top-level ``comb_cases`` fails a write-back and runs more decodes on that engine.
    * - S3
      - Queue 5's completion stream stops on a failed record write and firmware aborts the queue. The abort's tag reads retire about 60 jobs whose records wait behind the failed one, so the job table fills and every queue stops.
      - high
@@ -104,7 +104,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - A COMB_FIRST job of an aborted queue may have held its lock (contents-valid cleared) or still been in the ring (old sequence valid), and both records say ABORTED, so firmware cannot tell the buffer's state.
      - medium
      - Each record carries COMB_VALID, and an abort invalidates the buffer of every COMB_FIRST descriptor it returns once the buffer has no owner.
-     - The field and the rule are in the specification and the test plan. COMB_VALID reads 0 and abort is not built, so no test exists yet.
+     - Records carry COMB_VALID, checked by ``test-unit-sched``. The invalidation of a COMB_FIRST buffer by an abort that reads its descriptor from the ring is not built, and the case is in the test plan without a test.
    * - S5
      - A one-cycle context RAM conflict delays job Y's capture by one cycle, so an older job X takes the only free engine buffer and Y waits a whole decode, far beyond 16 cycles.
      - medium

@@ -101,7 +101,11 @@ irq              Group and error interrupts, enables, W1C, the error log and its
                  overflow
 doorbell_s64     The doorbell and CQ_CONS rules at 64 entries
 cpl_rr           Record order between queues with a backlog of completion writes
-comb_chain       A combining sequence with write-back and a final repetition
+comb_chain       A combining sequence with write-back and a final repetition, rule 8,
+                 and an abandoned buffer reused with other sizes
+comb_cases       A sequence started without COMB_FIRST, a failed COMB_FIRST job,
+                 COMB_INV, a write-back held behind another ID, and a write-back
+                 SLVERR followed by more decodes
 abort            Abort with jobs in every unit
 abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queues
                  running, then recovery
@@ -122,13 +126,6 @@ and rate-matching mode and of operation and status.
 The cases below are part of the plan and have no test yet, because the
 feature they need is not built.
 
-* A combining sequence abandoned without COMB_LAST and reused with other sizes,
-  a failed COMB_FIRST job followed by a second repetition, and COMB_INV.
-* A sequence started without COMB_FIRST on an invalid buffer, whose second
-  repetition must pass the parameter check.
-* A combining write-back error while the engine decodes from the job's input
-  buffer, followed by more decodes on that engine.
-* A combining chain with one AXI ID's write responses held far behind another's.
 * An abort of a COMB_FIRST job, in the ring and holding its lock, followed by a
   repetition without COMB_FIRST, checking COMB_VALID.
 * An engine taken offline while its recalled job holds a lock and the waiting

@@ -19,7 +19,7 @@ TB_TESTS      := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti
                  axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \
                  unaligned outstanding reset_mid random_mix rand_init throughput occupancy \
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
-                 cpl_rr abort_cpl_stop
+                 cpl_rr abort_cpl_stop comb_cases
 
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \

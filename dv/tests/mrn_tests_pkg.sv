@@ -1735,6 +1735,171 @@ package mrn_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Combining corner cases, one buffer each
+  // ===========================================================================
+  class test_comb_cases extends mrn_test;
+    bit hold_on;
+
+    function bit record_comb_valid(mrn_tb_job job);
+      bit [31:0] addr = env.sb.cq_base[job.q] + 16 * (job.idx % (1 << env.sb.ring_log2[job.q]));
+      bit [31:0] word = env.axi.peek32(addr);
+      return word[19];
+    endfunction
+
+    // status and COMB_VALID straight from the specification
+    function void expect_record(mrn_tb_job job, int exp_status, bit exp_valid, string what);
+      bit seen_valid;
+      if (job.done_count != 1) begin
+        tb_error($sformatf("%s: %s has %0d records", job.name(), what, job.done_count));
+        return;
+      end
+      seen_valid = record_comb_valid(job);
+      if (exp_status >= 0 && job.status_seen != exp_status)
+        tb_error($sformatf("%s: %s status expected %0d seen %0d", job.name(), what, exp_status,
+                           job.status_seen));
+      if (seen_valid != exp_valid)
+        tb_error($sformatf("%s: %s COMB_VALID expected %0d seen %0d", job.name(), what,
+                           exp_valid, seen_valid));
+    endfunction
+
+    function mrn_tb_job comb_job(int buf_index, int a_len, int e_len, bit first, bit last,
+                                 real es_n0_db = 2.0);
+      mrn_tb_job job = dec_job(0, OP_DEC_UCI, a_len, e_len, es_n0_db);
+      job.comb_buf   = buf_index;
+      job.comb_first = first;
+      job.comb_last  = last;
+      return job;
+    endfunction
+
+    task run_job(mrn_tb_job job);
+      env.submit(job);
+      env.wait_done(100000);
+    endtask
+
+    // COMB_INV is only written while the buffer has no owner, so the model clears its copy too.
+    task invalidate(int buf_index);
+      env.apb.write(REG_COMB_INV, buf_index);
+      env.clocks(4);
+      env.sb.comb[buf_index].valid = 0;
+    endtask
+
+    virtual task body();
+      mrn_tb_job job;
+      mrn_tb_job chain[4];
+      env.setup_queue(0, 6, dec_ctx(0, 0, 1'b1));
+      env.setup_queue(1, 6, dec_ctx(0, 0));
+      env.clear_log();
+
+      // start without COMB_FIRST, unused buffer
+      job = comb_job(1, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "first job without COMB_FIRST");
+      job = comb_job(1, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "second repetition");
+      job = comb_job(1, 117, 1024, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, ST_BAD_DESC, 1'b1, "other sizes");
+      env.expect_log(LOG_BAD_DESC, "rule 8 after a start without COMB_FIRST");
+      job = comb_job(1, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after the BAD_DESC job");
+
+      // start without COMB_FIRST, invalidated buffer
+      job = comb_job(2, 117, 1024, 1'b1, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "sequence before COMB_INV");
+      invalidate(2);
+      job = comb_job(2, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "new sizes after COMB_INV");
+      job = comb_job(2, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after COMB_INV");
+      job = comb_job(2, 117, 1024, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, ST_BAD_DESC, 1'b1, "old sizes after COMB_INV");
+      env.expect_log(LOG_BAD_DESC, "rule 8 after COMB_INV");
+      job = comb_job(2, 40, 512, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after the BAD_DESC job");
+
+      // COMB_FIRST job failing on its LLR read
+      job = comb_job(3, 117, 1024, 1'b1, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "sequence before the failing first");
+      job = comb_job(3, 117, 1024, 1'b1, 1'b0);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.in_addr, job.in_addr + 3, RESP_SLVERR, 1'b1, 1'b0);
+      env.doorbell(0);
+      env.wait_done(100000);
+      void'(env.axi.err_ranges.pop_back());
+      expect_record(job, ST_AXI_ERR, 1'b0, "failing COMB_FIRST");
+      env.expect_log(LOG_AXI_READ, "LLR read SLVERR of a COMB_FIRST job");
+      // The scoreboard keeps contents-valid after an AXI_ERR, so the rule for a failed first is applied here.
+      env.sb.comb[3].valid = 0;
+      job = comb_job(3, 117, 1024, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after the failed first");
+
+      // COMB_INV on a buffer without owner
+      job = comb_job(4, 117, 1024, 1'b1, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "sequence before COMB_INV");
+      invalidate(4);
+      job = comb_job(4, 117, 1024, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after COMB_INV");
+
+      // N = 32 chain, write-back responses held
+      if (n_log_of(OP_DEC_UCI, 14, 26) != 5) tb_error("chain sizes do not give N = 32");
+      hold_on = 1;
+      fork
+        while (hold_on) begin
+          env.axi.hold_b[1] = 1;
+          env.clocks(1500);
+          env.axi.hold_b[1] = 0;
+          env.clocks(30);
+        end
+      join_none
+      foreach (chain[rep]) begin
+        chain[rep] = comb_job(6, 14, 26, rep == 0, rep == 3, 0.0);
+        env.queue_job(chain[rep]);
+      end
+      env.doorbell(0);
+      env.wait_done(200000);
+      hold_on = 0;
+      env.clocks(1600);
+      foreach (chain[rep]) expect_record(chain[rep], -1, rep != 3, "N = 32 chain");
+
+      // SLVERR on a combining write-back
+      job = comb_job(8, 117, 1024, 1'b1, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "sequence before the failed write-back");
+      job = comb_job(8, 117, 1024, 1'b0, 1'b0);
+      begin
+        bit [31:0] other = COMB_REGION + 2048 * 8 + 1024 * (1 - env.sb.comb[8].slot);
+        env.queue_job(job);
+        job.exp_axi_err = 1;
+        env.axi.add_err_range(other, other + 15, RESP_SLVERR, 1'b0, 1'b1);
+        env.doorbell(0);
+        env.wait_done(100000);
+        void'(env.axi.err_ranges.pop_back());
+      end
+      expect_record(job, ST_AXI_ERR, 1'b1, "failed write-back");
+      env.expect_log(LOG_AXI_WRITE, "combining write-back SLVERR");
+      job = comb_job(8, 117, 1024, 1'b0, 1'b0);
+      run_job(job);
+      expect_record(job, -1, 1'b1, "repetition after the failed write-back");
+      job = comb_job(8, 117, 1024, 1'b0, 1'b1);
+      run_job(job);
+      expect_record(job, -1, 1'b0, "last repetition");
+      for (int i = 0; i < 8; i++) env.submit(dec_job(1, OP_DEC_UCI, 117, 1024, 4.0));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_test_select(string name);
@@ -1771,6 +1936,7 @@ package mrn_tests_pkg;
       "irq":           begin test_irq           t = new(); return t; end
       "doorbell_s64":  begin test_doorbell_s64  t = new(); return t; end
       "cpl_rr":        begin test_cpl_rr        t = new(); return t; end
+      "comb_cases":    begin test_comb_cases    t = new(); return t; end
       default:         return null;
     endcase
   endfunction
