@@ -74,7 +74,7 @@ SYNTH_THREADS ?= 4
 
 # Waiver: the rate-recovery read buffer of the AXI master holds 32 beats of
 # 129 bits (4,128 bits) in flip-flops, just above the 4,096-bit limit.
-export SYNTH_MEMORY_MAX_BITS ?= 4224
+synth: export SYNTH_MEMORY_MAX_BITS ?= 4224
 
 synth:
 	@for build in $(SYNTH_BUILDS); do \

@@ -12,7 +12,6 @@ run [ID...]    apply every enabled row, or the named rows, to a copy of the
 """
 
 import os
-import random
 import re
 import shutil
 import subprocess
@@ -198,27 +197,34 @@ def prove_one(row):
 
 def run_one(row):
     copy = os.path.join(WORK, f"m{int(row['id']):02d}")
+    try:
+        return row, run_copy(row, copy)
+    finally:
+        shutil.rmtree(copy, ignore_errors=True)
+
+
+def run_copy(row, copy):
+    """Verdict of the row's test on a patched copy of the tree."""
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = mutate(handle.readlines(), row)
     if lines is None:
-        return row, "LINE GONE"
+        return "LINE GONE"
     with open(path, "w") as handle:
         handle.writelines(lines)
     env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build"))
     build = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=copy, env=env,
                            capture_output=True, text=True)
     if build.returncode != 0:
-        return row, "NO BUILD"
+        return "NO BUILD"
     try:
         test = subprocess.run(["make", "-s", row["test"]], cwd=copy, env=env,
                               capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
-        return row, "TIMED OUT"
-    shutil.rmtree(copy, ignore_errors=True)
-    return row, "KILLED" if test.returncode != 0 else "SURVIVED"
+        return "TIMED OUT"
+    return "KILLED" if test.returncode != 0 else "SURVIVED"
 
 
 def run(wanted):
