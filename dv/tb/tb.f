@@ -4,4 +4,7 @@ dv/tb/mrn_tb_axi_if.sv
 dv/tb/mrn_tb_pkg.sv
 dv/tb/mrn_tb_env_pkg.sv
 dv/tests/mrn_tests_pkg.sv
+dv/tests/mrn_tests_recfg_pkg.sv
+dv/tests/mrn_tests_list_pkg.sv
+dv/tests/mrn_tests_irq_pkg.sv
 dv/tb/tb_top.sv

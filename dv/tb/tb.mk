@@ -15,11 +15,15 @@ TB_BUILDS     ?= large small
 TB_SIMS       ?= sim vlt
 TB_RTL        ?= rtl/mrn_%.f
 
-TB_TESTS      := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
+TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
                  axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \
                  unaligned outstanding reset_mid random_mix rand_init throughput occupancy \
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
                  cpl_rr abort_cpl_stop comb_cases
+TB_TESTS_RECFG :=
+TB_TESTS_LIST  :=
+TB_TESTS_IRQ   :=
+TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
 
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \

@@ -8,6 +8,9 @@ module tb_top;
   import mrn_tb_pkg::*;
   import mrn_tb_env_pkg::*;
   import mrn_tests_pkg::*;
+  import mrn_tests_recfg_pkg::*;
+  import mrn_tests_list_pkg::*;
+  import mrn_tests_irq_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -119,6 +122,9 @@ module tb_top;
     void'($value$plusargs("ERROR_LIMIT=%d", tb_error_limit));
     env  = new(apb, axi);
     test = mrn_test_select(name);
+    if (test == null) test = mrn_recfg_test_select(name);
+    if (test == null) test = mrn_list_test_select(name);
+    if (test == null) test = mrn_irq_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);
