@@ -5,7 +5,16 @@
 
 package mrn_cfg_pkg;
 
-`ifdef MRN_BUILD_SMALL
+  // The formal configuration is for proofs of the control units only.
+`ifdef MRN_BUILD_FORMAL
+  localparam int unsigned NUM_QUEUES    = 2;
+  localparam int unsigned NUM_ENGINES   = 2;
+  localparam int unsigned MAX_L         = 2;
+  localparam int unsigned PE_PER_PATH   = 16;
+  localparam int unsigned NUM_COMB_BUFS = 2;
+  localparam int unsigned JOB_ENTRIES   = 4;
+  localparam int unsigned IRQ_GROUPS    = 2;
+`elsif MRN_BUILD_SMALL
   localparam int unsigned NUM_QUEUES    = 4;
   localparam int unsigned NUM_ENGINES   = 1;
   localparam int unsigned MAX_L         = 4;
