@@ -10,7 +10,7 @@ BUILDS      := large small
 JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci lint lint-verilator lint-slang elab test mutants synth clean
+.PHONY: ci lint lint-verilator lint-slang elab test mutants formal coverage synth clean
 
 ci:
 	$(MAKE) lint
@@ -85,6 +85,32 @@ synth:
 	    $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
 	    || { tail -n 5 $$out/messages.log; exit 1; }; \
 	done
+
+# ------------------------------------------------------------------------------
+# Line and branch coverage of the RTL and the cover points, large build
+# ------------------------------------------------------------------------------
+coverage:
+	$(MAKE) coverage-top
+	python3 scripts/coverage.py $(TB_BUILD)/cov/merged.dat --min 90 \
+	  --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt
+
+# ------------------------------------------------------------------------------
+# Proofs at two queues and two engines, each an unbounded proof unless its
+# file gives a depth
+# ------------------------------------------------------------------------------
+FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  MRN_ROOT=$(CURDIR) timeout 1200 sby -f -d $(BUILD_DIR)/formal/$$name $$proof \
+	    > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  if grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log; then echo "formal $$name: PASS"; \
+	  else echo "formal $$name: FAIL"; tail -n 3 $(BUILD_DIR)/formal/$$name.log; failed=1; fi; \
+	done; \
+	test $$failed -eq 0
 
 # ------------------------------------------------------------------------------
 # Mutants

@@ -1,1 +1,3 @@
 rtl/csr/mrn_csr_chk.sv
+rtl/csr/mrn_csr_ctx_prop.sv
+rtl/csr/mrn_csr_ctx_bind.sv

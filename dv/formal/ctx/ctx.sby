@@ -1,0 +1,32 @@
+# ==============================================================================
+# ctx.sby
+# Context and generation proof at two queues, bounded at 16 cycles
+# ==============================================================================
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DMRN_BUILD_FORMAL -DMRN_PROOF mrn_cfg_pkg.sv mrn_pkg.sv mrn_qctl_if.sv mrn_cq_if.sv mrn_comb_if.sv mrn_err_if.sv mrn_csr_secded_enc.sv mrn_csr_secded_dec.sv mrn_csr.sv mrn_csr_ctx_prop.sv mrn_csr_ctx_bind.sv mrn_ctx_fv.sv --top mrn_ctx_fv
+prep -top mrn_ctx_fv
+flatten
+memory_map
+opt
+
+[files]
+$MRN_ROOT/rtl/pkg/mrn_cfg_pkg.sv
+$MRN_ROOT/rtl/pkg/mrn_pkg.sv
+$MRN_ROOT/rtl/if/mrn_qctl_if.sv
+$MRN_ROOT/rtl/if/mrn_cq_if.sv
+$MRN_ROOT/rtl/if/mrn_comb_if.sv
+$MRN_ROOT/rtl/if/mrn_err_if.sv
+$MRN_ROOT/rtl/csr/mrn_csr_secded_enc.sv
+$MRN_ROOT/rtl/csr/mrn_csr_secded_dec.sv
+$MRN_ROOT/rtl/csr/mrn_csr.sv
+$MRN_ROOT/rtl/csr/mrn_csr_ctx_prop.sv
+$MRN_ROOT/rtl/csr/mrn_csr_ctx_bind.sv
+$MRN_ROOT/dv/formal/ctx/mrn_ctx_fv.sv

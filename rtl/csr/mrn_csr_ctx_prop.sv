@@ -1,0 +1,174 @@
+// =============================================================================
+// mrn_csr_ctx_prop.sv
+// Context and generation properties against reference registers
+// =============================================================================
+
+// The checker follows the APB writes of shadow contexts, commits and error
+// injection, and compares every capture and GEN read with its own copy. Each
+// property is one clocked expression, so the proof and simulation read the
+// same text.
+module mrn_csr_ctx_prop
+  import mrn_pkg::*;
+  import mrn_cfg_pkg::*;
+(
+  input logic                  clk_i,
+  input logic                  rst_ni,
+
+  input logic                  psel_i,
+  input logic                  penable_i,
+  input logic                  pwrite_i,
+  input logic [APB_ADDR_W-1:0] paddr_i,
+  input logic [APB_DATA_W-1:0] pwdata_i,
+  input logic [APB_DATA_W-1:0] prdata_o,
+  input logic                  pready_o,
+
+  input logic                  cap_valid,
+  input logic [QID_W-1:0]      cap_queue,
+  input ctx_t                  cap_ctx,
+  input logic [GEN_W-1:0]      cap_gen,
+  input logic                  cap_ecc_dbl,
+  input logic [NUM_QUEUES-1:0] cmd_commit,
+
+  // stored state, for the invariants that close the proof
+  input logic [CTX_W-1:0]      state_shadow [NUM_QUEUES],
+  input logic [CTX_WORD_W-1:0] state_active [NUM_QUEUES],
+  input logic [GEN_W-1:0]      state_gen    [NUM_QUEUES],
+  input logic [CTX_WORD_W-1:0] state_inject
+);
+
+  localparam int unsigned NQ         = NUM_QUEUES;
+  localparam logic [11:0] ADDR_INJ   = 12'h018;
+  localparam logic [3:0]  REG_SHADOW = 4'h7;
+  localparam logic [3:0]  REG_GEN    = 4'h9;
+  localparam logic [3:0]  REG_CMD    = 4'hA;
+
+  // ===========================================================================
+  // Reference registers
+  // ===========================================================================
+  logic                  done;
+  logic [CTX_WORD_W-1:0] cap_mask;
+  logic                  queue_space;
+  logic [3:0]            reg_queue;
+  logic [3:0]            reg_word;
+  logic                  queue_ok;
+  logic                  write_shadow;
+  logic                  write_commit;
+  logic                  write_inject;
+  logic                  read_gen;
+
+  logic [CTX_W-1:0]      shadow_ref   [NQ];
+  logic [CTX_W-1:0]      active_ref   [NQ];
+  logic [GEN_W-1:0]      gen_ref      [NQ];
+  logic [CTX_WORD_W-1:0] mask_ref     [NQ];
+  logic [CTX_WORD_W-1:0] inject_ref;
+  logic [1:0]            inject_flips;
+  logic [1:0]            cap_mask_flips;
+
+  assign done         = rst_ni && psel_i && penable_i && pready_o;
+  assign queue_space  = (paddr_i[11:10] == 2'b01);
+  assign reg_queue    = paddr_i[9:6];
+  assign reg_word     = paddr_i[5:2];
+  assign queue_ok     = queue_space && (32'(reg_queue) < NQ);
+  assign write_shadow = done && pwrite_i && queue_ok && (reg_word == REG_SHADOW);
+  assign write_commit = done && pwrite_i && queue_ok && (reg_word == REG_CMD) && pwdata_i[0];
+  assign write_inject = done && pwrite_i && (paddr_i[11:2] == ADDR_INJ[11:2]);
+  assign read_gen     = done && !pwrite_i && queue_ok && (reg_word == REG_GEN);
+  assign inject_flips   = ($countones(inject_ref) > 1) ? 2'd2 : 2'($countones(inject_ref));
+  assign cap_mask_flips = ($countones(cap_mask) > 1) ? 2'd2 : 2'($countones(cap_mask));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inject_ref <= '0;
+      for (int q = 0; q < NQ; q++) begin
+        shadow_ref[q] <= '0;
+        active_ref[q] <= '0;
+        gen_ref[q]    <= '0;
+        mask_ref[q]   <= '0;
+      end
+    end else begin
+      if (write_inject) inject_ref <= pwdata_i[CTX_WORD_W-1:0];
+      if (write_shadow) shadow_ref[reg_queue[QID_W-1:0]] <= pwdata_i[CTX_W-1:0];
+      if (write_commit) begin
+        active_ref[reg_queue[QID_W-1:0]] <= shadow_ref[reg_queue[QID_W-1:0]];
+        gen_ref[reg_queue[QID_W-1:0]]    <= gen_ref[reg_queue[QID_W-1:0]] + 1'b1;
+        mask_ref[reg_queue[QID_W-1:0]]   <= inject_ref;
+        inject_ref                       <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Values a capture must see, a commit in the same cycle included
+  // ===========================================================================
+  logic                  cap_commit;
+  logic [CTX_W-1:0]      exp_ctx;
+  logic [GEN_W-1:0]      exp_gen;
+  logic [1:0]            exp_flips;
+  logic [GEN_W-1:0]      read_gen_ref;
+
+  assign cap_mask   = mask_ref[cap_queue];
+  assign cap_commit = write_commit && (reg_queue[QID_W-1:0] == cap_queue);
+  assign exp_ctx    = cap_commit ? shadow_ref[cap_queue] : active_ref[cap_queue];
+  assign exp_gen    = cap_commit ? gen_ref[cap_queue] + 1'b1 : gen_ref[cap_queue];
+  assign exp_flips  = cap_commit ? inject_flips : cap_mask_flips;
+
+  assign read_gen_ref = gen_ref[reg_queue[QID_W-1:0]];
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  a_ctx_gen : assert property (@(posedge clk_i)
+    !rst_ni || !cap_valid || (cap_gen == exp_gen));
+
+  a_ctx_data : assert property (@(posedge clk_i)
+    !rst_ni || !cap_valid || (exp_flips == 2'd2) || (!cap_ecc_dbl && (cap_ctx == exp_ctx)));
+
+  a_ctx_double : assert property (@(posedge clk_i)
+    !rst_ni || !cap_valid || (exp_flips != 2'd2) || cap_ecc_dbl);
+
+  a_ctx_gen_read : assert property (@(posedge clk_i)
+    !rst_ni || !read_gen || (prdata_o[GEN_W-1:0] == read_gen_ref));
+
+  // A commit is seen by the scheduler in the cycle it takes effect and for no
+  // other queue.
+  a_ctx_commit_pulse : assert property (@(posedge clk_i)
+    !rst_ni || (cmd_commit == (write_commit ? NQ'(1) << reg_queue[QID_W-1:0] : '0)));
+
+  // ===========================================================================
+  // Stored state
+  // ===========================================================================
+  for (genvar q = 0; q < NQ; q++) begin : g_state
+    logic [CTX_WORD_W-1:0] code;
+    logic [CTX_W-1:0]      shadow_now;
+    logic [CTX_W-1:0]      shadow_held;
+    logic [CTX_WORD_W-1:0] active_now;
+    logic [GEN_W-1:0]      gen_now;
+    logic [GEN_W-1:0]      gen_held;
+    logic [CTX_WORD_W-1:0] active_mask;
+
+    mrn_csr_secded_enc u_enc (
+      .data_i(active_ref[q]),
+      .word_o(code)
+    );
+
+    assign shadow_now  = state_shadow[q];
+    assign shadow_held = shadow_ref[q];
+    assign active_now  = state_active[q] ^ mask_ref[q];
+    assign gen_now     = state_gen[q];
+    assign gen_held    = gen_ref[q];
+    assign active_mask = mask_ref[q];
+
+    a_ctx_shadow_state : assert property (@(posedge clk_i) !rst_ni || (shadow_now == shadow_held));
+
+    a_ctx_active_state : assert property (@(posedge clk_i) !rst_ni || (active_now == code));
+
+    a_ctx_gen_state : assert property (@(posedge clk_i) !rst_ni || (gen_now == gen_held));
+
+    a_ctx_mask_state : assert property (@(posedge clk_i) !rst_ni || ($countones(active_mask) <= 2));
+  end
+
+  a_ctx_inject_state : assert property (@(posedge clk_i) !rst_ni || (state_inject == inject_ref));
+
+  a_ctx_inject_bits : assert property (@(posedge clk_i) !rst_ni || ($countones(inject_ref) <= 2));
+
+endmodule
