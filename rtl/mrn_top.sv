@@ -243,6 +243,7 @@ module mrn_top
       .tbl    (eng_tbl[e]),
       .llr    (eng_llr[e]),
       .eng    (eng[e]),
+      .ctl    (ctl),
       .op     (op),
       .lane   (lane),
       .bits   (bits)

@@ -15,7 +15,8 @@
 // fork step, after the selection, with the parent slot and bit value of every
 // surviving slot, and live is the set of slots that hold a path. spec_beta
 // holds every slot's decisions of the Rate-1 or single-parity-check node just
-// decided.
+// decided. abort_q is the abort broadcast of the scheduler, passed on to mrn_sel
+// for a job whose payload write has not started.
 interface mrn_dec_op_if;
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
@@ -34,6 +35,7 @@ interface mrn_dec_op_if;
   logic     [  MAX_L-1:0]                              active;
   logic                                                fork_step;
   eng_job_t                                            job;
+  logic     [NUM_QUEUES-1:0]                           abort_q;
 
   // units that follow the stream
   logic                                                ready_list;
@@ -52,6 +54,7 @@ interface mrn_dec_op_if;
 
   modport ctl(
       output valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
+      output abort_q,
       input ready_list, ready_sel, idle_list, idle_sel
   );
 
@@ -64,12 +67,14 @@ interface mrn_dec_op_if;
 
   modport sel(
       input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
+      input abort_q,
       input ready_list, ps_ptr, metric, live, fork_valid, fork_parent, fork_bit, spec_beta,
       output ready_sel, idle_sel
   );
 
   modport mon(
       input valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,
+      input abort_q,
       input ready_list, ready_sel, idle_list, idle_sel, ps_ptr, metric, live, fork_valid,
       input fork_parent, fork_bit, spec_beta
   );

@@ -9,10 +9,14 @@
 interface mrn_eng_if;
   logic rel_valid;
   logic rel_buf;
+  // rel_recall with rel_valid says that the job was not decoded because the
+  // engine is offline; the engine reports nothing else for it and the job
+  // goes back to the waiting list.
+  logic rel_recall;
   logic busy;
   logic offline;
 
-  modport sched (input rel_valid, rel_buf, busy, output offline);
-  modport eng (output rel_valid, rel_buf, busy, input offline);
-  modport mon (input rel_valid, rel_buf, busy, offline);
+  modport sched (input rel_valid, rel_buf, rel_recall, busy, output offline);
+  modport eng (output rel_valid, rel_buf, rel_recall, busy, input offline);
+  modport mon (input rel_valid, rel_buf, rel_recall, busy, offline);
 endinterface

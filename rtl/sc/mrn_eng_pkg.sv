@@ -67,6 +67,7 @@ package mrn_eng_pkg;
   // Job fields that mrn_sel needs, sent with DOP_START and DOP_SKIP
   typedef struct packed {
     logic [JOB_ID_W-1:0]   job_id;
+    logic [QID_W-1:0]      queue_id;
     logic [ALEN_W-1:0]     a_len;
     logic [AXI_ADDR_W-1:0] out_addr;
     logic [RNTI_W-1:0]     rnti;

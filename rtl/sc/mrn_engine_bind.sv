@@ -24,7 +24,10 @@ bind mrn_sc mrn_sc_chk #(
     .llr_buf      (llr.buf_sel),
     .busy         (u_ctl.busy_o),
     .cur_buf      (cur_buf),
-    .rel_valid    (eng.rel_valid)
+    .take         (u_ctl.take || u_ctl.recall_o),
+    .offline      (eng.offline),
+    .rel_valid    (eng.rel_valid),
+    .rel_recall   (eng.rel_recall)
 );
 
 bind mrn_list mrn_list_chk u_list_chk (
@@ -46,7 +49,8 @@ bind mrn_list mrn_list_chk u_list_chk (
 bind mrn_sel mrn_sel_chk u_sel_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .start(fire && ((op.kind == mrn_eng_pkg::DOP_START) || (op.kind == mrn_eng_pkg::DOP_SKIP))),
+    .start(fire && (state_q == S_IDLE)
+           && ((op.kind == mrn_eng_pkg::DOP_START) || (op.kind == mrn_eng_pkg::DOP_SKIP))),
     .req_valid(wr.req_valid),
     .req_ready(wr.req_ready),
     .req_addr(wr.req_addr),

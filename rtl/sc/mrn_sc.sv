@@ -19,6 +19,7 @@ module mrn_sc
     mrn_tbl_if.dst tbl,
     mrn_llr_if.dst llr,
     mrn_eng_if.eng eng,
+    mrn_ctl_if.dst ctl,
 
     mrn_dec_op_if.ctl op,
     mrn_dec_llr_if.sc lane,
@@ -39,6 +40,8 @@ module mrn_sc
   logic        llr_any;
   logic  [1:0] complete;
   logic        rel;
+  logic        rel_buf;
+  logic        recall;
   logic        cur_buf;
   logic        busy;
 
@@ -58,7 +61,7 @@ module mrn_sc
         llr_err_q[b]  <= 1'b0;
         job_q[b]      <= '0;
         code_q[b]     <= '0;
-      end else if (rel && (cur_buf == 1'(b))) begin
+      end else if (rel && (rel_buf == 1'(b))) begin
         occupied_q[b] <= 1'b0;
         hdr_q[b]      <= 1'b0;
         llr_done_q[b] <= 1'b0;
@@ -86,7 +89,7 @@ module mrn_sc
     if (!rst_ni) begin
       older_q <= 1'b0;
     end else if (rel) begin
-      older_q <= !cur_buf;
+      older_q <= !rel_buf;
     end else if (occupied_q == 2'b00) begin
       if (llr_any) older_q <= llr.buf_sel;
       else if (tbl_we) older_q <= tbl.buf_sel;
@@ -150,8 +153,11 @@ module mrn_sc
       .cand_code_i   (code_q[older_q]),
       .cand_llr_err_i(llr_err_q[older_q]),
       .offline_i     (eng.offline),
+      .abort_q_i     (ctl.abort_q),
       .cur_buf_o     (cur_buf),
       .rel_o         (rel),
+      .rel_buf_o     (rel_buf),
+      .recall_o      (recall),
       .busy_o        (busy),
       .n_log_o       (n_log),
       .map_re_o      (map_re),
@@ -195,19 +201,23 @@ module mrn_sc
   // ===========================================================================
   logic rel_valid_q;
   logic rel_buf_q;
+  logic rel_recall_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rel_valid_q <= 1'b0;
-      rel_buf_q   <= 1'b0;
+      rel_valid_q  <= 1'b0;
+      rel_buf_q    <= 1'b0;
+      rel_recall_q <= 1'b0;
     end else begin
-      rel_valid_q <= rel;
-      rel_buf_q   <= cur_buf;
+      rel_valid_q  <= rel;
+      rel_buf_q    <= rel_buf;
+      rel_recall_q <= recall;
     end
   end
 
-  assign eng.rel_valid = rel_valid_q;
-  assign eng.rel_buf   = rel_buf_q;
-  assign eng.busy      = busy || bits.job_active;
+  assign eng.rel_valid  = rel_valid_q;
+  assign eng.rel_buf    = rel_buf_q;
+  assign eng.rel_recall = rel_recall_q;
+  assign eng.busy       = busy;
 
 endmodule

@@ -29,7 +29,10 @@ module mrn_sc_chk
     input logic               llr_buf,
     input logic               busy,
     input logic               cur_buf,
-    input logic               rel_valid
+    input logic               take,
+    input logic               offline,
+    input logic               rel_valid,
+    input logic               rel_recall
 );
 
   logic       fire;
@@ -45,7 +48,7 @@ module mrn_sc_chk
     end else begin
       if (fire && (op_kind == DOP_NODE) && op_last) node_open_q <= 1'b1;
       else if (dec_valid) node_open_q <= 1'b0;
-      taken_q <= taken_q + 2'(fire && (op_kind inside {DOP_START, DOP_SKIP})) - 2'(rel_valid);
+      taken_q <= taken_q + 2'(take) - 2'(rel_valid);
     end
   end
 
@@ -82,7 +85,7 @@ module mrn_sc_chk
   else $error("engine %0d: LLR write into the running buffer", ENGINE);
 
   // ===========================================================================
-  // One release a job
+  // One release a job taken, recall only while offline
   // ===========================================================================
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid |-> (taken_q == 2'd1))
@@ -95,5 +98,25 @@ module mrn_sc_chk
   a_one_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q <= 2'd1)
   else $error("engine %0d: two jobs taken without a release", ENGINE);
+
+  a_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> (taken_q == 2'd0))
+  else $error("engine %0d: job taken before the previous release", ENGINE);
+
+  a_recall_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall |-> rel_valid)
+  else $error("engine %0d: recall without a release", ENGINE);
+
+  a_recall_offline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall |-> $past(offline))
+  else $error("engine %0d: job recalled while online", ENGINE);
+
+  a_recall_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall |-> !$past(busy))
+  else $error("engine %0d: running decode recalled", ENGINE);
+
+  a_busy_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> (taken_q == 2'd1))
+  else $error("engine %0d: busy without a job", ENGINE);
 
 endmodule

@@ -19,8 +19,12 @@ module mrn_sc_ctl
     input logic  cand_llr_err_i,
     input logic  offline_i,
 
+    input logic [NUM_QUEUES-1:0] abort_q_i,
+
     output logic              cur_buf_o,
     output logic              rel_o,
+    output logic              rel_buf_o,
+    output logic              recall_o,
     output logic              busy_o,
     output logic [NLOG_W-1:0] n_log_o,
 
@@ -54,7 +58,8 @@ module mrn_sc_ctl
     S_CLIMB,
     S_UBIT_RD,
     S_UBIT,
-    S_END
+    S_END,
+    S_ABORT
   } state_e;
 
   state_e               state_q;
@@ -67,6 +72,8 @@ module mrn_sc_ctl
   // verilator lint_on UNUSEDSIGNAL
 
   logic                 llr_err_q;
+  logic                 aborted_q;
+  logic                 rel_q;
   logic   [   NODE_W:0] node_q;
   logic   [STAGE_W-1:0] stage_q;
   logic   [CHUNK_W-1:0] chunk_q;
@@ -80,8 +87,30 @@ module mrn_sc_ctl
   node_e                node_type;
   logic                 list_job;
   logic                 special;
+  logic                 cand_skip;
+  logic                 take;
+  logic                 decoding;
+  logic                 abort_now;
 
   assign list_job = (job_q.ctx.list_log2 != '0);
+
+  // ===========================================================================
+  // Take, recall and abort
+  // ===========================================================================
+  // A job that failed before decoding, or whose queue is being aborted, is
+  // reported without decoding, also while offline. Any other job is recalled
+  // while the engine is offline. The cycle after a release is skipped so that
+  // two releases never follow each other directly.
+  assign cand_skip = cand_code_i.bad || cand_llr_err_i || abort_q_i[cand_job_i.queue];
+  assign take    = (state_q == S_IDLE) && cand_valid_i && !rel_q && (cand_skip || !offline_i);
+  assign recall_o  = (state_q == S_IDLE) && cand_valid_i && !rel_q && !cand_skip && offline_i;
+
+  assign decoding = !((state_q == S_IDLE) || (state_q == S_SKIP) || (state_q == S_ABORT));
+
+  // A running decode of an aborted queue stops between operations. DOP_END
+  // is not cut, because the buffer is already released with it.
+  assign abort_now = decoding && abort_q_i[job_q.queue]
+                  && (!op.valid || (fire_o && (op.kind != DOP_END)));
 
   // ===========================================================================
   // Chunk count of the current operation
@@ -141,6 +170,10 @@ module mrn_sc_ctl
         op.valid = all_idle;
         op.kind  = DOP_END;
       end
+      S_ABORT: begin
+        op.valid = all_idle;
+        op.kind  = DOP_SKIP;
+      end
       default: ;
     endcase
   end
@@ -172,9 +205,15 @@ module mrn_sc_ctl
     op.job.out_addr = job_q.out_addr;
     op.job.rnti     = job_q.rnti;
     op.job.crc_kind = code_q.crc_kind;
+    op.job.queue_id = job_q.queue;
     op.job.is_dci   = (job_q.op == OP_DEC_DCI);
-    op.job.status   = code_q.bad ? ST_BAD_DESC : (llr_err_q ? ST_AXI_ERR : ST_OK);
+    if (code_q.bad) op.job.status = ST_BAD_DESC;
+    else if (llr_err_q) op.job.status = ST_AXI_ERR;
+    else if (aborted_q) op.job.status = ST_ABORTED;
+    else op.job.status = ST_OK;
   end
+
+  assign op.abort_q = abort_q_i;
 
   assign fire_o = op.valid && op.ready_list && op.ready_sel;
 
@@ -204,16 +243,21 @@ module mrn_sc_ctl
       job_q     <= '0;
       code_q    <= '0;
       llr_err_q <= 1'b0;
+      aborted_q <= 1'b0;
+    end else if (abort_now) begin
+      aborted_q <= 1'b1;
+      state_q   <= S_ABORT;
     end else begin
       case (state_q)
         S_IDLE: begin
-          if (cand_valid_i && !offline_i) begin
+          if (take) begin
             cur_buf_q <= cand_buf_i;
             job_q     <= cand_job_i;
             code_q    <= cand_code_i;
             llr_err_q <= cand_llr_err_i;
+            aborted_q <= abort_q_i[cand_job_i.queue];
             info_q    <= '0;
-            state_q   <= (cand_code_i.bad || cand_llr_err_i) ? S_SKIP : S_TBL_RD;
+            state_q   <= cand_skip ? S_SKIP : S_TBL_RD;
           end
         end
 
@@ -327,16 +371,25 @@ module mrn_sc_ctl
           end
         end
 
-        S_END: if (fire_o) state_q <= S_IDLE;
+        S_END, S_ABORT: if (fire_o) state_q <= S_IDLE;
 
         default: state_q <= S_IDLE;
       endcase
     end
   end
 
+  // ===========================================================================
+  // Release
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) rel_q <= 1'b0;
+    else rel_q <= rel_o;
+  end
+
   assign cur_buf_o = cur_buf_q;
-  assign rel_o     = fire_o && ((op.kind == DOP_END) || (op.kind == DOP_SKIP));
-  assign busy_o    = (state_q != S_IDLE);
+  assign rel_o     = recall_o || (fire_o && ((op.kind == DOP_END) || (op.kind == DOP_SKIP)));
+  assign rel_buf_o = recall_o ? cand_buf_i : cur_buf_q;
+  assign busy_o    = decoding || (state_q == S_ABORT);
   assign n_log_o   = code_q.n_log;
 
 endmodule

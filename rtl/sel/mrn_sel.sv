@@ -464,7 +464,12 @@ module mrn_sel
   logic    [AXI_STRB_W-1:0] beat_strb;
   status_e                  status_q;
   logic    [  METRIC_W-1:0] metric_q;
+  logic                     abort_hit;
 
+  // A job whose queue is aborted before its payload request is reported at
+  // once. A request already presented is kept, because it may not be
+  // withdrawn.
+  assign abort_hit  = op.abort_q[job_q.queue_id];
   assign a_bytes    = ({1'b0, job_q.a_len} + 12'd7) >> 3;
   assign beats_last = BEAT_A_W'((job_q.a_len - 1'b1) >> BIT_A_W);
 
@@ -510,8 +515,13 @@ module mrn_sel
           end
         end
 
+        // An aborted decode ends with DOP_SKIP and writes no payload.
         S_RUN: begin
-          if (fire && (op.kind == DOP_END)) begin
+          if (fire && (op.kind == DOP_SKIP)) begin
+            status_q <= op.job.status;
+            metric_q <= '0;
+            state_q  <= S_RPT;
+          end else if (fire && (op.kind == DOP_END)) begin
             scan_q        <= '0;
             winner_q      <= '0;
             best_pass_q   <= 1'b0;
@@ -521,22 +531,30 @@ module mrn_sel
         end
 
         S_CHOOSE: begin
-          if (better || (scan_q == '0)) begin
-            winner_q      <= scan_q;
-            best_pass_q   <= pass[scan_q];
-            best_metric_q <= op.metric[scan_q];
-          end
-          if (scan_q == SLOT_W'(MAX_L - 1)) begin
+          if (abort_hit) begin
+            status_q <= ST_ABORTED;
+            metric_q <= '0;
+            state_q  <= S_RPT;
+          end else if (scan_q == SLOT_W'(MAX_L - 1)) begin
             beat_q  <= '0;
             state_q <= (forks_q != '0) ? S_TRACE : S_REQ;
           end else begin
             scan_q <= scan_q + 1'b1;
           end
+          if (better || (scan_q == '0)) begin
+            winner_q      <= scan_q;
+            best_pass_q   <= pass[scan_q];
+            best_metric_q <= op.metric[scan_q];
+          end
         end
 
         // The winner's bits end up in bank 0.
         S_TRACE: begin
-          if ((trace_left_q == '0) && !trace_rd_q) begin
+          if (abort_hit) begin
+            status_q <= ST_ABORTED;
+            metric_q <= '0;
+            state_q  <= S_RPT;
+          end else if ((trace_left_q == '0) && !trace_rd_q) begin
             winner_q <= '0;
             state_q  <= S_REQ;
           end
@@ -588,6 +606,5 @@ module mrn_sel
 
   assign op.ready_sel    = rst_ni && ((state_q == S_IDLE) || (state_q == S_RUN));
   assign op.idle_sel     = !node_pend_q && !g1_valid_q && !g2_valid_q;
-  assign bits.job_active = (state_q != S_IDLE);
 
 endmodule

@@ -32,7 +32,9 @@ package eng_tb_pkg;
     bit           code_bad;
     bit           llr_err;
     bit           wr_err;
+    bit           aborted;
     bit           released;
+    int           queue;
     string        label;
 
     byte unsigned frozen     [0:1023];
@@ -120,11 +122,14 @@ package eng_tb_pkg;
       end else if (llr_err) begin
         exp_status = ST_AXI_ERR;
         exp_metric = 0;
+      end else if (aborted) begin
+        exp_status = ST_ABORTED;
+        exp_metric = 0;
       end
     endfunction
 
     function bit decodes();
-      return !code_bad && !llr_err;
+      return !code_bad && !llr_err && !aborted;
     endfunction
   endclass
 
@@ -210,6 +215,7 @@ package eng_tb_pkg;
     virtual mrn_tbl_if tbl;
     virtual mrn_llr_if llr;
     virtual mrn_eng_if eng;
+    virtual mrn_ctl_if ctl;
     virtual mrn_rpt_if rpt;
     eng_wr_resp        resp;
 
@@ -222,6 +228,7 @@ package eng_tb_pkg;
     int                errors;
     int                reports;
     int                releases;
+    int                recalls;
     int                submitted;
     int                occupancy;
     int                occupancy_list;
@@ -229,8 +236,10 @@ package eng_tb_pkg;
     int                gap_pct;
 
     function new(virtual eng_tb_if tb, virtual mrn_tbl_if tbl, virtual mrn_llr_if llr,
-                 virtual mrn_eng_if eng, virtual mrn_wr_if wr, virtual mrn_rpt_if rpt);
+                 virtual mrn_eng_if eng, virtual mrn_ctl_if ctl, virtual mrn_wr_if wr,
+                 virtual mrn_rpt_if rpt);
       this.tb            = tb;
+      this.ctl           = ctl;
       this.tbl           = tbl;
       this.llr           = llr;
       this.eng           = eng;
@@ -243,6 +252,7 @@ package eng_tb_pkg;
       this.errors        = 0;
       this.reports       = 0;
       this.releases      = 0;
+      this.recalls       = 0;
       this.submitted     = 0;
       this.occupancy     = -1;
       this.occupancy_list = -1;
@@ -286,6 +296,7 @@ package eng_tb_pkg;
 
       header               = '0;
       header.job_id        = JOB_ID_W'(job.job_id);
+      header.queue         = QID_W'(job.queue);
       header.op            = 4'(job.op);
       header.rnti          = RNTI_W'(job.rnti);
       header.a_len         = ALEN_W'(job.a_len);
@@ -392,9 +403,31 @@ package eng_tb_pkg;
           if (buf_free[eng.rel_buf]) fail($sformatf("release of free buffer %0d", eng.rel_buf));
           buf_free[eng.rel_buf] = 1;
           if (buf_job[eng.rel_buf] != null) buf_job[eng.rel_buf].released = 1'b1;
+          if (eng.rel_recall) recall(buf_job[eng.rel_buf]);
         end
       end
     endtask
+
+    // A recalled job is taken off the expected reports, as the scheduler
+    // would put it back on its waiting list.
+    function void recall(eng_job job);
+      recalls++;
+      if (job == null || !job.decodes()) begin
+        fail("recall of a job that is not decodable");
+        return;
+      end
+      if (!eng.offline) fail($sformatf("%s: recalled while online", job.label));
+      // The previous job may still be writing its payload.
+      foreach (pending[i]) begin
+        if (pending[i] == job) begin
+          if (i > 1) fail($sformatf("%s: recalled out of order", job.label));
+          pending.delete(i);
+          by_id.delete(job.job_id);
+          break;
+        end
+      end
+      $display("recall %-28s", job.label);
+    endfunction
 
     function void check_payload(eng_job job, eng_wr_rec rec);
       int bytes;
@@ -580,17 +613,92 @@ package eng_tb_pkg;
       submit(coded(OP_DEC_DCI, 20, 100, 0, "after errors", 30, 10, 0));
     endtask
 
-    // A complete buffer waits while the engine is offline and idle.
-    task automatic offline_hold();
+    // While offline, a complete buffer is recalled and a failed one is
+    // reported as usual. A decode already running finishes.
+    task automatic offline_recall();
+      eng_job job;
+      eng_job again;
+      int     recalls_before;
       while (pending.size() != 0) @(negedge tb.clk_i);
       repeat (5) @(negedge tb.clk_i);
-      eng.offline = 1'b1;
-      submit(coded(OP_DEC_UCI, 30, 256, 0, "after offline", 20, 10, 0));
+      eng.offline    = 1'b1;
+      recalls_before = recalls;
+      job            = coded(OP_DEC_UCI, 30, 256, 0, "recalled", 20, 10, 0);
+      submit(job);
+      again          = new(OP_DEC_UCI, 30, 256, 0, "bad descriptor offline");
+      again.code_bad = 1'b1;
+      submit(again);
       repeat (300) begin
         @(negedge tb.clk_i);
         if (eng.busy) fail("engine started a job while offline");
       end
+      if (recalls != recalls_before + 1) fail("complete buffer not recalled while offline");
+      if (pending.size() != 0) fail("failed job not reported while offline");
       eng.offline = 1'b0;
+      submit(coded(OP_DEC_UCI, 30, 256, 0, "after recall", 20, 10, 0));
+
+      while (pending.size() != 0) @(negedge tb.clk_i);
+
+      // offline raised during a decode
+      job = coded(OP_DEC_UCI, 117, 1024, 0, "offline while running", 20, 10, 0);
+      submit(job);
+      while (!eng.busy) @(negedge tb.clk_i);
+      repeat ($urandom_range(20, 400)) @(negedge tb.clk_i);
+      eng.offline    = 1'b1;
+      recalls_before = recalls;
+      submit(coded(OP_DEC_UCI, 40, 512, 0, "recalled behind a decode", 20, 10, 0));
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      repeat (50) @(negedge tb.clk_i);
+      if (recalls != recalls_before + 1) fail("waiting buffer not recalled behind a decode");
+      eng.offline = 1'b0;
+    endtask
+
+    // Jobs of an aborted queue are reported ABORTED without a payload write,
+    // from the input buffer and from a running decode. Other queues go on.
+    task automatic aborts();
+      eng_job job;
+      int     wait_cycles;
+      while (pending.size() != 0) @(negedge tb.clk_i);
+
+      // buffered, also while offline
+      ctl.abort_q = NUM_QUEUES'(2);
+      job         = coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "aborted in buffer", 20, 10, 0);
+      job.queue   = 1;
+      job.aborted = 1'b1;
+      submit(job);
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      eng.offline = 1'b1;
+      job         = coded(OP_DEC_UCI, 40, 512, 0, "aborted offline", 20, 10, 0);
+      job.queue   = 1;
+      job.aborted = 1'b1;
+      submit(job);
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      eng.offline = 1'b0;
+      ctl.abort_q = '0;
+
+      // running, with a second job of the queue waiting and one of another
+      // queue behind it
+      for (int round = 0; round < 4; round++) begin
+        wait_cycles = (round == 0) ? 0 : int'($urandom_range(10, 700));
+        job         = coded(OP_DEC_UCI, 117, 1024, round % ($clog2(MAX_L) + 1), "aborted running",
+                            20, 10, 0);
+        job.queue   = 1;
+        job.aborted = 1'b1;
+        submit(job);
+        while (!eng.busy) @(negedge tb.clk_i);
+        job         = coded(OP_DEC_DCI, 40, 216, 0, "aborted waiting", 20, 10, 0);
+        job.queue   = 1;
+        job.aborted = 1'b1;
+        submit(job);
+        repeat (wait_cycles) @(negedge tb.clk_i);
+        ctl.abort_q = NUM_QUEUES'(2);
+        job         = coded(OP_DEC_UCI, 30, 256, 0, "after abort", 20, 10, 0);
+        job.queue   = 0;
+        submit(job);
+        while (pending.size() > 1) @(negedge tb.clk_i);
+        ctl.abort_q = '0;
+      end
+      while (pending.size() != 0) @(negedge tb.clk_i);
     endtask
 
     // Reset during a decode drops the job; a table write in the first cycle
@@ -651,6 +759,7 @@ package eng_tb_pkg;
       llr.done    = 1'b0;
       llr.err     = 1'b0;
       eng.offline = 1'b0;
+      ctl.abort_q = '0;
       tb.rst_ni   = 1'b0;
       repeat (5) @(negedge tb.clk_i);
       tb.rst_ni = 1'b1;
@@ -663,13 +772,15 @@ package eng_tb_pkg;
 
       directed();
       write_errors();
-      offline_hold();
+      offline_recall();
+      aborts();
       reset_mid_decode();
       random_jobs(random_count);
       drain();
 
       if (releases != submitted) fail($sformatf("%0d releases for %0d jobs", releases, submitted));
-      if (reports != submitted) fail($sformatf("%0d reports for %0d jobs", reports, submitted));
+      if (reports + recalls != submitted)
+        fail($sformatf("%0d reports and %0d recalls for %0d jobs", reports, recalls, submitted));
       if (occupancy < 0) fail("occupancy job did not report");
       $display("occupancy N=1024 K=128 L=1: %0d cycles", occupancy);
       $display("occupancy N=1024 K=128 L=%0d: %0d cycles", MAX_L, occupancy_list);

@@ -3,6 +3,7 @@ rtl/pkg/mrn_pkg.sv
 rtl/if/mrn_tbl_if.sv
 rtl/if/mrn_llr_if.sv
 rtl/if/mrn_eng_if.sv
+rtl/if/mrn_ctl_if.sv
 rtl/if/mrn_wr_if.sv
 rtl/if/mrn_rpt_if.sv
 rtl/common/mrn_ram_1r1w.sv

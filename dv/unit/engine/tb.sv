@@ -21,6 +21,7 @@ module tb;
   mrn_tbl_if tbl ();
   mrn_llr_if llr ();
   mrn_eng_if eng ();
+  mrn_ctl_if ctl ();
   mrn_wr_if wr ();
   mrn_rpt_if rpt ();
   mrn_dec_op_if op ();
@@ -35,6 +36,7 @@ module tb;
       .tbl   (tbl),
       .llr   (llr),
       .eng   (eng),
+      .ctl   (ctl),
       .op    (op),
       .lane  (lane),
       .bits  (bits)
@@ -63,7 +65,7 @@ module tb;
     eng_test test;
     int      random_count;
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 40;
-    test = new(tb_if, tbl, llr, eng, wr, rpt);
+    test = new(tb_if, tbl, llr, eng, ctl, wr, rpt);
     test.run(random_count);
   end
 
