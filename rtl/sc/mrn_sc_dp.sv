@@ -266,11 +266,9 @@ module mrn_sc_dp
   word_t [  MAX_L-1:0] s2_b_q;
   word_t               ch_a;
   word_t               ch_b;
-  logic  [STAGE_W-1:0] read_stage;
   logic  [STAGE_W-1:0] half_log;
 
-  assign read_stage = (s1_stage_q >= STAGE_W'(NUM_STAGES)) ? STAGE_W'(NUM_STAGES - 1) : s1_stage_q;
-  assign half_log   = s1_stage_q - 1'b1;
+  assign half_log = s1_stage_q - 1'b1;
 
   always_comb begin
     if (s1_stage_q > STAGE_W'(LOG_P)) begin
@@ -286,9 +284,18 @@ module mrn_sc_dp
     word_t word_a;
     word_t word_b;
     word_t node_word;
+    logic  [SLOT_W-1:0] read_ptr;
 
-    assign word_a = bank_a_rdata[lane.llr_ptr[l][read_stage]];
-    assign word_b = bank_b_rdata[lane.llr_ptr[l][read_stage]];
+    // The root stage has no pointer and reads the channel buffer instead.
+    always_comb begin
+      read_ptr = lane.llr_ptr[l][NUM_STAGES-1];
+      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
+        if (s1_stage_q == STAGE_W'(s)) read_ptr = lane.llr_ptr[l][s];
+      end
+    end
+
+    assign word_a = bank_a_rdata[read_ptr];
+    assign word_b = bank_b_rdata[read_ptr];
 
     always_comb begin
       node_word = '0;

@@ -134,32 +134,71 @@ module mrn_sc_ibuf
   // ===========================================================================
   // DCI tables
   // ===========================================================================
-  mrn_ram_1r1w #(
-      .WIDTH(SYN_W),
-      .DEPTH(CRC_TBL_D)
-  ) u_crc (
-      .clk_i  (clk_i),
-      .we_i   (tbl_we_i && (tbl_kind_i == TBL_CRC) && (tbl_addr_i < 11'(CRC_TBL_D))),
-      .waddr_i(tbl_addr_i[CRC_TBL_A_W-1:0]),
-      .wdata_i(tbl_data_i[SYN_W-1:0]),
-      .wmask_i('1),
-      .re_i   (1'b1),
-      .raddr_i(crc_addr_i),
-      .rdata_o(crc_o)
-  );
+  // The 168 entries sit in segments of 128, 32 and 8 words, so that every
+  // segment is addressed by exactly its own address width.
+  localparam int unsigned SEGMENTS = 3;
+  localparam int unsigned SEG_BASE[SEGMENTS] = '{0, 128, 160};
+  localparam int unsigned SEG_LOG[SEGMENTS] = '{7, 5, 3};
 
-  mrn_ram_1r1w #(
-      .WIDTH(8),
-      .DEPTH(CRC_TBL_D)
-  ) u_ilv (
-      .clk_i  (clk_i),
-      .we_i   (tbl_we_i && (tbl_kind_i == TBL_ILV) && (tbl_addr_i < 11'(CRC_TBL_D))),
-      .waddr_i(tbl_addr_i[CRC_TBL_A_W-1:0]),
-      .wdata_i(tbl_data_i[7:0]),
-      .wmask_i('1),
-      .re_i   (1'b1),
-      .raddr_i(crc_addr_i),
-      .rdata_o(ilv_o)
-  );
+  logic [SEGMENTS-1:0]            seg_wr;
+  logic [SEGMENTS-1:0]            seg_rd;
+  logic [SEGMENTS-1:0]            seg_rd_q;
+  logic [SEGMENTS-1:0][SYN_W-1:0] seg_crc;
+  logic [SEGMENTS-1:0][      7:0] seg_ilv;
+
+  for (genvar g = 0; g < SEGMENTS; g++) begin : g_seg
+    localparam int unsigned DEPTH = 1 << SEG_LOG[g];
+
+    logic [SEG_LOG[g]-1:0] waddr;
+    logic [SEG_LOG[g]-1:0] raddr;
+
+    assign seg_wr[g] = ((tbl_addr_i >> SEG_LOG[g]) == TBL_ADDR_W'(SEG_BASE[g] >> SEG_LOG[g]));
+    assign seg_rd[g] = ((crc_addr_i >> SEG_LOG[g]) == CRC_TBL_A_W'(SEG_BASE[g] >> SEG_LOG[g]));
+    assign waddr     = tbl_addr_i[SEG_LOG[g]-1:0];
+    assign raddr     = crc_addr_i[SEG_LOG[g]-1:0];
+
+    mrn_ram_1r1w #(
+        .WIDTH(SYN_W),
+        .DEPTH(DEPTH)
+    ) u_crc (
+        .clk_i  (clk_i),
+        .we_i   (tbl_we_i && (tbl_kind_i == TBL_CRC) && seg_wr[g]),
+        .waddr_i(waddr),
+        .wdata_i(tbl_data_i[SYN_W-1:0]),
+        .wmask_i('1),
+        .re_i   (seg_rd[g]),
+        .raddr_i(raddr),
+        .rdata_o(seg_crc[g])
+    );
+
+    mrn_ram_1r1w #(
+        .WIDTH(8),
+        .DEPTH(DEPTH)
+    ) u_ilv (
+        .clk_i  (clk_i),
+        .we_i   (tbl_we_i && (tbl_kind_i == TBL_ILV) && seg_wr[g]),
+        .waddr_i(waddr),
+        .wdata_i(tbl_data_i[7:0]),
+        .wmask_i('1),
+        .re_i   (seg_rd[g]),
+        .raddr_i(raddr),
+        .rdata_o(seg_ilv[g])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    seg_rd_q <= seg_rd;
+  end
+
+  always_comb begin
+    crc_o = '0;
+    ilv_o = '0;
+    for (int unsigned g = 0; g < SEGMENTS; g++) begin
+      if (seg_rd_q[g]) begin
+        crc_o = seg_crc[g];
+        ilv_o = seg_ilv[g];
+      end
+    end
+  end
 
 endmodule

@@ -141,13 +141,36 @@ module mrn_sel
     logic [ NUM_STAGES-1:0][PSUM_W-1:0] store_mask;
     logic                               decision;
     logic [     SLOT_W-1:0]             source;
+    logic [     SLOT_W-1:0]             read_ptr;
+    logic [     PSUM_W-1:0]             store_val_sel;
+    logic [     PSUM_W-1:0]             store_mask_sel;
+    logic [     XSUM_W-1:0]             combine_sel;
     logic [PE_PER_PATH-1:0]             u_bits;
     logic                               u_bit;
 
     assign u_bits    = transform(op.spec_beta[l]);
     assign u_bit     = u_bits[op.chunk[LOG_P-1:0]];
 
-    assign xmem_read = xmem_q[op.ps_ptr[l][op.stage]];
+    // Stage fields are picked by comparison, because the stage code can name
+    // stages beyond the last one.
+    always_comb begin
+      read_ptr       = '0;
+      combine_sel    = '0;
+      store_val_sel  = '0;
+      store_mask_sel = '0;
+      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
+        if (op.stage == STAGE_W'(s)) begin
+          read_ptr    = op.ps_ptr[l][s];
+          combine_sel = combine_val[s];
+        end
+        if (store_stage == STAGE_W'(s)) begin
+          store_val_sel  = store_val[s];
+          store_mask_sel = store_mask[s];
+        end
+      end
+    end
+
+    assign xmem_read = xmem_q[read_ptr];
     assign decision  = node_fork_q ? op.fork_bit[l] : bits.dec_bit[l];
     assign source    = node_fork_q ? op.fork_parent[l] : SLOT_W'(l);
     always_comb begin
@@ -158,7 +181,7 @@ module mrn_sel
         store_src   = XSUM_W'(op.spec_beta[l]);
         store_stage = op.stage;
       end else begin
-        store_src   = combine_val[op.stage];
+        store_src   = combine_sel;
         store_stage = op.stage + 1'b1;
       end
     end
@@ -197,7 +220,7 @@ module mrn_sel
         if (op.chunk == '0) begin
           xcur_q[l] <= XSUM_W'(op.spec_beta[l]);
           if (op.store && (store_stage < STAGE_W'(NUM_STAGES))) begin
-            xmem_q[l] <= (xmem_q[l] & ~store_mask[store_stage]) | store_val[store_stage];
+            xmem_q[l] <= (xmem_q[l] & ~store_mask_sel) | store_val_sel;
           end
         end
         if (ubit_info) begin
@@ -214,7 +237,7 @@ module mrn_sel
         pc_next = rotate(pc_q[source], pc_rotation(node_stage_q[1:0]));
         xcur_q[l] <= {XSUM_W{decision}};
         if (node_store_q) begin
-          xmem_q[l] <= (xmem_q[l] & ~store_mask[store_stage]) | store_val[store_stage];
+          xmem_q[l] <= (xmem_q[l] & ~store_mask_sel) | store_val_sel;
         end
         if (node_kind_q == NK_REP) begin
           pc_next[0] = pc_next[0] ^ decision;
@@ -226,9 +249,9 @@ module mrn_sel
         end
         pc_q[l] <= pc_next;
       end else if (fire && (op.kind == DOP_COMBINE) && active_q[l]) begin
-        xcur_q[l] <= combine_val[op.stage];
+        xcur_q[l] <= combine_sel;
         if (op.store && (store_stage < STAGE_W'(NUM_STAGES))) begin
-          xmem_q[l] <= (xmem_q[l] & ~store_mask[store_stage]) | store_val[store_stage];
+          xmem_q[l] <= (xmem_q[l] & ~store_mask_sel) | store_val_sel;
         end
       end
     end
@@ -255,6 +278,23 @@ module mrn_sel
   logic [  MAX_L-1:0][     PSUM_W-1:0] g1_xmem_q;
   logic                                g2_valid_q;
   logic [  MAX_L-1:0][PE_PER_PATH-1:0] psum_q;
+  logic [  MAX_L-1:0][     SLOT_W-1:0] g_ptr;
+
+  // Stage s >= LOG_P holds whole words from word 2^(s-LOG_P) on, and a smaller
+  // stage sits inside word 0 from bit 2^s.
+  localparam int unsigned PS_WORDS = PSUM_W / PE_PER_PATH;
+  localparam int unsigned PS_WORD_W = $clog2(PS_WORDS);
+
+  typedef logic [PS_WORDS-1:0][PE_PER_PATH-1:0] ps_words_t;
+
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_L; l++) begin
+      g_ptr[l] = '0;
+      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
+        if (op.stage == STAGE_W'(s + 1)) g_ptr[l] = op.ps_ptr[l][s];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -271,16 +311,22 @@ module mrn_sel
       g1_stage_q <= op.stage - 1'b1;
       g1_chunk_q <= op.chunk;
       for (int unsigned l = 0; l < MAX_L; l++) begin
-        g1_xmem_q[l] <= xmem_q[op.ps_ptr[l][op.stage-1'b1]];
+        g1_xmem_q[l] <= xmem_q[g_ptr[l]];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < MAX_L; l++) begin
-      logic [MAX_N_LOG-1:0] base;
-      base = (MAX_N_LOG'(1) << g1_stage_q) + (MAX_N_LOG'(g1_chunk_q) << LOG_P);
-      psum_q[l] <= g1_xmem_q[l][base+:PE_PER_PATH];
+      ps_words_t             words;
+      logic [ PS_WORD_W-1:0] word_idx;
+      words    = ps_words_t'(g1_xmem_q[l]);
+      word_idx = PS_WORD_W'(g1_chunk_q);
+      for (int unsigned s = LOG_P; s < NUM_STAGES; s++) begin
+        if (g1_stage_q == STAGE_W'(s)) word_idx = PS_WORD_W'(1 << (s - LOG_P)) + PS_WORD_W'(g1_chunk_q);
+      end
+      if (g1_stage_q < STAGE_W'(LOG_P)) psum_q[l] <= words[0] >> (1 << g1_stage_q);
+      else psum_q[l] <= words[word_idx];
     end
   end
 
