@@ -333,58 +333,37 @@ module mrn_sel
   assign bits.psum = psum_q;
 
   // ===========================================================================
-  // Path bit memory, one write-once bank a slot
+  // Path bit memory
   // ===========================================================================
-  // At L = 1 slot 0 writes its bits straight into its bank. In a list every
+  // At L = 1 slot 0 writes its bits straight into the bank. In a list every
   // information bit is a fork step, so the bits go into the fork log instead
-  // and the traceback writes the winner's bits into bank 0.
-  logic [BEAT_A_W-1:0]               beat_q;
-  logic [BEAT_A_W-1:0]               beats_last;
-  logic [   MAX_L-1:0][BITMEM_W-1:0] bitmem_rdata;
-  logic [  SLOT_W-1:0]               winner_q;
-  logic                              bit_we;
-  logic [BEAT_A_W-1:0]               bit_word;
-  logic [BITMEM_W-1:0]               bit_mask;
-  logic                              trace_we;
-  logic [  UIDX_W-1:0]               trace_addr;
-  logic                              trace_bit;
+  // and the traceback writes the winner's bits into the bank. One bank of
+  // MAX_N bits therefore serves every list size.
+  logic [BEAT_A_W-1:0] beat_q;
+  logic [BEAT_A_W-1:0] beats_last;
+  logic [BITMEM_W-1:0] bitmem_rdata;
+  logic                bit_we;
+  logic                trace_we;
+  logic [  UIDX_W-1:0] trace_addr;
+  logic                trace_bit;
+  logic [  UIDX_W-1:0] bank_addr;
 
-  assign bit_we   = decide && (node_kind_q == NK_REP) && !node_fork_q;
-  assign bit_word = node_addr_q[BIT_A_W+:BEAT_A_W];
-  assign bit_mask = BITMEM_W'(1) << node_addr_q[BIT_A_W-1:0];
+  assign bit_we    = decide && (node_kind_q == NK_REP) && !node_fork_q && active_q[0];
+  assign bank_addr = trace_we ? trace_addr : node_addr_q;
 
-  for (genvar l = 0; l < MAX_L; l++) begin : g_bitmem
-    logic                we;
-    logic [BEAT_A_W-1:0] waddr;
-    logic [BITMEM_W-1:0] wdata;
-    logic [BITMEM_W-1:0] wmask;
-
-    if (l == 0) begin : g_trace_port
-      assign we    = trace_we || (bit_we && active_q[l]);
-      assign waddr = trace_we ? trace_addr[BIT_A_W+:BEAT_A_W] : bit_word;
-      assign wdata = trace_we ? {BITMEM_W{trace_bit}} : {BITMEM_W{bits.dec_bit[l]}};
-      assign wmask = trace_we ? (BITMEM_W'(1) << trace_addr[BIT_A_W-1:0]) : bit_mask;
-    end else begin : g_own
-      assign we    = bit_we && active_q[l];
-      assign waddr = bit_word;
-      assign wdata = {BITMEM_W{bits.dec_bit[l]}};
-      assign wmask = bit_mask;
-    end
-
-    mrn_ram_1r1w #(
-        .WIDTH(BITMEM_W),
-        .DEPTH(BITMEM_D)
-    ) u_bits (
-        .clk_i  (clk_i),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .wmask_i(wmask),
-        .re_i   (state_q == S_DATA_RD),
-        .raddr_i(beat_q),
-        .rdata_o(bitmem_rdata[l])
-    );
-  end
+  mrn_ram_1r1w #(
+      .WIDTH(BITMEM_W),
+      .DEPTH(BITMEM_D)
+  ) u_bits (
+      .clk_i  (clk_i),
+      .we_i   (trace_we || bit_we),
+      .waddr_i(bank_addr[BIT_A_W+:BEAT_A_W]),
+      .wdata_i({BITMEM_W{trace_we ? trace_bit : bits.dec_bit[0]}}),
+      .wmask_i(BITMEM_W'(1) << bank_addr[BIT_A_W-1:0]),
+      .re_i   (state_q == S_DATA_RD),
+      .raddr_i(beat_q),
+      .rdata_o(bitmem_rdata)
+  );
 
   // ===========================================================================
   // Final choice
@@ -521,7 +500,7 @@ module mrn_sel
 
   always_comb begin
     for (int unsigned i = 0; i < BITMEM_W; i++) begin
-      beat_bits[i] = bitmem_rdata[winner_q][i] && ((32'(beat_q) * BITMEM_W + i) < 32'(job_q.a_len));
+      beat_bits[i] = bitmem_rdata[i] && ((32'(beat_q) * BITMEM_W + i) < 32'(job_q.a_len));
     end
     for (int unsigned j = 0; j < AXI_STRB_W; j++) begin
       beat_strb[j] = (32'(beat_q) * AXI_STRB_W + j) < 32'(a_bytes);
@@ -535,7 +514,6 @@ module mrn_sel
       active_q      <= '0;
       cycles_q      <= '0;
       scan_q        <= '0;
-      winner_q      <= '0;
       best_pass_q   <= 1'b0;
       best_metric_q <= '0;
       beat_q        <= '0;
@@ -569,7 +547,6 @@ module mrn_sel
             state_q  <= S_RPT;
           end else if (fire && (op.kind == DOP_END)) begin
             scan_q        <= '0;
-            winner_q      <= '0;
             best_pass_q   <= 1'b0;
             best_metric_q <= '1;
             state_q       <= S_CHOOSE;
@@ -588,21 +565,19 @@ module mrn_sel
             scan_q <= scan_q + 1'b1;
           end
           if (better || (scan_q == '0)) begin
-            winner_q      <= scan_q;
             best_pass_q   <= pass[scan_q];
             best_metric_q <= op.metric[scan_q];
           end
         end
 
-        // The winner's bits end up in bank 0.
+        // The winner's bits go into the bank.
         S_TRACE: begin
           if (abort_hit) begin
             status_q <= ST_ABORTED;
             metric_q <= '0;
             state_q  <= S_RPT;
           end else if ((trace_left_q == '0) && !trace_rd_q) begin
-            winner_q <= '0;
-            state_q  <= S_REQ;
+            state_q <= S_REQ;
           end
         end
 
