@@ -70,25 +70,21 @@ module mrn_list
   // ===========================================================================
   // Rate-1 and single-parity-check fork steps
   // ===========================================================================
-  // The node's hard decisions and least reliable positions are kept for the
-  // slot each path had when the node started (its origin), and every path
-  // keeps one flip flag per fork step. A Rate-1 node takes min(L - 1, size)
-  // steps from position 0, a single-parity-check node min(L, size) - 1 steps
-  // from position 1.
-  logic [MAX_L-1:0][PE_PER_PATH-1:0]            entry_hd_q;
-  logic [MAX_L-1:0]                             entry_odd_q;
-  logic [MAX_L-1:0][      MAX_L-1:0][LOG_P-1:0] entry_pos_q;
-  logic [MAX_L-1:0][      MAX_L-1:0][MAG_W-1:0] entry_mag_q;
-  logic [MAX_L-1:0][     SLOT_W-1:0]            origin_q;
-  logic [MAX_L-1:0][      MAX_L-1:0]            flips_q;
+  // Every slot keeps its own copy of the node's least reliable positions and
+  // magnitudes and its decisions so far, and a survivor copies its parent's.
+  // A Rate-1 node takes min(L - 1, size) steps from position 0, a
+  // single-parity-check node min(L, size) - 1 steps from position 1, where a
+  // flip also flips the least reliable position to keep the parity even.
+  logic [MAX_L-1:0][      MAX_L-1:0][LOG_P-1:0] slot_pos_q;
+  logic [MAX_L-1:0][      MAX_L-1:0][MAG_W-1:0] slot_mag_q;
+  logic [MAX_L-1:0]                             weak_q;
+  logic [MAX_L-1:0][PE_PER_PATH-1:0]            beta_q;
   logic [ SLOT_W:0]                             step_q;
   logic [ SLOT_W:0]                             step_last;
   logic [ SLOT_W:0]                             list_size;
   logic [  LOG_P:0]                             node_size;
   logic [  LOG_P:0]                             size_wide;
-  logic                                         spec_tail_q;
   logic [MAX_L-1:0][      PEN_W-1:0]            spec_pen;
-  logic [MAX_L-1:0][PE_PER_PATH-1:0]            beta_q;
 
   always_comb begin
     list_size = '0;
@@ -111,61 +107,43 @@ module mrn_list
     for (int unsigned l = 0; l < MAX_L; l++) begin
       logic [MAG_W-1:0] mag;
       logic [MAG_W-1:0] weakest;
-      logic             weakest_flipped;
-      mag             = entry_mag_q[origin_q[l]][step_q[SLOT_W-1:0]];
-      weakest         = entry_mag_q[origin_q[l]][0];
-      weakest_flipped = entry_odd_q[origin_q[l]] ^ (^flips_q[l]);
+      mag     = slot_mag_q[l][step_q[SLOT_W-1:0]];
+      weakest = slot_mag_q[l][0];
       if (!spc_q) spec_pen[l] = PEN_W'(mag);
-      else if (weakest_flipped) spec_pen[l] = PEN_W'(mag) - PEN_W'(weakest);
+      else if (weak_q[l]) spec_pen[l] = PEN_W'(mag) - PEN_W'(weakest);
       else spec_pen[l] = PEN_W'(mag) + PEN_W'(weakest);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      spec_go_q   <= 1'b0;
-      spec_tail_q <= 1'b0;
-    end else begin
-      spec_tail_q <= fork_done_q && spec_q && !spec_more;
-      spec_go_q   <= (lane.spec_valid && fork_wait_q) || (fork_done_q && spec_more);
-    end
+    if (!rst_ni) spec_go_q <= 1'b0;
+    else spec_go_q <= (lane.spec_valid && fork_wait_q) || (fork_done_q && spec_more);
   end
 
   always_ff @(posedge clk_i) begin
     if (lane.spec_valid && fork_wait_q) begin
-      entry_hd_q  <= lane.spec_hd;
-      entry_odd_q <= lane.spec_odd;
-      entry_pos_q <= lane.spec_pos;
-      entry_mag_q <= lane.spec_mag;
-      step_q      <= spc_q ? (SLOT_W + 1)'(1) : '0;
+      step_q <= spc_q ? (SLOT_W + 1)'(1) : '0;
       for (int unsigned l = 0; l < MAX_L; l++) begin
-        origin_q[l] <= SLOT_W'(l);
-        flips_q[l]  <= '0;
+        logic [PE_PER_PATH-1:0] weakest_mask;
+        weakest_mask  = PE_PER_PATH'(1) << lane.spec_pos[l][0];
+        slot_pos_q[l] <= lane.spec_pos[l];
+        slot_mag_q[l] <= lane.spec_mag[l];
+        weak_q[l]     <= lane.spec_odd[l];
+        beta_q[l]     <= lane.spec_hd[l] ^ ((spc_q && lane.spec_odd[l]) ? weakest_mask : '0);
       end
     end else if (fork_done_q && spec_q) begin
       step_q <= step_q + 1'b1;
       for (int unsigned l = 0; l < MAX_L; l++) begin
-        origin_q[l] <= origin_q[surv_parent_q[l]];
-        flips_q[l] <= flips_q[surv_parent_q[l]];
-        flips_q[l][step_q[SLOT_W-1:0]] <= surv_bit_q[l];
+        logic [PE_PER_PATH-1:0] flip_mask;
+        logic [     SLOT_W-1:0] parent;
+        parent    = surv_parent_q[l];
+        flip_mask = PE_PER_PATH'(1) << slot_pos_q[parent][step_q[SLOT_W-1:0]];
+        if (spc_q) flip_mask = flip_mask ^ (PE_PER_PATH'(1) << slot_pos_q[parent][0]);
+        slot_pos_q[l] <= slot_pos_q[parent];
+        slot_mag_q[l] <= slot_mag_q[parent];
+        weak_q[l]     <= weak_q[parent] ^ (surv_bit_q[l] && spc_q);
+        beta_q[l]     <= beta_q[parent] ^ (surv_bit_q[l] ? flip_mask : '0);
       end
-    end
-  end
-
-  // Node decisions of every slot, registered while the ctl waits for idle
-  always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < MAX_L; l++) begin
-      logic [PE_PER_PATH-1:0] beta;
-      beta = entry_hd_q[origin_q[l]];
-      for (int unsigned k = 0; k < MAX_L; k++) begin
-        if (flips_q[l][k] && ((k != 0) || !spc_q)) begin
-          beta[entry_pos_q[origin_q[l]][k]] = !beta[entry_pos_q[origin_q[l]][k]];
-        end
-      end
-      if (spc_q && (entry_odd_q[origin_q[l]] ^ (^flips_q[l]))) begin
-        beta[entry_pos_q[origin_q[l]][0]] = !beta[entry_pos_q[origin_q[l]][0]];
-      end
-      beta_q[l] <= beta;
     end
   end
 
@@ -354,8 +332,6 @@ module mrn_list
   assign op.fork_bit    = surv_bit_q;
   assign op.spec_beta   = beta_q;
   assign op.ready_list  = rst_ni;
-  // The extra cycle after a special node lets beta_q catch up with the last
-  // step before the u bits are taken.
-  assign op.idle_list   = !fork_wait_q && !spec_tail_q;
+  assign op.idle_list   = !fork_wait_q;
 
 endmodule
