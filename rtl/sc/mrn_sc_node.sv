@@ -131,63 +131,24 @@ module mrn_sc_node
   // Least reliable positions
   // ===========================================================================
   // Lanes are ordered by (|a|, lane) with the lanes outside the node last, and
-  // the first MAX_L of that order are kept with their magnitudes. Groups of
-  // MAX_L lanes are sorted first, and each later round merges two sorted
-  // groups into the lower half of their union.
+  // the first MAX_L of that order are kept with their magnitudes. Every lane
+  // starts as a sorted list of one. Each round merges pairs of sorted lists
+  // and keeps at most MAX_L of the lowest, one round a cycle.
+  //
+  // A merge needs one comparison per pair of entries and no adder. With
+  // before[i][j] set when b[j] < a[i], row i is a run of ones followed by
+  // zeros and column j a run of zeros followed by ones, so a[i] lands at
+  // place k exactly when row i changes from one to zero at k - i, and b[j]
+  // when column j changes from zero to one at k - j.
   localparam int unsigned GROUP = (MAX_L < PE_PER_PATH) ? MAX_L : PE_PER_PATH;
-  localparam int unsigned GROUPS = PE_PER_PATH / GROUP;
-  localparam int unsigned ROUNDS = (GROUPS > 1) ? $clog2(GROUPS) : 0;
+  localparam int unsigned ROUNDS = LOG_P;
   localparam int unsigned KEY_W = 1 + MAG_W + LOG_P;
 
-  typedef logic [GROUP-1:0][KEY_W-1:0] group_t;
-
-  // bitonic sort, ascending
-  function automatic group_t sort_group(group_t keys);
-    group_t     value;
-    logic [KEY_W-1:0] low;
-    value = keys;
-    for (int unsigned size = 2; size <= GROUP; size = size * 2) begin
-      for (int unsigned stride = size / 2; stride > 0; stride = stride / 2) begin
-        for (int unsigned i = 0; i < GROUP; i++) begin
-          if (((i ^ stride) > i) && ((value[i] > value[i^stride]) == ((i & size) == 0))) begin
-            low               = value[i^stride];
-            value[i^stride] = value[i];
-            value[i]          = low;
-          end
-        end
-      end
-    end
-    return value;
-  endfunction
-
-  // lower half of two ascending groups, ascending
-  function automatic group_t merge_low(group_t first, group_t second);
-    group_t     value;
-    logic [KEY_W-1:0] low;
-    for (int unsigned i = 0; i < GROUP; i++) begin
-      value[i] = (first[i] < second[GROUP-1-i]) ? first[i] : second[GROUP-1-i];
-    end
-    for (int unsigned stride = GROUP / 2; stride > 0; stride = stride / 2) begin
-      for (int unsigned i = 0; i < GROUP; i++) begin
-        if (((i ^ stride) > i) && (value[i] > value[i^stride])) begin
-          low               = value[i^stride];
-          value[i^stride] = value[i];
-          value[i]          = low;
-        end
-      end
-    end
-    return value;
-  endfunction
-
-  logic                        spec_in;
-  logic                        e1_valid_q;
-  logic [GROUPS-1:0][ GROUP-1:0][KEY_W-1:0] e1_key_q;
-  logic [PE_PER_PATH-1:0]      e1_hd_q;
-  logic                        e2_valid_q;
-  logic [GROUPS-1:0][ GROUP-1:0][KEY_W-1:0] e2_key_q;
-  logic [PE_PER_PATH-1:0]      e2_hd_q;
-  logic                        e2_odd_q;
-  logic [       ROUNDS:0]      round_valid;
+  logic                              spec_in;
+  logic                              e1_valid_q;
+  logic [PE_PER_PATH-1:0][KEY_W-1:0] e1_key_q;
+  logic [PE_PER_PATH-1:0]            e1_hd_q;
+  logic [           ROUNDS:0]        round_valid;
 
   assign spec_in = valid_i && ((kind_i == NK_RATE1) || (kind_i == NK_SPC));
 
@@ -201,44 +162,76 @@ module mrn_sc_node
     if (spec_in) begin
       for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
         logic in_node;
-        in_node                        = (i < (1 << stage_i));
-        e1_key_q[i/GROUP][i%GROUP] <= {!in_node, mag8(llr_i[i]), LOG_P'(i)};
-        e1_hd_q[i]                     <= in_node && llr_i[i][LLR_W-1];
+        in_node     = (i < (1 << stage_i));
+        e1_key_q[i] <= {!in_node, mag8(llr_i[i]), LOG_P'(i)};
+        e1_hd_q[i]  <= in_node && llr_i[i][LLR_W-1];
       end
     end
   end
 
-  // group sort
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) e2_valid_q <= 1'b0;
-    else e2_valid_q <= e1_valid_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (e1_valid_q) begin
-      e2_hd_q  <= e1_hd_q;
-      e2_odd_q <= ^e1_hd_q;
-      for (int unsigned g = 0; g < GROUPS; g++) e2_key_q[g] <= sort_group(e1_key_q[g]);
-    end
-  end
-
-  // merge rounds, one a cycle
+  // merge rounds
   for (genvar r = 0; r <= ROUNDS; r++) begin : g_round
-    localparam int unsigned WIDTH = GROUPS >> r;
+    localparam int unsigned LISTS = PE_PER_PATH >> r;
+    localparam int unsigned SIZE = ((1 << r) < GROUP) ? (1 << r) : GROUP;
 
-    logic                                 valid_q;
-    logic [WIDTH-1:0][GROUP-1:0][KEY_W-1:0] key_q;
-    logic [PE_PER_PATH-1:0]               hd_q;
-    logic                                 odd_q;
+    logic                                  valid_q;
+    logic [LISTS-1:0][ SIZE-1:0][KEY_W-1:0] key_q;
+    logic [PE_PER_PATH-1:0]                hd_q;
+    logic                                  odd_q;
 
     assign round_valid[r] = valid_q;
 
-    if (r == 0) begin : g_sorted
-      assign valid_q = e2_valid_q;
-      assign key_q   = e2_key_q;
-      assign hd_q    = e2_hd_q;
-      assign odd_q   = e2_odd_q;
+    if (r == 0) begin : g_lanes
+      assign valid_q = e1_valid_q;
+      assign key_q   = e1_key_q;
+      assign hd_q    = e1_hd_q;
+      assign odd_q   = ^e1_hd_q;
     end else begin : g_merge
+      localparam int unsigned HALF = ((1 << (r - 1)) < GROUP) ? (1 << (r - 1)) : GROUP;
+
+      logic [LISTS-1:0][SIZE-1:0][KEY_W-1:0] merged;
+
+      always_comb begin
+        for (int unsigned m = 0; m < LISTS; m++) begin
+          logic [HALF-1:0][     KEY_W-1:0] first;
+          logic [HALF-1:0][     KEY_W-1:0] second;
+          logic [HALF-1:0][      HALF-1:0] lower;
+          logic [HALF-1:0][2*HALF:0]       first_at;
+          logic [HALF-1:0][2*HALF:0]       second_at;
+          first  = g_round[r-1].key_q[2*m];
+          second = g_round[r-1].key_q[2*m+1];
+          for (int unsigned i = 0; i < HALF; i++) begin
+            for (int unsigned j = 0; j < HALF; j++) lower[i][j] = (second[j] < first[i]);
+          end
+
+          // one-hot place of every entry in the merged list
+          for (int unsigned i = 0; i < HALF; i++) begin
+            logic [HALF+1:0] row;
+            logic [  HALF:0] place;
+            row         = {1'b0, lower[i], 1'b1};
+            place       = row[HALF:0] & ~row[HALF+1:1];
+            first_at[i] = (2 * HALF + 1)'(place) << i;
+          end
+          for (int unsigned j = 0; j < HALF; j++) begin
+            logic [HALF+1:0] column;
+            logic [  HALF:0] place;
+            column[0]      = 1'b0;
+            column[HALF+1] = 1'b1;
+            for (int unsigned i = 0; i < HALF; i++) column[i+1] = lower[i][j];
+            place          = ~column[HALF:0] & column[HALF+1:1];
+            second_at[j]   = (2 * HALF + 1)'(place) << j;
+          end
+
+          for (int unsigned k = 0; k < SIZE; k++) begin
+            merged[m][k] = '0;
+            for (int unsigned i = 0; i < HALF; i++) begin
+              if (first_at[i][k]) merged[m][k] = merged[m][k] | first[i];
+              if (second_at[i][k]) merged[m][k] = merged[m][k] | second[i];
+            end
+          end
+        end
+      end
+
       always_ff @(posedge clk_i) begin
         if (!rst_ni) valid_q <= 1'b0;
         else valid_q <= g_round[r-1].valid_q;
@@ -246,11 +239,9 @@ module mrn_sc_node
 
       always_ff @(posedge clk_i) begin
         if (g_round[r-1].valid_q) begin
+          key_q <= merged;
           hd_q  <= g_round[r-1].hd_q;
           odd_q <= g_round[r-1].odd_q;
-          for (int unsigned g = 0; g < WIDTH; g++) begin
-            key_q[g] <= merge_low(g_round[r-1].key_q[2*g], g_round[r-1].key_q[2*g+1]);
-          end
         end
       end
     end
@@ -272,7 +263,7 @@ module mrn_sc_node
   assign spec_hd_o    = g_round[ROUNDS].hd_q;
   assign spec_odd_o   = g_round[ROUNDS].odd_q;
 
-  assign busy_o       = (|level_valid) || e1_valid_q || (|round_valid);
+  assign busy_o       = (|level_valid) || (|round_valid);
   assign pen_valid_o  = level_valid[LOG_P];
   assign pen_o        = decision ? g_level[LOG_P].one_q[0] : g_level[LOG_P].zero_q[0];
   assign pen_zero_o   = g_level[LOG_P].zero_q[0];
