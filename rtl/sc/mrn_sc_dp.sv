@@ -138,6 +138,7 @@ module mrn_sc_dp
   logic               s1_root_q;
   logic               s1_swap_q;
   logic [  MAX_L-1:0] active_q;
+  logic [  LOG_P-1:0] s2_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -161,6 +162,7 @@ module mrn_sc_dp
     s2_stage_q <= s1_stage_q;
     s2_chunk_q <= s1_chunk_q;
     s2_last_q  <= s1_last_q;
+    for (int unsigned k = 0; k < LOG_P; k++) s2_shift_q[k] <= (s1_stage_q == STAGE_W'(k + 2));
     s2_nk_q    <= s1_nk_q;
   end
 
@@ -225,9 +227,15 @@ module mrn_sc_dp
     word_t wdata_a;
     word_t wdata_b;
 
-    assign wdata_a = ((child != '0) && (child <= STAGE_W'(LOG_P))) ? shift_up(
-        pe_out[l], child - 1'b1
-    ) : pe_out[l];
+    // A child stage smaller than a word is moved up to its place in bank A.
+    // The shift is decoded a cycle early because it follows the PEs.
+    always_comb begin
+      wdata_a = (s2_shift_q == '0) ? pe_out[l] : '0;
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        if (s2_shift_q[k]) wdata_a = wdata_a | shift_up(pe_out[l], STAGE_W'(k));
+      end
+    end
+
     assign wdata_b = pe_out[l];
 
     mrn_ram_1r1w #(
