@@ -138,6 +138,7 @@ module mrn_sc_dp
   logic               s1_root_q;
   logic               s1_swap_q;
   logic [  MAX_L-1:0] active_q;
+  logic [  LOG_P-1:0] s2_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -161,6 +162,7 @@ module mrn_sc_dp
     s2_stage_q <= s1_stage_q;
     s2_chunk_q <= s1_chunk_q;
     s2_last_q  <= s1_last_q;
+    for (int unsigned k = 0; k < LOG_P; k++) s2_shift_q[k] <= (s1_stage_q == STAGE_W'(k + 2));
     s2_nk_q    <= s1_nk_q;
   end
 
@@ -225,9 +227,15 @@ module mrn_sc_dp
     word_t wdata_a;
     word_t wdata_b;
 
-    assign wdata_a = ((child != '0) && (child <= STAGE_W'(LOG_P))) ? shift_up(
-        pe_out[l], child - 1'b1
-    ) : pe_out[l];
+    // A child stage smaller than a word is moved up to its place in bank A.
+    // The shift is decoded a cycle early because it follows the PEs.
+    always_comb begin
+      wdata_a = (s2_shift_q == '0) ? pe_out[l] : '0;
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        if (s2_shift_q[k]) wdata_a = wdata_a | shift_up(pe_out[l], STAGE_W'(k));
+      end
+    end
+
     assign wdata_b = pe_out[l];
 
     mrn_ram_1r1w #(
@@ -266,11 +274,9 @@ module mrn_sc_dp
   word_t [  MAX_L-1:0] s2_b_q;
   word_t               ch_a;
   word_t               ch_b;
-  logic  [STAGE_W-1:0] read_stage;
   logic  [STAGE_W-1:0] half_log;
 
-  assign read_stage = (s1_stage_q >= STAGE_W'(NUM_STAGES)) ? STAGE_W'(NUM_STAGES - 1) : s1_stage_q;
-  assign half_log   = s1_stage_q - 1'b1;
+  assign half_log = s1_stage_q - 1'b1;
 
   always_comb begin
     if (s1_stage_q > STAGE_W'(LOG_P)) begin
@@ -286,9 +292,18 @@ module mrn_sc_dp
     word_t word_a;
     word_t word_b;
     word_t node_word;
+    logic  [SLOT_W-1:0] read_ptr;
 
-    assign word_a = bank_a_rdata[lane.llr_ptr[l][read_stage]];
-    assign word_b = bank_b_rdata[lane.llr_ptr[l][read_stage]];
+    // The root stage has no pointer and reads the channel buffer instead.
+    always_comb begin
+      read_ptr = lane.llr_ptr[l][NUM_STAGES-1];
+      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
+        if (s1_stage_q == STAGE_W'(s)) read_ptr = lane.llr_ptr[l][s];
+      end
+    end
+
+    assign word_a = bank_a_rdata[read_ptr];
+    assign word_b = bank_b_rdata[read_ptr];
 
     always_comb begin
       node_word = '0;
