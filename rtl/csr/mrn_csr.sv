@@ -539,7 +539,7 @@ module mrn_csr
         end
         G_ENG_CTRL:   read_data[NUM_ENGINES-1:0] = eng_offline_q;
         G_ENG_STATUS: begin
-          read_data[NUM_ENGINES-1:0]          = ~qctl.eng_idle;
+          read_data[NUM_ENGINES-1:0]          = qctl.eng_busy;
           read_data[OFFLINE_LSB+:NUM_ENGINES] = eng_offline_q & qctl.eng_idle;
         end
         G_AGE_LIMIT:  read_data[15:0] = age_limit_q;

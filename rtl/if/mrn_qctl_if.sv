@@ -47,13 +47,14 @@ interface mrn_qctl_if;
   logic [NUM_QUEUES-1:0]  q_aborting;
   logic [NUM_QUEUES-1:0]  q_cpl_stopped;
   logic [NUM_ENGINES-1:0] eng_idle;
+  logic [NUM_ENGINES-1:0] eng_busy;
 
   modport csr (
     output sq_base, ring_log2, sq_prod, ring_clear, q_prio, q_is_decode, age_limit,
     output cap_ctx, cap_gen, cap_ecc_dbl,
     output cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     input  sq_cons, cap_valid, cap_queue,
-    input  q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
+    input  q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
   );
 
   modport sched (
@@ -61,13 +62,13 @@ interface mrn_qctl_if;
     input  cap_ctx, cap_gen, cap_ecc_dbl,
     input  cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     output sq_cons, cap_valid, cap_queue,
-    output q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
+    output q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
   );
 
   modport mon (
     input sq_base, ring_log2, sq_prod, sq_cons, ring_clear, q_prio, q_is_decode, age_limit,
     input cap_valid, cap_queue, cap_ctx, cap_gen, cap_ecc_dbl,
     input cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
-    input q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle
+    input q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
   );
 endinterface

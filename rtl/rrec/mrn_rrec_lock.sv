@@ -33,6 +33,7 @@ module mrn_rrec_lock
   logic [NUM_COMB_BUFS-1:0] owned_q;
   logic [NUM_COMB_BUFS-1:0] slot_q;
   logic [NUM_COMB_BUFS-1:0] cvalid_q;
+  logic [NUM_COMB_BUFS-1:0] inv_pend_q;
   // The owner is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [JOB_ID_W-1:0]      owner_q [NUM_COMB_BUFS];
@@ -85,7 +86,9 @@ module mrn_rrec_lock
   assign rel_in_range = (32'(lock.rel_buf) < NUM_COMB_BUFS);
 
   always_comb begin
-    if (lock.rel_flip) begin
+    if (inv_pend_q[rel_idx]) begin
+      rel_cvalid = 1'b0;
+    end else if (lock.rel_flip) begin
       rel_cvalid = !lock.rel_last;
     end else if (lock.rel_first) begin
       rel_cvalid = 1'b0;
@@ -94,7 +97,7 @@ module mrn_rrec_lock
     end
   end
 
-  assign lock.rel_valid_after = rel_cvalid;
+  assign lock.rel_valid_after = lock.rel_valid ? rel_cvalid : (rel_in_range && cvalid_q[rel_idx]);
 
   // ---------------------------------------------------------------------------
   // Invalidate
@@ -108,21 +111,38 @@ module mrn_rrec_lock
   assign inv_apply = comb.inv_valid && (32'(comb.inv_buf) < NUM_COMB_BUFS) && !owned_q[inv_idx]
                      && !(acq_grant && (acq_idx == inv_idx));
 
+  // The abort invalidate is never dropped. On an owned buffer, or one granted
+  // in the same cycle, it waits for the release.
+  logic [IDX_W-1:0] abort_inv_idx;
+  logic             abort_inv_range;
+  logic             abort_inv_owned;
+
+  assign abort_inv_idx   = lock.inv_buf[IDX_W-1:0];
+  assign abort_inv_range = lock.inv_valid && (32'(lock.inv_buf) < NUM_COMB_BUFS);
+  assign abort_inv_owned = owned_q[abort_inv_idx] || (acq_grant && (acq_idx == abort_inv_idx));
+
   // ---------------------------------------------------------------------------
   // Table update
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      owned_q  <= '0;
-      slot_q   <= '0;
-      cvalid_q <= '0;
+      owned_q    <= '0;
+      slot_q     <= '0;
+      cvalid_q   <= '0;
+      inv_pend_q <= '0;
     end else begin
       if (inv_apply) cvalid_q[inv_idx] <= 1'b0;
 
       if (lock.rel_valid && rel_in_range) begin
-        owned_q[rel_idx]  <= 1'b0;
-        cvalid_q[rel_idx] <= rel_cvalid;
+        owned_q[rel_idx]    <= 1'b0;
+        cvalid_q[rel_idx]   <= rel_cvalid;
+        inv_pend_q[rel_idx] <= 1'b0;
         if (lock.rel_flip) slot_q[rel_idx] <= !slot_q[rel_idx];
+      end
+
+      if (abort_inv_range) begin
+        if (abort_inv_owned) inv_pend_q[abort_inv_idx] <= 1'b1;
+        else cvalid_q[abort_inv_idx] <= 1'b0;
       end
 
       if (acq_grant) owned_q[acq_idx] <= 1'b1;

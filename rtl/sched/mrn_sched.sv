@@ -41,6 +41,7 @@ module mrn_sched
   // ===========================================================================
   logic [NE-1:0]       rel_valid;
   logic [NE-1:0]       rel_buf;
+  logic [NE-1:0]       rel_recall;
   logic [NE-1:0]       eng_busy;
   logic [NE-1:0]       eng_rpt_valid;
   logic [JW-1:0]       eng_rpt_id     [NE];
@@ -53,6 +54,7 @@ module mrn_sched
     assign eng[e].offline     = qctl.eng_offline[e];
     assign rel_valid[e]       = eng[e].rel_valid;
     assign rel_buf[e]         = eng[e].rel_buf;
+    assign rel_recall[e]      = eng[e].rel_recall;
     assign eng_busy[e]        = eng[e].busy;
     assign rpt_eng[e].ready   = rst_ni;
     assign eng_rpt_valid[e]   = rpt_eng[e].valid;
@@ -61,6 +63,7 @@ module mrn_sched
     assign eng_rpt_metric[e]  = rpt_eng[e].metric;
     assign eng_rpt_cycles[e]  = rpt_eng[e].cycles;
     assign qctl.eng_idle[e]   = !eng_busy[e] && (resv[e] == 2'b00);
+    assign qctl.eng_busy[e]   = eng_busy[e];
   end
 
   // every report is taken in its first cycle, and none in reset
@@ -101,6 +104,8 @@ module mrn_sched
   logic                 grant_valid;
   logic [QW-1:0]        grant_queue;
   logic                 pick;
+  logic                 group_open;
+  logic [QW-1:0]        group_queue;
 
   always_comb begin
     online_count = '0;
@@ -123,7 +128,8 @@ module mrn_sched
       abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && (qctl.ring_log2[q] != '0) &&
                       (qctl.sq_prod[q] != sq_cons_q[q]);
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room)) ||
-                       abort_read[q]) && free_valid && fetch_room;
+                       abort_read[q]) && free_valid && fetch_room &&
+                      (!group_open || (group_queue == QW'(q)));
     end
   end
 
@@ -144,10 +150,43 @@ module mrn_sched
   assign pick = grant_valid && fetch_take;
 
   // ===========================================================================
+  // Descriptor address per queue
+  // ===========================================================================
+  // Each queue keeps the address of its next descriptor, so a pick only
+  // selects it. The address is rebuilt from SQ_BASE every cycle the queue is
+  // not picked. SQ_BASE and RING_SIZE change only while the queue holds no
+  // accepted descriptor, and a doorbell needs another APB access after them,
+  // so the address is settled before the queue can be picked.
+  logic [AXI_ADDR_W-1:5] desc_addr_q [NQ];
+  logic [AXI_ADDR_W-1:0] pick_addr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NQ; q++) desc_addr_q[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic [5:0] mask;
+        logic [5:0] slot;
+        mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
+        slot = sq_cons_q[q][5:0] & mask;
+        if (pick && (grant_queue == QW'(q))) begin
+          desc_addr_q[q] <= (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
+        end else begin
+          desc_addr_q[q] <= qctl.sq_base[q][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot);
+        end
+      end
+    end
+  end
+
+  assign pick_addr = {desc_addr_q[grant_queue], 5'd0};
+
+  // ===========================================================================
   // Descriptor fetch and capture
   // ===========================================================================
   logic       cap_fire;
   logic [JW-1:0] cap_entry;
+  logic       fetch_err_valid;
+  err_entry_t fetch_err_entry;
   job_t       cap_job;
   status_e    cap_status;
 
@@ -160,9 +199,12 @@ module mrn_sched
     .pick_queue_i  (grant_queue),
     .pick_idx_i    (sq_cons_q[grant_queue]),
     .pick_entry_i  (free_entry),
+    .pick_abort_i  (aborting_q[grant_queue]),
     .take_o        (fetch_take),
     .room_o        (fetch_room),
-    .sq_base_i     (qctl.sq_base),
+    .group_open_o  (group_open),
+    .group_queue_o (group_queue),
+    .pick_addr_i   (pick_addr),
     .ring_log2_i   (qctl.ring_log2),
     .req_valid_o   (desc_rd.req_valid),
     .req_ready_i   (desc_rd.req_ready),
@@ -183,8 +225,8 @@ module mrn_sched
     .cap_job_o     (cap_job),
     .cap_status_o  (cap_status),
     .cap_pause_o   (cap_pause),
-    .err_valid_o   (err.valid),
-    .err_entry_o   (err.entry)
+    .err_valid_o   (fetch_err_valid),
+    .err_entry_o   (fetch_err_entry)
   );
 
   assign qctl.cap_queue = cap_queue;
@@ -202,6 +244,8 @@ module mrn_sched
   logic [QW-1:0]       ent_queue [JE];
   cpl_rec_t            ent_rec   [JE];
   logic [GRP_W-1:0]    ent_group [JE];
+  logic                bad_log;
+  logic [JW-1:0]       bad_log_entry;
 
   mrn_sched_table #(
     .NQ (NQ),
@@ -226,6 +270,7 @@ module mrn_sched
     .eng_offline_i     (qctl.eng_offline),
     .rel_valid_i       (rel_valid),
     .rel_buf_i         (rel_buf),
+    .rel_recall_i      (rel_recall),
     .resv_o            (resv),
     .acq_valid_o       (lock.acq_valid),
     .acq_job_id_o      (lock.acq_job_id),
@@ -243,6 +288,10 @@ module mrn_sched
     .rel_last_o        (lock.rel_last),
     .rel_first_o       (lock.rel_first),
     .rel_valid_after_i (lock.rel_valid_after),
+    .inv_valid_o       (lock.inv_valid),
+    .inv_buf_o         (lock.inv_buf),
+    .bad_log_o         (bad_log),
+    .bad_log_entry_o   (bad_log_entry),
     .abort_mark_i      (qctl.cmd_abort),
     .enc_valid_i       (rpt_enc.valid),
     .enc_id_i          (rpt_enc.job_id),
@@ -271,6 +320,47 @@ module mrn_sched
     .dec_pend_o        (dec_pend),
     .enc_pend_o        (enc_pend)
   );
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+  // A rule 8 entry waits in a register while the fetch logs in the same
+  // cycle. Refusals come at most one every three cycles and fetch entries at
+  // most one every two, so the register is always free again in time.
+  logic                  rule8_valid_q;
+  err_entry_t            rule8_entry_q;
+  logic [QW-1:0]         rule8_queue;
+  logic [5:0]            rule8_slot;
+  logic [AXI_ADDR_W-1:0] rule8_addr;
+
+  assign rule8_queue = ent_queue[bad_log_entry];
+  assign rule8_slot  = ent_rec[bad_log_entry].ring_idx[5:0] &
+                       6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
+  assign rule8_addr  = {qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(rule8_slot),
+                        5'd0};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rule8_valid_q <= 1'b0;
+    end else if (bad_log) begin
+      rule8_valid_q <= 1'b1;
+    end else if (!fetch_err_valid) begin
+      rule8_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bad_log) begin
+      rule8_entry_q       <= '0;
+      rule8_entry_q.code  <= ERR_BAD_DESC;
+      rule8_entry_q.queue[QW-1:0] <= rule8_queue;
+      rule8_entry_q.info  <= ent_rec[bad_log_entry].tag;
+      rule8_entry_q.addr  <= rule8_addr;
+    end
+  end
+
+  assign err.valid = fetch_err_valid || rule8_valid_q;
+  assign err.entry = fetch_err_valid ? fetch_err_entry : rule8_entry_q;
 
   // ===========================================================================
   // Retire point

@@ -31,6 +31,8 @@ module mrn_sched_chk
   input  logic [NUM_ENGINES-1:0] eng_offline,
   input  logic [NUM_ENGINES-1:0] rel_valid,
   input  logic [NUM_ENGINES-1:0] rel_buf,
+  input  logic [NUM_ENGINES-1:0] rel_recall,
+  input  logic [NUM_ENGINES-1:0] eng_busy,
 
   // reports
   input  logic                  enc_valid,
@@ -58,7 +60,13 @@ module mrn_sched_chk
   input  logic                  acq_done,
   input  logic                  acq_granted,
   input  logic                  lock_rel,
-  input  logic [CBUF_W-1:0]     lock_rel_buf
+  input  logic [CBUF_W-1:0]     lock_rel_buf,
+  input  logic                  lock_inv,
+
+  // error log
+  input  logic                  bad_log,
+  input  logic                  rule8_valid,
+  input  logic                  fetch_err_valid
 );
 
   localparam int unsigned NQ = NUM_QUEUES;
@@ -75,7 +83,14 @@ module mrn_sched_chk
 
   logic [RIDX_W-1:0]     issue_next  [NQ];
   logic [RIDX_W-1:0]     retire_next [NQ];
-  logic [NQ-1:0]         rec_busy;
+  logic [RIDX_W-1:0]     send_next   [NQ];
+  logic [RIDX_W-1:0]     done_next   [NQ];
+  logic [RIDX_W-1:0]     sent_idx    [JE];
+  logic [JE:0]           rec_flight  [NQ];
+  logic [NQ-1:0]         failed;
+  logic [RIDX_W-1:0]     rec_dist;
+  logic [RIDX_W-1:0]     rec_span;
+  logic [RIDX_W-1:0]     fail_idx    [NQ];
   logic [JE-1:0]         sent;
   logic [QID_W-1:0]      sent_queue  [JE];
   logic [JE-1:0]         main_pend;
@@ -94,6 +109,9 @@ module mrn_sched_chk
   logic [CBUF_W-1:0]     acq_buf_q;
   logic [NUM_QUEUES-1:0] aborting_prev;
   logic [JOB_ID_W-1:0]   acq_id_q;
+  logic [JOB_ID_W-1:0]   buf_job     [NE][2];
+  logic [JE-1:0]         recalled;
+  logic                  beat_odd;
 
   assign job_fire  = job_valid && job_ready;
   assign cpl_fire  = cpl_valid && cpl_ready;
@@ -107,13 +125,17 @@ module mrn_sched_chk
     req_valid && !req_ready |=> req_valid && $stable(req_addr) && $stable(req_len));
 
   a_req_len : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid |-> req_len == 16'(DESC_BYTES));
+    req_valid |-> (req_len != '0) && (req_len % 16'(DESC_BYTES) == '0) &&
+                  (req_len <= 16'(4 * DESC_BYTES)));
 
   // Reset may end on a clock edge, so the sampled reset gates the check.
   a_dat_ready : assert property (@(posedge clk_i) rst_ni |-> dat_ready);
 
   a_capture_now : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cap_valid == (dat_valid && dat_last));
+    cap_valid == (dat_valid && beat_odd));
+
+  a_desc_whole : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_valid && dat_last |-> beat_odd);
 
   a_job_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid && !job_ready |=> job_valid && $stable(job));
@@ -142,8 +164,10 @@ module mrn_sched_chk
   a_disp_window : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_fire |-> dist_new < span);
 
+  // A recalled job is dispatched again behind younger jobs of its queue.
   a_disp_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_fire && disp_seen[job.queue] && (dist_last < span) |-> dist_new > dist_last);
+    job_fire && !recalled[job.job_id] && disp_seen[job.queue] && (dist_last < span) |->
+      dist_new > dist_last);
 
   for (genvar e = 0; e < NE; e++) begin : g_eng
     a_rel_reserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -151,6 +175,19 @@ module mrn_sched_chk
 
     a_eng_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
       eng_valid[e] |-> main_pend[eng_id[e]]);
+
+    // A recall comes only from an offline engine, for a job whose engine
+    // report is still owed and whose rate-recovery report has arrived, so
+    // no report of the recalled run can reach the job after it waits again.
+    a_recall_offline : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid[e] && rel_recall[e] |-> eng_offline[e] || offline_q[e]);
+
+    a_recall_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid[e] && rel_recall[e] |->
+        main_pend[buf_job[e][rel_buf[e]]] && !rrec_pend[buf_job[e][rel_buf[e]]]);
+
+    a_recall_not_busy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid[e] && rel_recall[e] |-> !eng_busy[e]);
   end
 
   // ===========================================================================
@@ -166,14 +203,32 @@ module mrn_sched_chk
   // ===========================================================================
   // Retirement, once and in index order per queue
   // ===========================================================================
+  // Several records of a queue may be in flight. A failed write rewinds the
+  // queue to that record, which is sent again only after all the others
+  // have their results.
   a_rec_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> cpl_rec.ring_idx == retire_next[rec_queue]);
+    cpl_fire && !failed[rec_queue] |-> cpl_rec.ring_idx == send_next[rec_queue]);
+
+  assign rec_dist  = cpl_rec.ring_idx - retire_next[rec_queue];
+  assign rec_span  = issue_next[rec_queue] - retire_next[rec_queue];
 
   a_rec_accepted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> retire_next[rec_queue] != issue_next[rec_queue]);
+    cpl_fire |-> rec_dist < rec_span);
 
-  a_rec_one_per_queue : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> !rec_busy[rec_queue] && !sent[cpl_job_id]);
+  a_rec_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire |-> !sent[cpl_job_id]);
+
+  a_rec_resend_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire && failed[rec_queue] && (cpl_rec.ring_idx == fail_idx[rec_queue]) |->
+      rec_flight[rec_queue] == '0);
+
+  // results of a queue come in order, and every record in flight behind a
+  // failed one fails too
+  a_done_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_done |-> sent_idx[cpl_done_id] == done_next[sent_queue[cpl_done_id]]);
+
+  a_done_after_fail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_done && failed[sent_queue[cpl_done_id]] |-> cpl_done_err);
 
   a_rec_after_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_fire |-> !main_pend[cpl_job_id] && !rrec_pend[cpl_job_id]);
@@ -203,6 +258,15 @@ module mrn_sched_chk
   a_rel_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     lock_rel |-> held[lock_rel_buf]);
 
+  a_inv_not_rel : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lock_inv && lock_rel));
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+  a_rule8_log_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bad_log |-> !(rule8_valid && fetch_err_valid));
+
   a_disp_locked : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_fire && op_is_decode(job.op) && job.ctx.comb_en |->
       held[job.comb_buf] && (owner[job.comb_buf] == job.job_id));
@@ -212,7 +276,7 @@ module mrn_sched_chk
   // ===========================================================================
   // A capture that is asked for while another queue commits and is not served
   // counts as a stall. The count must stay within the isolation target.
-  assign commit_stall = dat_valid && dat_last && !cap_valid &&
+  assign commit_stall = dat_valid && beat_odd && !cap_valid &&
                         ((cmd_commit & ~(NQ'(1'b1) << cap_queue)) != '0);
 
   a_commit_stall : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -225,8 +289,10 @@ module mrn_sched_chk
     if (!rst_ni) begin
       held          <= '0;
       aborting_prev <= '0;
+      beat_odd      <= 1'b0;
     end else begin
       aborting_prev <= q_aborting;
+      if (dat_valid && dat_ready) beat_odd <= !beat_odd && !dat_last;
       if (acq_done && acq_granted) held[acq_buf_q] <= 1'b1;
       if (lock_rel) held[lock_rel_buf] <= 1'b0;
     end
@@ -242,11 +308,12 @@ module mrn_sched_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rec_busy    <= '0;
+      failed      <= '0;
       sent        <= '0;
       main_pend   <= '0;
       rrec_pend   <= '0;
       dispatched  <= '0;
+      recalled    <= '0;
       disp_seen   <= '0;
       stall_count <= '0;
       job_taken_q <= 1'b1;
@@ -254,6 +321,9 @@ module mrn_sched_chk
       for (int unsigned q = 0; q < NQ; q++) begin
         issue_next[q]  <= '0;
         retire_next[q] <= '0;
+        send_next[q]   <= '0;
+        done_next[q]   <= '0;
+        rec_flight[q]  <= '0;
         disp_last[q]   <= '0;
       end
       for (int unsigned e = 0; e < NE; e++) resv[e] <= 2'b00;
@@ -265,6 +335,8 @@ module mrn_sched_chk
         if (ring_clear[q]) begin
           issue_next[q]  <= '0;
           retire_next[q] <= '0;
+          send_next[q]   <= '0;
+          done_next[q]   <= '0;
           disp_seen[q]   <= 1'b0;
         end else begin
           issue_next[q] <= sq_cons[q];
@@ -276,6 +348,7 @@ module mrn_sched_chk
       offline_q   <= eng_offline;
       if (job_fire) begin
         dispatched[job.job_id] <= 1'b1;
+        if (op_is_decode(job.op)) buf_job[job.engine][job.ibuf] <= job.job_id;
         main_pend[job.job_id]  <= 1'b1;
         rrec_pend[job.job_id]  <= op_is_decode(job.op) && job.ctx.comb_en;
         disp_seen[job.queue]   <= 1'b1;
@@ -284,22 +357,43 @@ module mrn_sched_chk
       end
       for (int unsigned e = 0; e < NE; e++) begin
         if (rel_valid[e]) resv[e][rel_buf[e]] <= 1'b0;
+        if (rel_valid[e] && rel_recall[e]) begin
+          dispatched[buf_job[e][rel_buf[e]]] <= 1'b0;
+          main_pend[buf_job[e][rel_buf[e]]]  <= 1'b0;
+          recalled[buf_job[e][rel_buf[e]]]   <= 1'b1;
+        end
         if (eng_valid[e]) main_pend[eng_id[e]] <= 1'b0;
       end
       if (enc_valid) main_pend[enc_id] <= 1'b0;
       if (rrec_valid) rrec_pend[rrec_id] <= 1'b0;
 
       // records
+      for (int unsigned q = 0; q < NQ; q++) begin
+        rec_flight[q] <= rec_flight[q]
+                       + (JE + 1)'(cpl_fire && (rec_queue == QID_W'(q)))
+                       - (JE + 1)'(cpl_done && (sent_queue[cpl_done_id] == QID_W'(q)));
+      end
       if (cpl_fire) begin
-        rec_busy[rec_queue]    <= 1'b1;
         sent[cpl_job_id]       <= 1'b1;
         sent_queue[cpl_job_id] <= rec_queue;
+        sent_idx[cpl_job_id]   <= cpl_rec.ring_idx;
+        send_next[rec_queue]   <= cpl_rec.ring_idx + 1'b1;
+        if (failed[rec_queue] && (cpl_rec.ring_idx == fail_idx[rec_queue])) begin
+          failed[rec_queue]    <= 1'b0;
+          done_next[rec_queue] <= cpl_rec.ring_idx;
+        end
       end
       if (cpl_done) begin
-        rec_busy[sent_queue[cpl_done_id]] <= 1'b0;
-        sent[cpl_done_id]                 <= 1'b0;
+        sent[cpl_done_id] <= 1'b0;
+        done_next[sent_queue[cpl_done_id]] <= sent_idx[cpl_done_id] + 1'b1;
+        if (cpl_done_err && !failed[sent_queue[cpl_done_id]]) begin
+          failed[sent_queue[cpl_done_id]]    <= 1'b1;
+          fail_idx[sent_queue[cpl_done_id]]  <= sent_idx[cpl_done_id];
+          send_next[sent_queue[cpl_done_id]] <= sent_idx[cpl_done_id];
+        end
         if (!cpl_done_err) begin
           dispatched[cpl_done_id] <= 1'b0;
+          recalled[cpl_done_id]   <= 1'b0;
           retire_next[sent_queue[cpl_done_id]] <= retire_next[sent_queue[cpl_done_id]] + 1'b1;
         end
       end
@@ -329,6 +423,8 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .eng_offline  (qctl.eng_offline),
   .rel_valid    (rel_valid),
   .rel_buf      (rel_buf),
+  .rel_recall   (rel_recall),
+  .eng_busy     (eng_busy),
   .enc_valid    (rpt_enc.valid),
   .enc_id       (rpt_enc.job_id),
   .rrec_valid   (rpt_rrec.valid),
@@ -350,5 +446,9 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .acq_done     (lock.acq_done),
   .acq_granted  (lock.acq_granted),
   .lock_rel     (lock.rel_valid),
-  .lock_rel_buf (lock.rel_buf)
+  .lock_rel_buf (lock.rel_buf),
+  .lock_inv     (lock.inv_valid),
+  .bad_log         (bad_log),
+  .rule8_valid     (rule8_valid_q),
+  .fetch_err_valid (fetch_err_valid)
 );

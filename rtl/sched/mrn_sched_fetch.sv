@@ -8,7 +8,8 @@ module mrn_sched_fetch
   import mrn_pkg::*;
 #(
   parameter int unsigned NQ          = NUM_QUEUES,
-  parameter int unsigned FETCH_DEPTH = 8,
+  parameter int unsigned FETCH_DEPTH = 16,
+  parameter int unsigned GROUP_MAX   = 4,
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
   localparam int unsigned CNT_W = $clog2(FETCH_DEPTH + 1)
 ) (
@@ -20,11 +21,14 @@ module mrn_sched_fetch
   input  logic [QW-1:0]         pick_queue_i,
   input  logic [RIDX_W-1:0]     pick_idx_i,
   input  logic [JOB_ID_W-1:0]   pick_entry_i,
+  input  logic                  pick_abort_i,
+  input  logic [AXI_ADDR_W-1:0] pick_addr_i,
   output logic                  take_o,
   output logic                  room_o,
+  output logic                  group_open_o,
+  output logic [QW-1:0]         group_queue_o,
 
   // rings
-  input  logic [AXI_ADDR_W-1:0] sq_base_i   [NQ],
   input  logic [2:0]            ring_log2_i [NQ],
 
   // descriptor read channel
@@ -59,6 +63,7 @@ module mrn_sched_fetch
 
   localparam int unsigned SLOT_W   = 6;
   localparam int unsigned PEND_W   = QW + JOB_ID_W + RIDX_W + AXI_ADDR_W;
+  localparam int unsigned GROUP_W  = $clog2(GROUP_MAX + 1);
 
   typedef struct packed {
     logic [QW-1:0]         qid;
@@ -70,8 +75,13 @@ module mrn_sched_fetch
   logic                  req_valid_q;
   logic [SLOT_W-1:0]     slot_mask;
   logic [SLOT_W-1:0]     slot;
-  logic [AXI_ADDR_W-1:0] pick_addr;
   logic [AXI_ADDR_W-1:0] req_addr_q;
+  logic [GROUP_W-1:0]    req_count_q;
+  logic                  group_q;
+  logic [QW-1:0]         group_queue_q;
+  logic                  group_full;
+  logic                  ring_end;
+  logic                  beat_odd_q;
 
   pend_t                 pend_in;
   pend_t                 head;
@@ -98,24 +108,47 @@ module mrn_sched_fetch
   // ===========================================================================
   // Request register
   // ===========================================================================
-  // The address is formed at pick time, so SQ_BASE may not change under a
-  // request that is already waiting for the read channel.
   assign slot_mask = SLOT_W'(~(~7'd0 << ring_log2_i[pick_queue_i]));
   assign slot      = pick_idx_i[SLOT_W-1:0] & slot_mask;
-  assign pick_addr = {sq_base_i[pick_queue_i][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot), 5'd0};
 
-  assign take_o      = !req_valid_q || req_ready_i;
-  assign req_valid_o = req_valid_q;
-  assign req_addr_o  = req_addr_q;
-  assign req_len_o   = 16'(DESC_BYTES);
+  // Abort reads of one queue are gathered into one request of up to
+  // GROUP_MAX descriptors. The group stays open while the queue is picked
+  // again in the next cycle, and closes at the end of the ring or when full.
+  assign ring_end   = (slot == slot_mask);
+  assign group_full = group_q ? (32'(req_count_q) + 2 > GROUP_MAX) : (GROUP_MAX < 2);
+
+  assign take_o        = !req_valid_q || req_ready_i;
+  assign req_valid_o   = req_valid_q;
+  assign req_addr_o    = req_addr_q;
+  assign req_len_o     = 16'(32'(req_count_q) * DESC_BYTES);
+  assign group_open_o  = group_q;
+  assign group_queue_o = group_queue_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_addr_q  <= '0;
+      req_valid_q   <= 1'b0;
+      req_addr_q    <= '0;
+      req_count_q   <= '0;
+      group_q       <= 1'b0;
+      group_queue_q <= '0;
     end else if (pick_valid_i) begin
+      if (group_q) begin
+        req_count_q <= req_count_q + 1'b1;
+      end else begin
+        req_addr_q    <= pick_addr_i;
+        req_count_q   <= GROUP_W'(1);
+        group_queue_q <= pick_queue_i;
+      end
+      if (pick_abort_i && !group_full && !ring_end) begin
+        group_q     <= 1'b1;
+        req_valid_q <= 1'b0;
+      end else begin
+        group_q     <= 1'b0;
+        req_valid_q <= 1'b1;
+      end
+    end else if (group_q) begin
+      group_q     <= 1'b0;
       req_valid_q <= 1'b1;
-      req_addr_q  <= pick_addr;
     end else if (req_ready_i) begin
       req_valid_q <= 1'b0;
     end
@@ -124,7 +157,7 @@ module mrn_sched_fetch
   // ===========================================================================
   // Reads in flight, in request order
   // ===========================================================================
-  assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr};
+  assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr_i};
   assign room_o  = fifo_ready;
 
   // the read channel returns only what was asked for
@@ -149,18 +182,22 @@ module mrn_sched_fetch
   // ===========================================================================
   // Descriptor beats
   // ===========================================================================
-  assign last_beat = dat_valid_i && dat_last_i;
+  // Every descriptor is two beats, also inside a grouped read, so its second
+  // beat ends it.
+  assign last_beat = dat_valid_i && beat_odd_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       beat_err_q <= 1'b0;
+      beat_odd_q <= 1'b0;
     end else if (dat_valid_i) begin
-      beat_err_q <= dat_last_i ? 1'b0 : (beat_err_q || dat_err_i);
+      beat_err_q <= beat_odd_q ? 1'b0 : (beat_err_q || dat_err_i);
+      beat_odd_q <= !beat_odd_q && !dat_last_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dat_valid_i && !dat_last_i) low_beat_q <= dat_data_i;
+    if (dat_valid_i && !beat_odd_q) low_beat_q <= dat_data_i;
   end
 
   assign desc     = desc_t'({dat_data_i, low_beat_q});
@@ -202,10 +239,11 @@ module mrn_sched_fetch
     cap_job_o.e_len      = desc.e_len;
     cap_job_o.in_addr    = desc.in_addr;
     cap_job_o.out_addr   = desc.out_addr;
-    cap_job_o.comb_first = desc.comb_first;
+    cap_job_o.comb_first = desc.comb_first && !read_err;
     cap_job_o.comb_last  = desc.comb_last;
     cap_job_o.comb_buf   = desc.comb_buf;
     cap_job_o.ctx        = cap_ctx_i;
+    cap_job_o.ctx.comb_en = cap_ctx_i.comb_en && !read_err;
     cap_job_o.gen        = cap_gen_i;
   end
 

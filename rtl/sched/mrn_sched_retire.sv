@@ -48,10 +48,13 @@ module mrn_sched_retire
   output logic [CNT_W-1:0] inflight_o  [NQ]
 );
 
-  logic [JW-1:0]    head_q  [NQ];
-  logic [JW-1:0]    tail_q  [NQ];
-  logic [CNT_W-1:0] count_q [NQ];
-  logic [JW-1:0]    next_q  [JE];
+  logic [JW-1:0]    head_q   [NQ];
+  logic [JW-1:0]    tail_q   [NQ];
+  logic [JW-1:0]    send_q   [NQ];
+  logic [CNT_W-1:0] count_q  [NQ];
+  logic [CNT_W-1:0] unsent_q [NQ];
+  logic [CNT_W-1:0] flight_q [NQ];
+  logic [JW-1:0]    next_q   [JE];
 
   logic [NQ-1:0]    cand;
   logic [QW-1:0]    rr_ptr_q;
@@ -65,6 +68,7 @@ module mrn_sched_retire
   logic [QW-1:0]    done_queue;
   logic             free_fire;
   logic             refill;
+  logic             send_refill;
 
   // ---------------------------------------------------------------------------
   // Round-robin pick, first set bit at or above ptr
@@ -94,16 +98,23 @@ module mrn_sched_retire
   // ===========================================================================
   // Record choice
   // ===========================================================================
+  // Records of a queue leave back to back, each as soon as it is DONE, with
+  // no wait for the write result of the one before. After a failed write the
+  // queue starts again from its oldest record, which is sent only once every
+  // record of the queue still in flight has its result, because mrn_cpl
+  // fails all of those.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      cand[q] = (count_q[q] != '0) && ready_vec_i[head_q[q]] && !cpl_stopped_i[q];
+      cand[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] && !cpl_stopped_i[q] &&
+                !(done_err_o && (done_queue == QW'(q))) &&
+                ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
     end
   end
 
   assign pick_queue   = rr_pick(cand, rr_ptr_q);
   assign take         = !rec_valid_q || cpl_ready_i;
   assign send_o       = take && (cand != '0);
-  assign send_entry_o = head_q[pick_queue];
+  assign send_entry_o = send_q[pick_queue];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -137,9 +148,22 @@ module mrn_sched_retire
   assign done_entry_o = cpl_done_id_i;
   assign free_fire    = done_ok_o;
 
+  // Only the first failure stops the queue. The records that were in flight
+  // behind it fail as well and must not stop it again after a resume.
+  logic [NQ-1:0] failed_q;
+
   always_comb begin
     stop_o = '0;
-    if (done_err_o) stop_o[done_queue] = 1'b1;
+    if (done_err_o && !failed_q[done_queue]) stop_o[done_queue] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      if (send_o) failed_q[pick_queue] <= 1'b0;
+      if (done_err_o) failed_q[done_queue] <= 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -151,22 +175,46 @@ module mrn_sched_retire
                   (free_fire && (done_queue == alloc_queue_i) &&
                    (count_q[alloc_queue_i] == CNT_W'(1'b1))));
 
+  // An allocation that finds no unsent record, or the last one leaving in
+  // this cycle, becomes the next record to send.
+  assign send_refill = alloc_i && ((unsent_q[alloc_queue_i] == '0) ||
+                       (send_o && (pick_queue == alloc_queue_i) &&
+                        (unsent_q[alloc_queue_i] == CNT_W'(1'b1))));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        head_q[q]  <= '0;
-        tail_q[q]  <= '0;
-        count_q[q] <= '0;
+        head_q[q]   <= '0;
+        tail_q[q]   <= '0;
+        send_q[q]   <= '0;
+        count_q[q]  <= '0;
+        unsent_q[q] <= '0;
+        flight_q[q] <= '0;
       end
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         count_q[q] <= count_q[q]
                     + CNT_W'(alloc_i && (alloc_queue_i == QW'(q)))
                     - CNT_W'(free_fire && (done_queue == QW'(q)));
+        flight_q[q] <= flight_q[q]
+                     + CNT_W'(send_o && (pick_queue == QW'(q)))
+                     - CNT_W'(cpl_done_i && (done_queue == QW'(q)));
         if (free_fire && (done_queue == QW'(q))) head_q[q] <= next_q[head_q[q]];
         if (alloc_i && (alloc_queue_i == QW'(q))) begin
           tail_q[q] <= alloc_entry_i;
           if (refill) head_q[q] <= alloc_entry_i;
+        end
+
+        // send order, rewound to the oldest record by a failed write
+        if (done_err_o && (done_queue == QW'(q))) begin
+          send_q[q]   <= head_q[q];
+          unsent_q[q] <= count_q[q] + CNT_W'(alloc_i && (alloc_queue_i == QW'(q)));
+        end else begin
+          unsent_q[q] <= unsent_q[q]
+                       + CNT_W'(alloc_i && (alloc_queue_i == QW'(q)))
+                       - CNT_W'(send_o && (pick_queue == QW'(q)));
+          if (send_o && (pick_queue == QW'(q))) send_q[q] <= next_q[send_q[q]];
+          if (alloc_i && (alloc_queue_i == QW'(q)) && send_refill) send_q[q] <= alloc_entry_i;
         end
       end
     end

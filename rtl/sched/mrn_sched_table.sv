@@ -41,6 +41,7 @@ module mrn_sched_table
   input  logic [NE-1:0]       eng_offline_i,
   input  logic [NE-1:0]       rel_valid_i,
   input  logic [NE-1:0]       rel_buf_i,
+  input  logic [NE-1:0]       rel_recall_i,
   output logic [1:0]          resv_o [NE],
 
   // combining locks
@@ -60,6 +61,10 @@ module mrn_sched_table
   output logic                rel_last_o,
   output logic                rel_first_o,
   input  logic                rel_valid_after_i,
+  output logic                inv_valid_o,
+  output logic [CBUF_W-1:0]   inv_buf_o,
+  output logic                bad_log_o,
+  output logic [JW-1:0]       bad_log_entry_o,
 
   // abort
   input  logic [NQ-1:0]       abort_mark_i,
@@ -111,6 +116,7 @@ module mrn_sched_table
   // ---------------------------------------------------------------------------
   ent_state_e          state_q     [JE];
   logic [QW-1:0]       queue_q     [JE];
+  logic [JW-1:0]       buf_entry_q [NE][2];
   logic [RIDX_W-1:0]   ring_idx_q  [JE];
   logic [TAG_W-1:0]    tag_q       [JE];
   logic [GEN_W-1:0]    gen_q       [JE];
@@ -130,6 +136,7 @@ module mrn_sched_table
   logic                clast_q     [JE];
   logic [JE-1:0]       locked_q;
   logic [JE-1:0]       cvalid_q;
+  logic [JE-1:0]       cfinal_q;
   logic [JE-1:0]       sent_q;
 
   logic [1:0]          resv_q      [NE];
@@ -163,19 +170,38 @@ module mrn_sched_table
   // ===========================================================================
   // Free entry
   // ===========================================================================
+  // The next free entry is chosen a cycle ahead from the entries free after
+  // this cycle, so the fetch pick does not wait for the entry states.
   logic [JE-1:0] free_vec;
+  logic [JE-1:0] free_next;
+  logic          free_valid_q;
+  logic [JW-1:0] free_entry_q;
+  logic [JW-1:0] free_next_entry;
 
   always_comb begin
-    free_entry_o = '0;
     for (int unsigned i = 0; i < JE; i++) begin
-      free_vec[i] = (state_q[i] == E_FREE);
+      free_vec[i]  = (state_q[i] == E_FREE);
+      free_next[i] = (free_vec[i] && !(alloc_i && (free_entry_q == JW'(i)))) ||
+                     ((state_q[i] == E_SENT) && done_ok_i && (done_entry_i == JW'(i)));
     end
+    free_next_entry = '0;
     for (int unsigned i = JE; i > 0; i--) begin
-      if (free_vec[i-1]) free_entry_o = JW'(i - 1);
+      if (free_next[i-1]) free_next_entry = JW'(i - 1);
     end
   end
 
-  assign free_valid_o = (free_vec != '0);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_entry_q <= '0;
+    end else begin
+      free_valid_q <= (free_next != '0);
+      free_entry_q <= free_next_entry;
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_entry_o = free_entry_q;
 
   // ===========================================================================
   // Dispatch choice
@@ -351,23 +377,50 @@ module mrn_sched_table
   assign rel_last_o  = clast_q[send_entry_i];
   assign rel_first_o = cfirst_q[send_entry_i];
 
+  // An aborted COMB_FIRST job that never held its lock still ends the old
+  // sequence. The lock table clears contents-valid at once, or at the owner's
+  // release when the buffer is owned.
+  assign inv_valid_o = send_i && !sent_q[send_entry_i] && !locked_q[send_entry_i] &&
+                       comb_need[send_entry_i] && cfirst_q[send_entry_i] &&
+                       aborted[send_entry_i];
+  assign inv_buf_o   = cbuf_q[send_entry_i];
+
+  // A rule 8 refusal is logged, and its record shows the buffer valid as the
+  // check found it.
+  assign bad_log_o       = lock_bad;
+  assign bad_log_entry_o = acq_entry_q;
+
+  // COMB_VALID is fixed at the first hand-off, or at a rule 8 refusal, and
+  // kept for a record sent again after a failed write. A job that releases
+  // nothing takes the buffer's contents-valid as the lock table shows it
+  // then, and an aborted COMB_FIRST job takes 0.
+  logic send_cvalid;
+
+  assign send_cvalid = !inv_valid_o && rel_valid_after_i;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       locked_q <= '0;
       cvalid_q <= '0;
+      cfinal_q <= '0;
       sent_q   <= '0;
     end else begin
       if (alloc_i) begin
         locked_q[free_entry_o] <= 1'b0;
-        cvalid_q[free_entry_o] <= 1'b0;
+        cfinal_q[free_entry_o] <= 1'b0;
         sent_q[free_entry_o]   <= 1'b0;
       end
       if (lock_grant) locked_q[acq_entry_q] <= 1'b1;
+      if (lock_bad) begin
+        cvalid_q[acq_entry_q] <= 1'b1;
+        cfinal_q[acq_entry_q] <= 1'b1;
+      end
       if (send_i) begin
-        sent_q[send_entry_i] <= 1'b1;
-        if (locked_q[send_entry_i]) begin
-          locked_q[send_entry_i] <= 1'b0;
-          cvalid_q[send_entry_i] <= rel_valid_after_i;
+        sent_q[send_entry_i]   <= 1'b1;
+        locked_q[send_entry_i] <= 1'b0;
+        if (!cfinal_q[send_entry_i]) begin
+          cvalid_q[send_entry_i] <= send_cvalid;
+          cfinal_q[send_entry_i] <= 1'b1;
         end
       end
     end
@@ -434,6 +487,42 @@ module mrn_sched_table
   assign resv_o = resv_q;
 
   // ===========================================================================
+  // Recall from an offline engine
+  // ===========================================================================
+  // The engine names a recalled job by its input buffer. The job keeps its
+  // entry, age, generation and lock, and waits again.
+  logic [JE-1:0]     recall_hit;
+  logic [NE-1:0]     recall_fire;
+  logic [PEND_W-1:0] recall_queue_count [NQ];
+  logic [PEND_W-1:0] recall_dec_count;
+  logic [PEND_W-1:0] recall_enc_count;
+
+  always_comb begin
+    recall_hit       = '0;
+    recall_dec_count = '0;
+    recall_enc_count = '0;
+    for (int unsigned q = 0; q < NQ; q++) recall_queue_count[q] = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      recall_fire[e] = rel_valid_i[e] && rel_recall_i[e];
+      if (recall_fire[e]) begin
+        recall_hit[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
+        recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] =
+          recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] + 1'b1;
+        if (cnt_dec_q[buf_entry_q[e][rel_buf_i[e]]]) recall_dec_count = recall_dec_count + 1'b1;
+        else recall_enc_count = recall_enc_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e)) begin
+        buf_entry_q[e][pick_ibuf] <= disp_entry;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Report merge
   // ===========================================================================
   logic                main_hit    [JE];
@@ -497,7 +586,12 @@ module mrn_sched_table
           E_RUN: begin
             if (main_hit[i]) need_main_q[i] <= 1'b0;
             if (rrec_hit[i]) need_rrec_q[i] <= 1'b0;
-            if (!(need_main_q[i] && !main_hit[i]) && !(need_rrec_q[i] && !rrec_hit[i])) begin
+            if (recall_hit[i]) begin
+              state_q[i]     <= E_WAIT;
+              need_main_q[i] <= 1'b0;
+              need_rrec_q[i] <= 1'b0;
+            end else if (!(need_main_q[i] && !main_hit[i]) &&
+                         !(need_rrec_q[i] && !rrec_hit[i])) begin
               state_q[i] <= E_DONE;
             end
           end
@@ -545,6 +639,9 @@ module mrn_sched_table
       end
       if (lock_bad && (acq_entry_q == JW'(i))) status_q[i] <= status_merge(status_q[i], ST_BAD_DESC);
 
+      // The recalled run is discarded, a rate-recovery error in it included.
+      if (recall_hit[i] && !aborted[i]) status_q[i] <= ST_OK;
+
       // An abort marks every job of the queue whose record was never handed
       // off, and wins over a capture or report in the same cycle.
       if (abort_mark_i[queue_q[i]] && !sent_q[i] &&
@@ -588,8 +685,8 @@ module mrn_sched_table
   // ===========================================================================
   // Occupancy counters
   // ===========================================================================
-  // A bad capture, a dispatch and a drop can fall in one cycle, and all are
-  // counted.
+  // A bad capture, a dispatch, a drop and the recalls can fall in one cycle,
+  // and all are counted.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NQ; q++) q_pend_q[q] <= '0;
@@ -601,18 +698,21 @@ module mrn_sched_table
                      + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
                      - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
                      - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)))
-                     - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)));
+                     - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
+                     + recall_queue_count[q];
       end
       dec_pend_q <= dec_pend_q
                   + PEND_W'(alloc_i && alloc_dec_i)
                   - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
                   - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i])
-                  - PEND_W'(drop_fire && cnt_dec_q[drop_entry]);
+                  - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
+                  + recall_dec_count;
       enc_pend_q <= enc_pend_q
                   + PEND_W'(alloc_i && !alloc_dec_i)
                   - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
                   - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i])
-                  - PEND_W'(drop_fire && !cnt_dec_q[drop_entry]);
+                  - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
+                  + recall_enc_count;
     end
   end
 
@@ -631,7 +731,7 @@ module mrn_sched_table
       ent_rec_o[i]            = '0;
       ent_rec_o[i].tag        = tag_q[i];
       ent_rec_o[i].status     = status_q[i];
-      ent_rec_o[i].comb_valid = comb_need[i] && (locked_q[i] ? rel_valid_after_i : cvalid_q[i]);
+      ent_rec_o[i].comb_valid = comb_need[i] && (cfinal_q[i] ? cvalid_q[i] : send_cvalid);
       ent_rec_o[i].queue[QW-1:0] = queue_q[i];
       ent_rec_o[i].ring_idx   = ring_idx_q[i];
       ent_rec_o[i].gen        = gen_q[i];

@@ -128,6 +128,7 @@ module tb_csrcpl;
     qctl.q_aborting    = '0;
     qctl.q_cpl_stopped = '0;
     qctl.eng_idle      = '1;
+    qctl.eng_busy      = '0;
     err_sched.valid    = 1'b0;
     err_sched.entry    = '0;
     err_dma.valid      = 1'b0;

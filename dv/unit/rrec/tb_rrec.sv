@@ -877,6 +877,7 @@ module tb_rrec;
     rd.dat_valid   <= 1'b0;
     lock.acq_valid <= 1'b0;
     lock.rel_valid <= 1'b0;
+    lock.inv_valid <= 1'b0;
     comb.inv_valid <= 1'b0;
     ctl.abort_q    <= '0;
     if (!$value$plusargs("jobs=%d", seed_jobs)) seed_jobs = 120;

@@ -54,6 +54,10 @@ package sched_tb_pkg;
     bit          lock_bad;
     bit          lock_released;
     bit          comb_valid;
+    bit          recalled;
+    int          recalls;
+    bit          aborted;
+    bit          inv_due;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -62,6 +66,7 @@ package sched_tb_pkg;
 
     function int final_status();
       int status;
+      if (aborted) return ST_ABORTED;
       if (read_err) return ST_AXI_ERR;
       if (bad) return ST_BAD_DESC;
       if (lock_bad) return ST_BAD_DESC;
@@ -88,6 +93,7 @@ package sched_tb_pkg;
   class unit_job;
     job_t job;
     int   ready_at;
+    bit   started;
   endclass
 
   // ===========================================================================
@@ -139,7 +145,33 @@ package sched_tb_pkg;
     bit          hold_armed  [NQ];
     int          hold_delay  [NQ];
     int          offline_until;
-    bit          rec_busy    [NQ];
+    int          send_next   [NQ];
+    int          rec_flight  [NQ];
+    bit          cpl_failed  [NQ];
+    int          cpl_fail_idx [NQ];
+    int          recall_wait [NQ];
+    int          recall_class [2];
+    int          recall_count;
+
+    // abort phase
+    int          abort_q;
+    ctx_t        abort_ctx;
+    int          abort_at;
+    bit          abort_cmd   [NQ];
+    bit          abort_seen;
+    bit          abort_live;
+    bit          abort_ended;
+    bit          abort_first_rec;
+    int          abort_groups;
+    int          abort_group_max;
+    int          abort_records;
+    int          abort_start;
+    int          abort_settle;
+    int          inv_expected;
+    int          inv_seen;
+    bit          lk_inv_pend [NUM_COMB_BUFS];
+    bit          s_aborting  [NQ];
+    int          busy_mismatch;
     int          last_cons   [NQ];
     bit          prev_dec    [NQ];
     int          pend_q      [NQ];
@@ -172,6 +204,7 @@ package sched_tb_pkg;
     logic [31:0]  rd_addr [$];
     int           rd_ready_at [$];
     bit           rd_err [$];
+    bit           rd_last [$];
     int           beat;
     bit           req_ready;
     bit           dat_valid;
@@ -190,6 +223,8 @@ package sched_tb_pkg;
     logic [31:0]  eng_rpt_cycles [NE];
     bit           eng_rel [NE];
     bit           eng_rel_buf [NE];
+    bit           eng_recall [NE];
+    bit           eng_busy [NE];
     bit           resv [NE][2];
     unit_job      enc_fifo [$];
     bit           enc_rpt_valid;
@@ -225,6 +260,7 @@ package sched_tb_pkg;
     int           cpl_done_at [$];
     int           cpl_done_id [$];
     int           cpl_done_q [$];
+    int           cpl_done_idx [$];
     bit           cpl_done;
     int           cpl_done_job;
     bit           cpl_done_err;
@@ -232,6 +268,8 @@ package sched_tb_pkg;
     // sampled DUT outputs
     bit           s_req_valid;
     logic [31:0]  s_req_addr;
+    int           s_req_len;
+    bit           s_eng_busy [NE];
     bit           s_cap_valid;
     int           s_cap_queue;
     bit           s_job_valid;
@@ -260,6 +298,7 @@ package sched_tb_pkg;
       job_taken     = 1'b1;
       churn_on      = 1'b1;
       last_start    = -1;
+      abort_q       = -1;
       age_limit     = 16'(urand(0, 1) ? urand(16, 400) : 0);
       for (int q = 0; q < NQ; q++) begin
         active_ctx[q]           = '0;
@@ -356,12 +395,13 @@ package sched_tb_pkg;
           fetch_next[q]  = 0;
           cap_next[q]    = 0;
           retire_next[q] = 0;
+          send_next[q]   = 0;
           last_cons[q]   = 0;
           foreach (items[q][i]) items[q][i] = null;
           continue;
         end
         if (churn_on && outstanding[q] == 0 && fetch_next[q] == sq_prod[q] && !fw_paused[q] &&
-            !rec_busy[q] && cycle < quiet_until[q] && ($urandom % 50) == 0) begin
+            rec_flight[q] == 0 && cycle < quiet_until[q] && ($urandom % 50) == 0) begin
           ring_clear[q] = 1'b1;
           ring_apply[q] = 1'b1;
           ring_next[q]  = urand(1, 6);
@@ -422,6 +462,7 @@ package sched_tb_pkg;
       end else if (!churn_on) begin
         for (int e = 0; e < NE; e++) eng_offline[e] = 1'b0;
       end
+      abort_firmware();
     endfunction
 
     // =========================================================================
@@ -437,7 +478,7 @@ package sched_tb_pkg;
         logic [255:0] raw;
         raw       = memory.exists(rd_addr[0]) ? memory[rd_addr[0]] : '0;
         dat_valid = 1'b1;
-        dat_last  = (beat == 1);
+        dat_last  = (beat == 1) && rd_last[0];
         dat_data  = beat == 0 ? raw[127:0] : raw[255:128];
         dat_err   = rd_err[0] && (beat == 1 || chance(50));
         if (rd_err[0]) dat_data = 128'($urandom);
@@ -463,25 +504,43 @@ package sched_tb_pkg;
         if (q < 0) begin
           fail($sformatf("read of unknown address %h", s_req_addr));
         end else begin
-          slot = fetch_next[q] % (1 << ring_log2[q]);
+          // Tag reads of an aborting queue may hold up to four descriptors,
+          // in consecutive slots of the ring.
+          int count;
+          int ready_at;
+          count    = s_req_len / DESC_BYTES;
+          ready_at = cycle + urand(2, 40);
+          slot     = fetch_next[q] % (1 << ring_log2[q]);
+          if (s_req_len % DESC_BYTES != 0 || count < 1 || count > 4 ||
+              (count > 1 && !s_aborting[q]) || slot + count > (1 << ring_log2[q])) begin
+            fail($sformatf("queue %0d read of %0d bytes at slot %0d", q, s_req_len, slot));
+            count = 1;
+          end
+          if (count > 1) begin
+            abort_groups++;
+            if (count > abort_group_max) abort_group_max = count;
+          end
           if (s_req_addr != sq_base[q] + 32'(32 * slot)) begin
             fail($sformatf("queue %0d read %h, expected slot %0d", q, s_req_addr, slot));
           end
-          if (items[q][fetch_next[q]] == null || fetch_next[q] == sq_prod[q]) begin
-            fail($sformatf("queue %0d read beyond SQ_PROD", q));
-          end else begin
-            items[q][fetch_next[q]].fetched = 1'b1;
+          for (int k = 0; k < count; k++) begin
+            if (items[q][fetch_next[q]] == null || fetch_next[q] == sq_prod[q]) begin
+              fail($sformatf("queue %0d read beyond SQ_PROD", q));
+            end else begin
+              items[q][fetch_next[q]].fetched = 1'b1;
+            end
+            fetch_next[q] = (fetch_next[q] + 1) % 128;
+            rd_addr.push_back(s_req_addr + 32'(32 * k));
+            rd_ready_at.push_back(ready_at + k);
+            rd_err.push_back(chance(err_rate));
+            rd_last.push_back(k == count - 1);
           end
-          fetch_next[q] = (fetch_next[q] + 1) % 128;
-          rd_addr.push_back(s_req_addr);
-          rd_ready_at.push_back(cycle + urand(2, 40));
-          rd_err.push_back(chance(err_rate));
         end
       end
 
       // last beat: capture in this very cycle
       if (beat_hs) begin
-        if (dat_last) begin
+        if (beat == 1) begin
           int      q;
           int      idx;
           job_item it;
@@ -499,8 +558,14 @@ package sched_tb_pkg;
             it.ctx      = commit_now[q] ? shadow_ctx[q] : active_ctx[q];
             it.gen      = commit_now[q] ? gen[q] + 16'd1 : gen[q];
             it.ecc_dbl  = ecc_dbl[q] && !commit_now[q];
-            it.bad      = !it.read_err && desc_bad(it.desc, it.ctx, it.ecc_dbl);
-            if (it.bad || it.read_err) leave(it);
+            // a tag read of an aborting queue is not checked
+            if (s_aborting[q]) begin
+              it.aborted = 1'b1;
+              it.ecc_dbl = 1'b0;
+              leave(it);
+            end
+            it.bad      = !it.read_err && !it.aborted && desc_bad(it.desc, it.ctx, it.ecc_dbl);
+            if (!it.aborted && (it.bad || it.read_err)) leave(it);
             if (it.bad) begin
               err_entry_t ee;
               ee       = '0;
@@ -522,6 +587,7 @@ package sched_tb_pkg;
           rd_addr.pop_front();
           rd_ready_at.pop_front();
           rd_err.pop_front();
+          rd_last.pop_front();
           beat = 0;
         end else begin
           beat = 1;
@@ -597,7 +663,7 @@ package sched_tb_pkg;
 
     function void check_pick(int q);
       pick_item p;
-      if (age_limit != 0 || !arb_valid) return;
+      if (age_limit != 0 || !arb_valid || abort_q >= 0) return;
       p            = new();
       p.queue      = q;
       p.snap_cycle = cycle - 1;
@@ -656,7 +722,8 @@ package sched_tb_pkg;
       if (!job_hs) return;
       it = items[s_job.queue][s_job.ring_idx];
       dispatched_count++;
-      if (it == null || !it.captured || it.bad || it.read_err || it.dispatched) begin
+      if (it == null || !it.captured || it.bad || it.read_err || it.dispatched ||
+          (it.aborted && !it.presented)) begin
         fail($sformatf("dispatch of queue %0d index %0d not expected", s_job.queue, s_job.ring_idx));
         return;
       end
@@ -664,6 +731,7 @@ package sched_tb_pkg;
         job_item older;
         older = items[s_job.queue][(s_job.ring_idx - k + 128) % 128];
         if (older == null || older.done) break;
+        if (older.recalls > 0) continue;
         if (!older.captured || (!older.bad && !older.read_err && !older.lock_bad && !older.dispatched)) begin
           fail($sformatf("queue %0d index %0d dispatched ahead of %0d", s_job.queue,
                          s_job.ring_idx, older.idx));
@@ -719,21 +787,32 @@ package sched_tb_pkg;
         fail("record of unknown queue");
         return;
       end
-      if (rec_busy[q]) fail($sformatf("second record of queue %0d in flight", q));
-      rec_busy[q] = 1'b1;
-      if (int'(s_cpl_rec.ring_idx) != retire_next[q]) begin
-        fail($sformatf("queue %0d record index %0d, expected %0d", q, s_cpl_rec.ring_idx,
-                       retire_next[q]));
+      // Records of a queue follow each other in index order. After a failed
+      // write the failed record comes again once the others have their
+      // results, and one record already chosen may still go ahead of it.
+      if (cpl_failed[q] && int'(s_cpl_rec.ring_idx) == cpl_fail_idx[q]) begin
+        if (rec_flight[q] != 0) fail($sformatf("queue %0d record %0d sent again with %0d in flight",
+                                               q, cpl_fail_idx[q], rec_flight[q]));
+        cpl_failed[q] = 1'b0;
+        send_next[q]  = cpl_fail_idx[q];
       end
-      it = items[q][retire_next[q]];
+      if (int'(s_cpl_rec.ring_idx) != send_next[q] ||
+          (send_next[q] - retire_next[q] + 128) % 128 >= outstanding[q]) begin
+        fail($sformatf("queue %0d record index %0d, expected %0d", q, s_cpl_rec.ring_idx,
+                       send_next[q]));
+      end
+      send_next[q] = (int'(s_cpl_rec.ring_idx) + 1) % 128;
+      rec_flight[q]++;
+      it = items[q][s_cpl_rec.ring_idx];
       if (it == null || !it.captured) begin
-        fail($sformatf("queue %0d record %0d before capture", q, retire_next[q]));
+        fail($sformatf("queue %0d record %0d before capture", q, s_cpl_rec.ring_idx));
       end else begin
         logic [15:0] exp_tag;
         logic [15:0] exp_metric;
         logic [31:0] exp_cycles;
         int          exp_status;
-        if (!it.read_err && !it.bad && !it.lock_bad &&
+        bit          exp_comb_valid;
+        if (!it.read_err && !it.bad && !it.lock_bad && !(it.aborted && !it.dispatched) &&
             (!it.main_done || (it.need_rrec && !it.rrec_done))) begin
           fail($sformatf("queue %0d record %0d before its reports", q, it.idx));
         end
@@ -742,9 +821,35 @@ package sched_tb_pkg;
         exp_metric = (it.dispatched && it.desc.op[3] &&
                       (exp_status == ST_OK || exp_status == ST_CRC_FAIL)) ? it.metric : 16'd0;
         exp_cycles = it.dispatched ? it.cycles : 32'd0;
+
+        // A combining job that released nothing shows its buffer as the lock
+        // table had it at the hand-off, which the testbench does not see, so
+        // the value it reads is taken. An aborted COMB_FIRST job shows 0.
+        exp_comb_valid = it.comb_valid;
+        if (!it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en && !it.lock_held && !it.lock_bad) begin
+          exp_comb_valid = it.inv_due ? 1'b0 : s_cpl_rec.comb_valid;
+        end
+
+        // The first record of the aborted queue after the command may have
+        // been handed off before it, with its own status.
+        if (q == abort_q && abort_seen) begin
+          if (abort_first_rec && it.aborted && int'(s_cpl_rec.status) != ST_ABORTED) begin
+            it.aborted = 1'b0;
+            exp_status = it.final_status();
+            exp_metric = (it.dispatched && it.desc.op[3] &&
+                          (exp_status == ST_OK || exp_status == ST_CRC_FAIL)) ? it.metric : 16'd0;
+          end
+          abort_first_rec = 1'b0;
+          abort_records++;
+          if (it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en &&
+              it.desc.comb_first && !it.lock_held && !it.inv_due) begin
+            fail($sformatf("queue %0d record %0d: aborted COMB_FIRST job without an invalidate",
+                           q, it.idx));
+          end
+        end
         if (s_cpl_rec.tag != exp_tag || int'(s_cpl_rec.status) != exp_status ||
             s_cpl_rec.gen != it.gen || s_cpl_rec.metric != exp_metric ||
-            s_cpl_rec.cycles != exp_cycles || s_cpl_rec.comb_valid != it.comb_valid ||
+            s_cpl_rec.cycles != exp_cycles || s_cpl_rec.comb_valid != exp_comb_valid ||
             s_cpl_rec.word3 != '0 || s_cpl_rec.rsvd0 != 1'b0) begin
           fail($sformatf("queue %0d record %0d: got tag %h status %0d gen %h metric %h cycles %0d, expected %h %0d %h %h %0d",
                          q, it.idx, s_cpl_rec.tag, s_cpl_rec.status, s_cpl_rec.gen,
@@ -761,6 +866,7 @@ package sched_tb_pkg;
       cpl_done_at.push_back(cycle + urand(1, 60));
       cpl_done_id.push_back(s_cpl_job_id);
       cpl_done_q.push_back(q);
+      cpl_done_idx.push_back(int'(s_cpl_rec.ring_idx));
     endfunction
 
     // =========================================================================
@@ -771,7 +877,8 @@ package sched_tb_pkg;
     // mismatch gives acq_bad and leaves the buffer free.
     function void sample_lock(bit acq_valid, int acq_job_id, int acq_buf, int acq_op, int acq_a,
                               int acq_e, bit acq_first, bit rel_valid, int rel_buf, bit rel_flip,
-                              bit rel_last, bit rel_first, bit rel_valid_after);
+                              bit rel_last, bit rel_first, bit rel_valid_after, bit inv_valid,
+                              int inv_buf);
       job_item it;
       acq_done    = 1'b0;
       acq_granted = 1'b0;
@@ -790,10 +897,18 @@ package sched_tb_pkg;
           lock_refusals++;
         end else if (!acq_first && lk_cvalid[acq_buf] &&
                      (lk_op[acq_buf] != acq_op || lk_a[acq_buf] != acq_a || lk_e[acq_buf] != acq_e)) begin
-          acq_bad     = 1'b1;
-          it.lock_bad = 1'b1;
+          err_entry_t ee;
+          acq_bad       = 1'b1;
+          it.lock_bad   = 1'b1;
+          it.comb_valid = 1'b1;
           lock_mismatches++;
           leave(it);
+          ee       = '0;
+          ee.code  = ERR_BAD_DESC;
+          ee.queue = 4'(it.queue);
+          ee.info  = it.desc.tag;
+          ee.addr  = sq_base[it.queue] + 32'(32 * (it.idx % (1 << ring_log2[it.queue])));
+          err_expect.push_back(ee);
         end else begin
           acq_granted       = 1'b1;
           it.lock_held      = 1'b1;
@@ -818,7 +933,7 @@ package sched_tb_pkg;
         end else begin
           int status;
           status = it.final_status();
-          if (it.idx != retire_next[it.queue] || rec_busy[it.queue]) begin
+          if (it.idx != send_next[it.queue]) begin
             fail($sformatf("release of buffer %0d before the record of its owner is due", rel_buf));
           end
           if (rel_flip != (status == ST_OK || status == ST_CRC_FAIL) ||
@@ -826,12 +941,40 @@ package sched_tb_pkg;
             fail($sformatf("release of buffer %0d: flip %0d last %0d first %0d for status %0d",
                            rel_buf, rel_flip, rel_last, rel_first, status));
           end
-          lk_owned[rel_buf]  = 1'b0;
-          lk_owner[rel_buf]  = null;
-          lk_cvalid[rel_buf] = rel_valid_after;
+          if (lk_inv_pend[rel_buf] && rel_valid_after) begin
+            fail($sformatf("release of buffer %0d leaves it valid after an abort invalidate", rel_buf));
+          end
+          lk_owned[rel_buf]    = 1'b0;
+          lk_owner[rel_buf]    = null;
+          lk_cvalid[rel_buf]   = rel_valid_after;
+          lk_inv_pend[rel_buf] = 1'b0;
           if (rel_flip) lk_slot[rel_buf] = !lk_slot[rel_buf];
           it.lock_released = 1'b1;
           it.comb_valid    = rel_valid_after;
+        end
+      end
+
+      // invalidate of an aborted COMB_FIRST job at its record hand-off
+      if (inv_valid) begin
+        job_item found;
+        found = null;
+        for (int q = 0; q < NQ; q++) begin
+          it = items[q][send_next[q]];
+          if (it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
+              it.ctx.comb_en && it.desc.comb_first && !it.lock_held &&
+              int'(it.desc.comb_buf) == inv_buf) begin
+            found = it;
+          end
+        end
+        if (found == null || rel_valid) begin
+          fail($sformatf("invalidate of buffer %0d with no aborted COMB_FIRST record due", inv_buf));
+        end else begin
+          found.inv_due = 1'b1;
+          inv_seen++;
+          if (inv_buf < NUM_COMB_BUFS) begin
+            if (lk_owned[inv_buf]) lk_inv_pend[inv_buf] = 1'b1;
+            else lk_cvalid[inv_buf] = 1'b0;
+          end
         end
       end
     endfunction
@@ -844,6 +987,9 @@ package sched_tb_pkg;
           job_item it;
           it = items[q][(retire_next[q] + k) % 128];
           if (it == null || !it.captured || (retire_next[q] + k) % 128 == cap_next[q]) break;
+          // an acquire already under way completes when an older job of its
+          // queue is recalled
+          if (it.recalled) continue;
           if (!it.bad && !it.read_err && !it.lock_bad && !it.presented && !it.dispatched && !it.done) begin
             if (it.desc.op[3] && it.ctx.comb_en && !it.lock_held &&
                 int'(it.desc.comb_buf) == acq_buf && int'(it.desc.op) == acq_op &&
@@ -874,8 +1020,11 @@ package sched_tb_pkg;
 
     function bit record_ready(int q);
       job_item it;
-      if (outstanding[q] == 0 || rec_busy[q] || cpl_stop[q]) return 0;
-      it = items[q][retire_next[q]];
+      int      idx;
+      if (cpl_stop[q] || (cpl_failed[q] && rec_flight[q] != 0)) return 0;
+      idx = cpl_failed[q] ? cpl_fail_idx[q] : send_next[q];
+      if ((idx - retire_next[q] + 128) % 128 >= outstanding[q]) return 0;
+      it = items[q][idx];
       if (it == null || !it.captured) return 0;
       if (it.read_err || it.bad || it.lock_bad) return 1;
       return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
@@ -946,18 +1095,26 @@ package sched_tb_pkg;
       if (!cpl_done) return;
       begin
         int q;
-        q = cpl_done_q[0];
-        rec_busy[q] = 1'b0;
-        if (cpl_done_err) begin
+        int idx;
+        q   = cpl_done_q[0];
+        idx = cpl_done_idx[0];
+        rec_flight[q]--;
+        if (cpl_done_err && cpl_failed[q]) begin
+          // a record in flight behind the failed one, failed as well
+        end else if (cpl_done_err) begin
+          cpl_failed[q]   = 1'b1;
+          cpl_fail_idx[q] = idx;
           cpl_stop[q]   = 1'b1;
           stop_now[q]   = 1'b1;
           dut_paused[q] = 1'b1;
           fw_paused[q]  = 1'b1;
           resume_at[q]  = cycle + urand(20, 300);
-          hold_check[q] = 1'b1;
+          hold_check[q] = !(q == abort_q && abort_seen);
           hold_armed[q] = 1'b0;
           hold_delay[q] = 1;
         end else begin
+          if (idx != retire_next[q]) fail($sformatf("queue %0d record %0d written ahead of %0d", q,
+                                                    idx, retire_next[q]));
           items[q][retire_next[q]].done = 1'b1;
           retire_next[q] = (retire_next[q] + 1) % 128;
           outstanding[q]--;
@@ -966,11 +1123,45 @@ package sched_tb_pkg;
         cpl_done_at.pop_front();
         cpl_done_id.pop_front();
         cpl_done_q.pop_front();
+        cpl_done_idx.pop_front();
       end
+    endfunction
+
+    // The recalled job waits again with its entry, generation and lock, and
+    // counts as waiting. Its queue and every decode queue may change
+    // eligibility, so fetch picks near the recall are not compared.
+    function void recall(int e);
+      unit_job uj;
+      job_item it;
+      uj = eng_fifo[e].pop_front();
+      it = items[uj.job.queue][uj.job.ring_idx];
+      eng_rel[e]     = 1'b1;
+      eng_recall[e]  = 1'b1;
+      eng_rel_buf[e] = uj.job.ibuf;
+      resv[e][uj.job.ibuf] = 1'b0;
+      it.dispatched  = 1'b0;
+      it.presented   = 1'b0;
+      it.main_done   = 1'b0;
+      it.rrec_done   = 1'b0;
+      it.main_status = ST_OK;
+      it.rrec_status = ST_OK;
+      it.recalled    = 1'b1;
+      it.recalls++;
+      pend_q[it.queue]++;
+      pend_class[it.pick_dec]++;
+      recall_wait[it.queue]++;
+      recall_class[it.pick_dec]++;
+      recall_count++;
+      for (int q = 0; q < NQ; q++) lockwait_at[q].push_back(cycle);
     endfunction
 
     // jobs fetched and not yet dispatched, per queue and per class
     function void leave(job_item it);
+      if (it.recalled) begin
+        recall_wait[it.queue]--;
+        recall_class[it.pick_dec]--;
+        it.recalled = 1'b0;
+      end
       pend_q[it.queue]--;
       pend_class[it.pick_dec]--;
     endfunction
@@ -985,14 +1176,18 @@ package sched_tb_pkg;
           last_cons[q] = s_sq_cons[q];
         end
         prev_dec[q] = active_ctx[q].is_decode;
-        if (pend_q[q] > 2) fail($sformatf("queue %0d has %0d jobs waiting", q, pend_q[q]));
+        // tag reads of an aborting queue are not limited
+        if (pend_q[q] - recall_wait[q] > 2 && !(q == abort_q && abort_seen)) fail($sformatf("queue %0d has %0d jobs waiting", q, pend_q[q]));
       end
-      if (pend_class[1] > 2 * NE) fail($sformatf("%0d decode jobs waiting", pend_class[1]));
-      if (pend_class[0] > 2) fail($sformatf("%0d encode jobs waiting", pend_class[0]));
+      if (pend_class[1] - recall_class[1] > 2 * NE && !abort_seen) fail($sformatf("%0d decode jobs waiting", pend_class[1]));
+      if (pend_class[0] - recall_class[0] > 2 && !abort_seen) fail($sformatf("%0d encode jobs waiting", pend_class[0]));
     endfunction
 
     function void sample_status();
       sample_occupancy();
+      for (int e = 0; e < NE; e++) begin
+        if (s_eng_busy[e] != eng_busy[e]) fail($sformatf("engine %0d decoding bit %0d", e, s_eng_busy[e]));
+      end
       for (int q = 0; q < NQ; q++) begin
         int inflight;
         inflight = (s_sq_cons[q] - retire_next[q] + 128) % 128;
@@ -1017,8 +1212,9 @@ package sched_tb_pkg;
           end
         end
 
-        // SQ_CONS moves at pick, at most one read ahead of the read channel
-        if ((s_sq_cons[q] - fetch_next[q] + 128) % 128 > 1) begin
+        // SQ_CONS moves at pick, at most one read ahead of the read channel,
+        // or one group of tag reads
+        if ((s_sq_cons[q] - fetch_next[q] + 128) % 128 > (q == abort_q ? 4 : 1)) begin
           fail($sformatf("queue %0d SQ_CONS %0d, reads %0d", q, s_sq_cons[q], fetch_next[q]));
         end
       end
@@ -1030,17 +1226,36 @@ package sched_tb_pkg;
     function void drive_units();
       job_ready = chance(70);
 
-      // engines, one job at a time in dispatch order
+      // Engines take one job at a time in dispatch order. A job becomes
+      // complete in its input buffer at ready_at. An offline engine recalls
+      // it, once rate recovery has reported a combining job, or now and then
+      // releases it as failed before decoding.
       for (int e = 0; e < NE; e++) begin
-        eng_rel[e] = 1'b0;
+        eng_rel[e]    = 1'b0;
+        eng_recall[e] = 1'b0;
         if (!eng_rpt_valid[e] && eng_fifo[e].size() > 0) begin
-          if (eng_fifo[e][0].ready_at == 0) eng_fifo[e][0].ready_at = cycle + urand(3, 120);
-          if (cycle >= eng_fifo[e][0].ready_at) begin
-            unit_job uj;
+          unit_job uj;
+          job_item it;
+          bit      failed_early;
+          uj = eng_fifo[e][0];
+          it = items[uj.job.queue][uj.job.ring_idx];
+          failed_early = 1'b0;
+          if (uj.ready_at == 0) uj.ready_at = cycle + urand(3, 120);
+          if (!uj.started && cycle >= uj.ready_at) begin
+            if (!eng_offline[e]) begin
+              uj.started  = 1'b1;
+              uj.ready_at = cycle + urand(1, 60);
+            end else if (!it.need_rrec || it.rrec_done) begin
+              if (chance(85)) recall(e);
+              else failed_early = 1'b1;
+            end
+          end
+          if (failed_early || (uj.started && cycle >= uj.ready_at)) begin
             uj = eng_fifo[e].pop_front();
             eng_rpt_valid[e]  = 1'b1;
             eng_rpt_job[e]    = uj.job;
-            eng_rpt_status[e] = chance(70) ? ST_OK : (chance(60) ? ST_CRC_FAIL :
+            eng_rpt_status[e] = failed_early ? (chance(50) ? ST_BAD_DESC : ST_AXI_ERR) :
+                                chance(70) ? ST_OK : (chance(60) ? ST_CRC_FAIL :
                                 (chance(50) ? ST_BAD_DESC : ST_AXI_ERR));
             eng_rpt_metric[e] = 16'($urandom);
             eng_rpt_cycles[e] = 32'(urand(1, 3000));
@@ -1049,6 +1264,7 @@ package sched_tb_pkg;
             resv[e][uj.job.ibuf] = 1'b0;
           end
         end
+        eng_busy[e] = (eng_fifo[e].size() > 0) && eng_fifo[e][0].started;
       end
 
       // encoder
@@ -1084,7 +1300,7 @@ package sched_tb_pkg;
       if (cpl_done_at.size() > 0 && cycle >= cpl_done_at[0]) begin
         cpl_done     = 1'b1;
         cpl_done_job = cpl_done_id[0];
-        cpl_done_err = chance(done_err_rate);
+        cpl_done_err = chance(done_err_rate) || cpl_failed[cpl_done_q[0]];
       end
     endfunction
 
@@ -1093,10 +1309,14 @@ package sched_tb_pkg;
       if (err_expect.size() == 0) begin
         fail($sformatf("unexpected error log entry %p", s_err_entry));
       end else begin
-        if (s_err_entry != err_expect[0]) begin
-          fail($sformatf("error log entry %p, expected %p", s_err_entry, err_expect[0]));
+        // a rule 8 entry may follow a descriptor entry of the same cycle
+        int found;
+        found = -1;
+        foreach (err_expect[k]) begin
+          if (found < 0 && s_err_entry == err_expect[k]) found = k;
         end
-        void'(err_expect.pop_front());
+        if (found < 0) fail($sformatf("error log entry %p, expected %p", s_err_entry, err_expect[0]));
+        else err_expect.delete(found);
       end
     endfunction
 
@@ -1116,6 +1336,7 @@ package sched_tb_pkg;
         cmd_resume[q] = 1'b0;
         commit_now[q] = 1'b0;
       end
+      for (int q = 0; q < NQ; q++) abort_cmd[q] = 1'b0;
       req_ready      = 1'b0;
       dat_valid      = 1'b0;
       dat_last       = 1'b0;
@@ -1131,7 +1352,89 @@ package sched_tb_pkg;
       for (int e = 0; e < NE; e++) begin
         eng_rpt_valid[e] = 1'b0;
         eng_rel[e]       = 1'b0;
+        eng_recall[e]    = 1'b0;
+        eng_busy[e]      = 1'b0;
       end
+    endfunction
+
+    // =========================================================================
+    // Abort phase
+    // =========================================================================
+    // One queue gets a combining decode context and a full ring, and is
+    // aborted while its jobs are in every stage.
+    function void start_abort();
+      abort_q             = urand(0, NQ - 1);
+      abort_ctx           = active_ctx[abort_q];
+      abort_ctx.is_decode = 1'b1;
+      abort_ctx.comb_en   = 1'b1;
+      abort_ctx.list_log2 = 2'(urand(0, 1));
+      abort_at            = -1;
+      abort_first_rec = 1'b1;
+    endfunction
+
+    function void abort_firmware();
+      int q;
+      q = abort_q;
+      if (q < 0) return;
+      abort_cmd[q] = 1'b0;
+      if (abort_seen) return;
+      if (abort_at < 0) begin
+        if (ring_log2[q] != 6 || ring_apply[q]) begin
+          // a 64-entry ring, set while the queue is idle
+          if (!ring_apply[q] && !ring_clear[q]) begin
+            ring_clear[q] = 1'b1;
+            ring_apply[q] = 1'b1;
+            ring_next[q]  = 6;
+          end
+        end else if (active_ctx[q] != abort_ctx) begin
+          shadow_ctx[q] = abort_ctx;
+          commit_now[q] = 1'b1;
+        end else if (fw_paused[q]) begin
+          cmd_resume[q] = 1'b1;
+          fw_paused[q]  = 1'b0;
+          hold_check[q] = 1'b0;
+        end else if (outstanding[q] < (1 << ring_log2[q])) begin
+          submit(q);
+        end else begin
+          abort_at = cycle + urand(0, 300);
+        end
+      end else if (cycle >= abort_at) begin
+        abort_cmd[q] = 1'b1;
+      end
+    endfunction
+
+    // Jobs are marked after the sampled cycle of the command, because a
+    // record handed off in that cycle keeps its own status.
+    function void mark_abort();
+      int q;
+      q = abort_q;
+      if (q < 0 || abort_seen || !abort_cmd[q]) return;
+      abort_seen    = 1'b1;
+      abort_start   = cycle;
+      dut_paused[q] = 1'b1;
+      fw_paused[q]  = 1'b1;
+      resume_at[q]  = cycle + 1000000;
+      hold_check[q] = 1'b0;
+      for (int k = 0; k < 128; k++) begin
+        job_item it;
+        it = items[q][(retire_next[q] + k) % 128];
+        if (it == null || (retire_next[q] + k) % 128 == sq_prod[q]) break;
+        if (it.captured && !it.bad && !it.read_err && !it.lock_bad && !it.presented) leave(it);
+        it.aborted = 1'b1;
+      end
+    endfunction
+
+    function void check_abort_end();
+      int q;
+      q = abort_q;
+      if (q < 0 || !abort_seen || abort_ended) return;
+      if (s_aborting[q]) abort_live = 1'b1;
+      if (!abort_live || s_aborting[q]) return;
+      abort_ended  = 1'b1;
+      abort_settle = cycle - abort_start;
+      if (outstanding[q] != 0) fail($sformatf("abort of queue %0d ended with %0d jobs", q, outstanding[q]));
+      if (s_sq_cons[q] != sq_prod[q]) fail($sformatf("abort of queue %0d ended before SQ_PROD", q));
+      if (!s_q_paused[q]) fail($sformatf("abort of queue %0d ended without PAUSED", q));
     endfunction
 
     function void first_doorbell();

@@ -71,11 +71,17 @@ module tb;
   // ===========================================================================
   // Lock table stand-in
   // ===========================================================================
-  // Contents-valid after a release is answered in the release cycle itself.
+  // Contents-valid after a release is answered in the release cycle itself,
+  // and the present value without a release.
   logic [NUM_COMB_BUFS-1:0] lock_cvalid;
+  logic [NUM_COMB_BUFS-1:0] lock_inv_pend;
 
   always_comb begin
-    if (lock.rel_flip) begin
+    if (!lock.rel_valid) begin
+      lock.rel_valid_after = (32'(lock.rel_buf) < NUM_COMB_BUFS) && lock_cvalid[lock.rel_buf];
+    end else if ((32'(lock.rel_buf) < NUM_COMB_BUFS) && lock_inv_pend[lock.rel_buf]) begin
+      lock.rel_valid_after = 1'b0;
+    end else if (lock.rel_flip) begin
       lock.rel_valid_after = !lock.rel_last;
     end else if (lock.rel_first) begin
       lock.rel_valid_after = 1'b0;
@@ -90,6 +96,7 @@ module tb;
   logic [NUM_ENGINES-1:0] rel_vec;
   logic [NUM_ENGINES-1:0] rel_buf_vec;
   logic [NUM_ENGINES-1:0] busy_vec;
+  logic [NUM_ENGINES-1:0] recall_vec;
   logic [NUM_ENGINES-1:0] rpt_vec;
   job_t                   rpt_job    [NUM_ENGINES];
   status_e                rpt_status [NUM_ENGINES];
@@ -112,7 +119,8 @@ module tb;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       rel_vec[e]     = env.eng_rel[e];
       rel_buf_vec[e] = env.eng_rel_buf[e];
-      busy_vec[e]    = env.eng_fifo[e].size() > 0;
+      recall_vec[e]  = env.eng_recall[e];
+      busy_vec[e]    = env.eng_busy[e];
       rpt_vec[e]     = env.eng_rpt_valid[e];
       rpt_job[e]     = env.eng_rpt_job[e];
       rpt_status[e]  = status_e'(env.eng_rpt_status[e]);
@@ -135,7 +143,7 @@ module tb;
       commit_vec[q]       = env.commit_now[q];
       ecc_vec[q]          = env.ecc_dbl[q];
     end
-    qctl.cmd_abort   = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) qctl.cmd_abort[q] = env.abort_cmd[q];
     qctl.age_limit   = env.age_limit;
     for (int e = 0; e < NUM_ENGINES; e++) qctl.eng_offline[e] = env.eng_offline[e];
 
@@ -150,7 +158,10 @@ module tb;
     lock.acq_done    = env.acq_done;
     lock.acq_granted = env.acq_granted;
     lock.acq_bad     = env.acq_bad;
-    for (int b = 0; b < NUM_COMB_BUFS; b++) lock_cvalid[b] = env.lk_cvalid[b];
+    for (int b = 0; b < NUM_COMB_BUFS; b++) begin
+      lock_cvalid[b]   = env.lk_cvalid[b];
+      lock_inv_pend[b] = env.lk_inv_pend[b];
+    end
 
     rpt_enc.valid  = env.enc_rpt_valid;
     rpt_enc.job_id = env.enc_rpt_job.job_id;
@@ -173,6 +184,7 @@ module tb;
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_eng
     assign eng[e].rel_valid  = rel_vec[e];
     assign eng[e].rel_buf    = rel_buf_vec[e];
+    assign eng[e].rel_recall = recall_vec[e];
     assign eng[e].busy       = busy_vec[e];
     assign rpt_eng[e].valid  = rpt_vec[e];
     assign rpt_eng[e].job_id = rpt_job[e].job_id;
@@ -196,6 +208,7 @@ module tb;
 
     env.s_req_valid  = desc_rd.req_valid;
     env.s_req_addr   = desc_rd.req_addr;
+    env.s_req_len    = int'(desc_rd.req_len);
     env.s_cap_valid  = qctl.cap_valid;
     env.s_cap_queue  = int'(qctl.cap_queue);
     env.s_job_valid  = job.valid;
@@ -220,9 +233,13 @@ module tb;
     enc_hs  = rpt_enc.valid && rpt_enc.ready;
     rrec_hs = rpt_rrec.valid && rpt_rrec.ready;
 
-    if (ctl.abort_q != '0 || qctl.q_aborting != '0) env.fail("abort port active");
+    if (ctl.abort_q != qctl.q_aborting) env.fail("abort broadcast differs from ABORTING");
+    for (int q = 0; q < NUM_QUEUES; q++) env.s_aborting[q] = qctl.q_aborting[q];
 
-    for (int e = 0; e < NUM_ENGINES; e++) env.s_offline[e] = offline_vec[e];
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      env.s_offline[e]  = offline_vec[e];
+      env.s_eng_busy[e] = qctl.eng_busy[e];
+    end
     env.sample_status();
     env.sample_present(job_hs);
     env.snapshot_arb();
@@ -235,10 +252,12 @@ module tb;
     env.sample_lock(lock.acq_valid, int'(lock.acq_job_id), int'(lock.acq_buf), int'(lock.acq_op),
                     int'(lock.acq_a_len), int'(lock.acq_e_len), lock.acq_first, lock.rel_valid,
                     int'(lock.rel_buf), lock.rel_flip, lock.rel_last, lock.rel_first,
-                    lock.rel_valid_after);
+                    lock.rel_valid_after, lock.inv_valid, int'(lock.inv_buf));
     env.update_record_ready();
     env.sample_error_log();
     env.apply_commits();
+    env.mark_abort();
+    env.check_abort_end();
     env.cycle++;
   endtask
 
@@ -302,6 +321,12 @@ module tb;
                u_dut.u_table.resv_q[NUM_ENGINES-1], u_dut.u_table.dec_pend_q, u_dut.u_table.enc_pend_q);
       env.fail("traffic did not drain");
     end
+    // abort of one queue with a full ring, then drain again
+    env.start_abort();
+    while (!env.abort_ended && env.cycle < RUN_CYCLES + 2 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.abort_ended) env.fail("abort did not end");
+    while (!env.drained() && env.cycle < RUN_CYCLES + 3 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.drained()) env.fail("traffic did not drain after the abort");
     repeat (20) @(posedge clk);
     if (env.errors == 0) env.check_idle();
 
@@ -309,8 +334,11 @@ module tb;
     total_errors    += env.errors;
     $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d near a lock change not compared, %0d record starts checked, %0d ring clears, %0d errors",
              total_completed, env.dispatched_count, env.arb_checks, env.arb_unsure, env.order_checks, env.rings_cleared, total_errors);
-    $display("sched unit: %0d locks granted, %0d refused while owned, %0d refused as bad (after the reset)",
-             env.lock_grants, env.lock_refusals, env.lock_mismatches);
+    $display("sched unit: %0d locks granted, %0d refused while owned, %0d refused as bad, %0d recalls (after the reset)",
+             env.lock_grants, env.lock_refusals, env.lock_mismatches, env.recall_count);
+    $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, %0d grouped tag reads of up to %0d, %0d invalidates, ended after %0d cycles",
+             env.abort_q, 1 << env.ring_log2[env.abort_q], env.abort_records, env.abort_groups,
+             env.abort_group_max, env.inv_seen, env.abort_settle);
     if (total_errors != 0) $fatal(1, "sched unit: FAILED");
     $display("1 passed, 0 failed");
     $finish;
