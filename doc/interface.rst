@@ -106,8 +106,8 @@ Offset    Name           Access Fields
 ========= ============== ====== ==========================================================
 0x000     ID             RO     [7:0] NQ, [11:8] NE, [15:12] maximum L, [23:16] PEs a path,
                                 [31:24] job table entries
-0x004     ENG_CTRL       RW     [e] take engine e offline (1) or online (0)
-0x008     ENG_STATUS     RO     [e] engine e decoding, [8+e] engine e offline and idle
+0x004     ENG_CTRL       RW     [e] engine e offline (1) or online (0), reset 0, section 17.3
+0x008     ENG_STATUS     RO     [e] DECODING, [8+e] OFFLINE_IDLE of engine e, section 17.3
 0x00C     AGE_LIMIT      RW     [15:0] age promotion limit in cycles, 0 disables, reset 2048
 0x010     COMB_BASE      RW     [31:4] base address of combining buffer 0, [3:0] read 0
 0x014     COMB_INV       WO     [5:0] buffer whose contents-valid bit is cleared
@@ -548,28 +548,93 @@ clear or COMB_FIRST is set), adds its own recovered LLRs, clamps to [-32, 31],
 decodes the sum and writes it to the other slot unless COMB_LAST is set. At
 retirement with OK or CRC_FAIL the current slot flips and contents-valid is
 set, or cleared after COMB_LAST. A job that ends otherwise leaves the buffer
-as it was, except that a COMB_FIRST job clears contents-valid. COMB_INV
+as it was, except that a COMB_FIRST job clears contents-valid. A job refused
+under rule 8 of section 8.3 leaves the buffer as it is, and its record has
+COMB_VALID 1. The refusal also adds a BAD_DESC entry to the error log with
+the descriptor TAG as its information and the descriptor address. COMB_INV
 clears contents-valid of a buffer without an owner. A combining sequence must
 use one queue.
 
 17. Pause, abort and engine offline
 ===================================
 
+17.1 Pause
+----------
+
 Pause stops fetching from the queue after any descriptor read already
 issued. Jobs already fetched complete normally, and PAUSED is set when none
 of the queue's jobs is in flight. Resume restarts fetching.
+
+17.2 Abort
+----------
 
 Abort stops fetching, marks every job of the queue in flight, and then reads
 the queue's remaining accepted descriptors for their tags. Every such job is
 retired once with ABORTED, in index order, and the queue is left paused with
 SQ_CONS equal to SQ_PROD. An abort settles within 3,000 cycles of its APB
 write. While the queue's completion stream is stopped by a failed record
-write, the abort reads no further descriptors. The abort of a COMB_FIRST job
-invalidates its buffer once the buffer has no owner.
+write, the abort reads no further descriptors.
 
-Taking an engine offline stops dispatch to it. Jobs dispatched to it but not
-yet decoding are dispatched again to an online engine. The running decode
-finishes, and the engine's offline bit in ENG_STATUS is then set.
+The tag reads of consecutive descriptors are merged into reads of up to four
+descriptors (128 bytes), which never pass the end of the ring. Each job of
+such a read captures its context and GEN as section 7.2 gives, with t the
+cycle of the second R beat of its own descriptor. A tag read is not checked
+against section 8.3, and a tag read with an error response gives TAG 0.
+
+A COMB_FIRST job of a combining queue that is aborted before it holds its
+buffer's lock (a job still waiting, or one whose descriptor the abort read)
+clears contents-valid of that buffer. The buffer is cleared at the job's
+record when it has no owner then, and otherwise when its owner releases it,
+whatever that owner's status. The aborted job's record has COMB_VALID 0, and
+so has the record of an owner whose release applies the clear. A COMB_FIRST
+job aborted while it holds the lock clears contents-valid at its release,
+as section 16 gives.
+
+17.3 Engine offline
+-------------------
+
+ENG_CTRL bit e takes engine e offline. From the cycle after the ENG_CTRL
+write no job is dispatched to the engine. A job chosen for dispatch in the
+cycle of the write still goes to that engine, and is recalled like the jobs
+below.
+
+A job dispatched to an offline engine that has not started decoding is
+recalled when its input buffer is complete. A recalled job gets no record
+at that point. It keeps its captured context and GEN, its combining lock and
+its place among waiting jobs by fetch order, and it is dispatched again to an
+online engine, where construction and rate recovery run again. A combining
+job reads the same current slot again and writes the same other slot, so the
+rerun gives the same sums. Nothing of the recalled run reaches its record. A
+job that fails before decoding (BAD_DESC in construction, AXI_ERR in rate
+recovery) ends with its record as usual, also while its engine is offline.
+A decode already running finishes normally. An engine put back online before
+a job's input buffer is complete decodes that job.
+
+Jobs of one queue are dispatched in index order, except that a recalled job
+is dispatched again after younger jobs of its queue that left before the
+recall. Records stay in index order in every case. With no engine online,
+decode jobs wait, a decode queue is not eligible for fetch (section 6.2
+counts recalled jobs among the waiting ones), and encode jobs run on. Every
+job completes once after an engine is online again. On the small build,
+taking its one engine offline stops all decoding until it is online again.
+
+ENG_STATUS has two bits per engine, given below.
+
+====== ============ ==============================================================
+Bit    Name         Set while
+====== ============ ==============================================================
+[e]    DECODING     Engine e decodes a job, from the start of the decode until the
+                    release of its input buffer. A job that only waits in the
+                    input buffer does not set it.
+[8+e]  OFFLINE_IDLE ENG_CTRL[e] is set, DECODING is clear, and no job dispatched to
+                    engine e is in construction, in rate recovery or in its input
+                    buffer.
+====== ============ ==============================================================
+
+A read returns both bits as they are in the cycle in which the APB access
+completes. After ENG_CTRL[e] is set, OFFLINE_IDLE rises once the running
+decode has finished and every job dispatched to the engine has been recalled
+or has ended, and it stays set until ENG_CTRL[e] is cleared.
 
 18. Requests that meet
 ======================
@@ -590,3 +655,10 @@ The outcomes below apply when two requests meet on one resource.
   order. Each queue's records are written in index order.
 * Responses on different AXI IDs: accepted in any order.
 * COMB_INV on an owned buffer: ignored.
+* An ENG_CTRL write that takes engine e offline and a dispatch to engine e in
+  one cycle: the job goes to engine e and is recalled (section 17.3).
+* An abort and a recalled job of the same queue: the recalled job is not
+  dispatched again and retires with ABORTED, releasing its lock with no
+  flip.
+* The abort clear of a COMB_FIRST job (section 17.2) and an owned buffer: the
+  clear waits for the owner's release and is applied there.

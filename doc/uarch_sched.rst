@@ -16,10 +16,12 @@ Module              Contents
 mrn_sched_arb       Fetch arbiter: priority levels, round robin, age promotion
 mrn_sched_fetch     Request register, reads in flight, capture, checks
 mrn_sched_table     Job entries, snapshot store, waiting order, dispatch,
-                    engine buffer reservations, report merge, combining
-                    locks, abort marks
-mrn_sched_retire    Per-queue record order, record register, write results
-mrn_sched           Queue state (SQ_CONS, pause, abort), eligibility, wiring
+                    engine buffer reservations, recall, report merge,
+                    combining locks, abort marks
+mrn_sched_retire    Per-queue record order, send order, record register,
+                    write results
+mrn_sched           Queue state (SQ_CONS, pause, abort), eligibility, rule 8
+                    log entries, wiring
 =================== ==========================================================
 
 2. Ports
@@ -34,13 +36,15 @@ qctl        mrn_qctl_if.sched       Rings, arbitration view, capture, commands,
                                     queue status
 desc_rd     mrn_rd_if.client        Descriptor reads, 32 bytes each
 job         mrn_job_if.src          Dispatch to mrn_cons
-eng[e]      mrn_eng_if.sched        Input buffer release, busy, offline
+eng[e]      mrn_eng_if.sched        Input buffer release and recall, busy,
+                                    offline
 rpt_enc     mrn_rpt_if.dst          Encoder report
 rpt_rrec    mrn_rpt_if.dst          Rate-recovery report of combining jobs
 rpt_eng[e]  mrn_rpt_if.dst          Engine report of every dispatched decode
 cpl         mrn_cpl_if.src          Completion records and their write results
 ctl         mrn_ctl_if.src          Abort broadcast
-lock        mrn_lock_if.sched       Combining lock acquire and release
+lock        mrn_lock_if.sched       Combining lock acquire, release and
+                                    abort invalidate
 err         mrn_err_if.src          Error log pushes
 =========== ======================= ==========================================
 
@@ -97,18 +101,31 @@ higher priorities is still promoted.
 The winner is loaded into the request register with its descriptor address
 (SQ_BASE + 32 x (index mod S)) in the pick cycle. SQ_CONS advances and a
 job-table entry is taken in that same cycle, one cycle or more before the
-read request is accepted. A FIFO of 8 entries keeps queue, index, entry and
-address of every read not yet returned, which allows up to 8 reads in flight.
+read request is accepted. Each queue holds the address of its next
+descriptor in a register, stepped on a pick and rebuilt from SQ_BASE and
+SQ_CONS in every other cycle, so the pick only selects it. The job table
+chooses the free entry for the next pick one cycle ahead, from the entries
+that are free after the current cycle. A FIFO of 16 entries keeps queue, index, entry and
+address of every descriptor not yet returned.
 
-The first beat of a descriptor is held in a register. In the cycle of the
-last beat ``cap_valid`` is raised with the queue at the head of the FIFO, and
-the context, generation and double-error flag are taken from ``qctl`` in the
-same cycle. A capture is never delayed.
+A pick of an aborting queue opens a group instead of issuing the read. While
+the group is open only that queue is eligible, and each further pick of it
+adds one descriptor. The group is issued as one read of 32 bytes a
+descriptor when the queue is not picked in a cycle, when it holds four
+descriptors, or when its last descriptor sits in the last slot of the ring.
+A group therefore holds the queue's next free slots in one burst and never
+wraps.
+
+Every descriptor is two beats, also inside a group, so a beat parity marks
+its second beat. The first beat is held in a register. In the cycle of the
+second beat ``cap_valid`` is raised with the queue at the head of the FIFO,
+and the context, generation and double-error flag are taken from ``qctl`` in
+the same cycle. A capture is never delayed.
 
 4. Descriptor checks
 ====================
 
-The checks of rules 1 to 6 are made on the last beat and the captured
+The checks of rules 1 to 6 are made on the second beat and the captured
 context. A read with ``dat_err`` on either beat gives AXI_ERR with TAG 0, and
 the descriptor is not checked. The results are given below.
 
@@ -119,7 +136,7 @@ queue aborting                 ABORTED      none          unchanged
 dat_err on a beat              AXI_ERR      none here     unchanged
 rule 3 (context double error)  BAD_DESC     ECC_DOUBLE    paused
 rules 1, 2, 4, 5 or 6          BAD_DESC     BAD_DESC      unchanged
-rule 8 (lock answer, 5.4)      BAD_DESC     none          unchanged
+rule 8 (lock answer, 5.5)      BAD_DESC     BAD_DESC      unchanged
 ============================== ============ ============= ==============
 
 The rows are in order of precedence. A read of an aborting queue is not
@@ -128,6 +145,12 @@ checked, and its TAG is still 0 after a read error.
 A log entry carries the queue, the descriptor TAG as its information and the
 descriptor address, and is pushed one cycle after the capture. A combining
 job is a decode job whose captured context has COMB_EN set.
+
+A rule 8 refusal is logged as well, with the address rebuilt from SQ_BASE and
+the entry's index. It is held in a register for the cycles in which the
+fetch logs an entry. A refusal comes at most every three cycles and a fetch
+entry at most every two, so the register is free again before the next
+refusal.
 
 5. Job table
 ============
@@ -167,9 +190,38 @@ handshake cycle, so one job a cycle can be dispatched.
 A decode job takes an online engine with both buffers free, else one with a
 single free buffer, the lower index on a tie, and the lower free buffer. The
 reservation is set at the choice and cleared by ``rel_valid`` and
-``rel_buf`` of that engine.
+``rel_buf`` of that engine. The entry that holds each buffer is kept per
+engine and buffer, so that a release names its job.
 
-5.3 Reports
+The choice reads ``eng_offline`` as mrn_csr holds it. A job chosen in the
+cycle an engine goes offline goes to that engine and is recalled there. No
+check in the scheduler stops it, because the engine recalls every job whose
+buffer completes while it is offline.
+
+5.3 Recall
+----------
+
+``rel_valid`` with ``rel_recall`` returns the job in that buffer to WAIT. The
+entry keeps its allocation age, snapshot, generation and combining lock, so
+it is placed among the waiting jobs by fetch order and is the head of its
+queue again. Both report flags are cleared, and the status goes back to OK
+unless the job was aborted, which discards a rate-recovery error of the
+recalled run. The recalled job counts again in its queue's waiting count and
+in the class count it was fetched under, so fetch eligibility sees it. Up to
+one recall per engine is taken in a cycle.
+
+Rate recovery reports a combining job before it completes the engine's input
+buffer, so the report of the recalled run has always arrived when the engine
+recalls the job (``a_recall_reports``). No report of the old run can reach
+the job after it waits again, and the next run needs both reports anew. A
+recalled job of an aborted queue is moved to DONE as any aborted waiting job
+and releases its lock with no flip.
+
+An acquire that started before an older job of the same queue was recalled
+completes, so the younger job may hold its lock while it waits behind the
+recalled one. Both hold their own buffers, so this costs no progress.
+
+5.4 Reports
 -----------
 
 A dispatched job needs the report of its engine (decode) or of the encoder
@@ -179,7 +231,7 @@ the precedence ABORTED > BAD_DESC > AXI_ERR > CRC_FAIL > OK, and metric and
 cycles are taken from the engine or encoder report. The entry is DONE when no
 report is outstanding.
 
-5.4 Combining locks
+5.5 Combining locks
 -------------------
 
 The oldest waiting entry that is the head of its queue, is a combining job,
@@ -210,9 +262,17 @@ rel_first   COMB_FIRST
 
 ``rel_valid_after`` is combinational in that cycle and goes into the record
 as COMB_VALID. The entry keeps it, so that a record sent again after a failed
-write carries the same value and releases nothing.
+write carries the same value and releases nothing. A job refused with
+``acq_bad`` found its buffer valid, so its record has COMB_VALID 1.
 
-5.5 Abort
+An aborted COMB_FIRST job that holds no lock raises ``inv_valid`` with its
+buffer at its first record hand-off. The lock table clears contents-valid at
+once when the buffer has no owner and is not granted in that cycle, and
+otherwise marks the buffer. The owner's release then leaves contents-valid
+clear and answers ``rel_valid_after`` 0. The job's own record has
+COMB_VALID 0.
+
+5.6 Abort
 ---------
 
 CMD abort sets the queue's aborting state and pauses it. In the command
@@ -227,24 +287,49 @@ While the queue is aborting, the remaining descriptors are fetched (3.1),
 each capture gets ABORTED, and the job goes straight to DONE. The aborting
 state ends when SQ_CONS equals SQ_PROD and no job of the queue is in the
 table. ``ctl.abort_q`` and ``q_aborting`` show it. A resume during the abort
-clears a stopped completion stream but not the pause.
+clears a stopped completion stream but not the pause. Tag reads are grouped
+(3.3), and the records of the queue leave back to back (6).
+
+The settle time is estimated below for a full ring of 64 decodes at the
+build's largest L, with 100-cycle memory latency. A round is one use of a
+job-table entry by a tag read: the grouped read returns after about 110
+cycles and the record write after about 130 more, so a round takes about
+250 cycles. Records leave in index order, so every entry waits for the
+oldest job of the queue, which is the one still in a unit.
+
+=================================== ============ ============
+Step                                Large        Small
+=================================== ============ ============
+Units drop and report their jobs    400          400
+Records of the jobs in the table    130          130
+Tag reads, rounds x 250             3 x 250      7 x 250
+Estimate                            1,280        2,280
+=================================== ============ ============
+
+The unit times come from the architecture's rate-recovery figure of about 500
+cycles a job, of which a drop saves about half, and they assume the engine
+drops a running decode of the queue. These are estimates, not measurements.
+The top-level test ``abort`` measures the settle time against the 3,000-cycle
+limit, and random backpressure adds to every step.
 
 6. Retire point
 ===============
 
 Every queue keeps its jobs in a linked list in index order (head, tail and a
-next pointer per entry). A queue offers its head when the head is DONE and
-the queue's completion stream is not stopped, and one queue is chosen round
-robin into the record register. At most one record of a queue is in flight,
-because the head is SENT until its write result returns. The record fields
-are given below.
+next pointer per entry), and a send pointer to the oldest job whose record
+has not been handed off. A queue offers the job at its send pointer when it
+is DONE and the queue's completion stream is not stopped, and one queue is
+chosen round robin into the record register. Records of one queue therefore
+leave back to back, without a wait for the write result of the one before.
+The record fields are given below.
 
 =========== ===================================================================
 Field       Value
 =========== ===================================================================
 TAG         Descriptor TAG, 0 after a failed read
 STATUS      Merged status
-COMB_VALID  ``rel_valid_after`` of the job's release, 0 when it released nothing
+COMB_VALID  ``rel_valid_after`` of the job's release, 1 after a rule 8 refusal,
+            0 when it released nothing otherwise
 Queue/index Queue and descriptor index
 Generation  Captured GEN
 Metric      Engine metric for a decode that ends OK or CRC_FAIL, else 0
@@ -252,10 +337,17 @@ Cycles      Cycles of the engine or encoder report, 0 for a job never dispatched
 =========== ===================================================================
 
 ``cpl.irq_group`` carries the captured IRQ_GROUP. On ``done`` without error
-the entry is freed and the queue's head moves on. On ``done_err`` the entry
-returns to DONE, and the queue is paused with CPL_STOPPED set. Resume clears
-both, and the same record is offered again.
+the head entry is freed and the head moves on. mrn_cpl answers a queue's
+records in the order it accepted them.
 
+On ``done_err`` the entry returns to DONE, the send pointer goes back to the
+head, and the queue is paused with CPL_STOPPED set. mrn_cpl fails every
+later record of the queue until it accepts the failed record again, so the
+records that were in flight behind it come back with ``done_err`` as well.
+Those rewind the send pointer again but stop nothing, so a resume is not
+undone by them. After the resume the head is offered again only once no
+record of the queue is in flight, the record register included. A record
+chosen in the cycle of the failure still leaves and fails in mrn_cpl.
 7. Queue status
 ===============
 
@@ -270,27 +362,21 @@ q_paused       Paused and no job of the queue in the table
 q_cpl_stopped  A record write failed and no resume has followed
 q_aborting     Abort in progress (5.5)
 eng_idle[e]    Engine not busy and neither of its buffers reserved
+eng_busy[e]    ``eng[e].busy``, the engine decodes
 eng[e].offline ``qctl.eng_offline[e]``
 ============== ============================================================
 
+ENG_STATUS reads ``eng_busy`` as DECODING and ``eng_offline`` and
+``eng_idle`` as OFFLINE_IDLE. The reservations cover a job from its dispatch
+to its buffer release or recall, so ``eng_idle`` is clear while a job
+dispatched to the engine is in construction, rate recovery or the buffer.
+
 A pause is set by CMD pause, CMD abort, a capture with a context double error
-and a failed record write, and cleared by a resume outside an abort. A pause and a resume of one
+and the first failed record write, and cleared by a resume outside an abort. A pause and a resume of one
 queue in one cycle leave it paused. A pause does not stop a read that is
 already in the request register, because SQ_CONS has moved for it.
 
-8. Not built
-============
-
-The features below are not built or not enabled.
-
-* Engine offline with recall: dispatch avoids offline engines, but a job
-  already dispatched to an engine that goes offline is not recalled. The
-  entry keeps its engine and buffer fields.
-* A rule 8 failure is not logged.
-* A COMB_FIRST job aborted before it holds its lock does not invalidate the
-  buffer.
-
-9. Verification
+8. Verification
 ===============
 
 The bound checker ``mrn_sched_chk`` holds the concurrent assertions below.
@@ -299,25 +385,37 @@ The bound checker ``mrn_sched_chk`` holds the concurrent assertions below.
 Assertion             Property
 ===================== =========================================================
 a_req_hold            A read request holds address and length until accepted
-a_req_len             Every read asks for 32 bytes
+a_req_len             Every read asks for one to four descriptors
 a_dat_ready           Descriptor data is always accepted
-a_capture_now         ``cap_valid`` equals a last beat in the same cycle
+a_capture_now         ``cap_valid`` equals the second beat of a descriptor
+a_desc_whole          A read ends on the second beat of a descriptor
 a_job_hold            A dispatched job holds until accepted
 a_cpl_hold            A record holds until accepted
 a_disp_online         A decode job goes to an engine online at its choice
 a_disp_buffer_free    A decode job goes to a free input buffer
 a_disp_once           An entry is dispatched once until it retires
 a_disp_window         A dispatched job lies between retired and issued indexes
-a_disp_order          Jobs of one queue are dispatched in index order
+a_disp_order          Jobs of one queue are dispatched in index order, a
+                      recalled job excepted
 a_rel_reserved        A buffer release matches a reservation
 a_eng_report          An engine report names a job waiting for it
+a_recall_offline      A recall comes from an offline engine
+a_recall_reports      A recalled job still owes its engine report and no
+                      rate-recovery report
+a_recall_not_busy     A recall comes from an engine that is not decoding
 a_enc_report          An encoder report names a job waiting for it
 a_rrec_report         A rate-recovery report names a combining job waiting
-a_rec_order           Records of a queue come in index order
+a_rec_order           Records of a queue come in index order, restarting at
+                      a failed record
 a_rec_accepted        A record belongs to an accepted job
-a_rec_one_per_queue   At most one record of a queue is in flight
+a_rec_once            A record is not handed off again while in flight
+a_rec_resend_alone    A failed record is sent again only when no record of
+                      its queue is in flight
 a_rec_after_reports   A record waits for every report of its job
 a_done_sent           A write result belongs to a record in flight
+a_done_order          Write results of a queue come in index order
+a_done_after_fail     Every result of a queue after a failure fails until
+                      the failed record is sent again
 a_commit_stall        A capture refused while another queue commits counts
                       at most 16 cycles in a row
 a_abort_no_dispatch   No job of a queue that was aborting at the choice is
@@ -327,6 +425,8 @@ a_acq_single          One acquire request at a time
 a_rel_held            A release names a buffer held by a grant
 a_disp_locked         A combining job is dispatched only while it owns the
                       lock of its buffer
+a_inv_not_rel         An abort invalidate and a release never share a cycle
+a_rule8_log_free      A rule 8 entry never meets a full log register
 ===================== =========================================================
 
 The unit testbench in ``dv/unit/sched`` drives the block with a register
@@ -339,7 +439,22 @@ testbench predicts every read address, capture, dispatched job and record,
 and every error log entry, and checks the waiting-job limits per queue and
 per class. Each run resets the block in mid-traffic and rings
 a doorbell in the first cycle after reset. The unit testbench issues no
-abort, which is exercised only by the top-level tests.
+abort, so grouped tag reads and the abort invalidate are exercised only by
+the top-level tests.
+
+The engine stand-ins take a job as complete in its input buffer after a
+random delay. An offline engine recalls it, once rate recovery has reported
+a combining job, or in about one case in seven releases it as failed before
+decoding, and ``busy`` is high only while a job decodes. The reference model
+returns a recalled job to the waiting jobs with its lock and checks that it
+is dispatched again with its captured context and generation. Fetch picks
+within four cycles of a recall are not compared with the priority reference.
+The completion stand-in accepts several records of a queue and fails every
+later record of a queue after a failed one until that record comes again,
+as mrn_cpl does, and the testbench checks the send order and that a failed
+record is sent again only with none of its queue in flight. A rule 8
+refusal is checked for COMB_VALID 1 and for its error log entry, and
+``eng_busy`` is checked against the engines.
 
 A lock-table stand-in answers the lock port as the lock table of rate
 recovery does. An owned buffer is refused without ``acq_bad``, a parameter
