@@ -75,7 +75,11 @@ encode       jobs < 2
 
 The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
 kept for the count until the job leaves the waiting list, even when the
-captured context names the other class.
+captured context names the other class. A job that fails its checks leaves
+the counts one cycle after its capture, and the lock wait of a queue reaches
+the fetch one cycle after it arises. Both keep the entry states and the
+descriptor checks off the path into the arbiter. The late lock wait can let
+one more descriptor of that queue in, within its two-job limit.
 
 An aborting queue whose completion stream is not stopped is eligible while
 SQ_PROD differs from SQ_CONS, a job-table entry is free and the read tracker
@@ -320,7 +324,10 @@ next pointer per entry), and a send pointer to the oldest job whose record
 has not been handed off. A queue offers the job at its send pointer when it
 is DONE and the queue's completion stream is not stopped, and one queue is
 chosen round robin into the record register. Records of one queue therefore
-leave back to back, without a wait for the write result of the one before.
+leave without a wait for the write result of the one before. The offers are
+registered, and a queue that sends in a cycle offers nothing in the next, so
+one queue hands off a record every second cycle and several queues fill the
+cycles between.
 The record fields are given below.
 
 =========== ===================================================================
@@ -347,7 +354,8 @@ records that were in flight behind it come back with ``done_err`` as well.
 Those rewind the send pointer again but stop nothing, so a resume is not
 undone by them. After the resume the head is offered again only once no
 record of the queue is in flight, the record register included. A record
-chosen in the cycle of the failure still leaves and fails in mrn_cpl.
+chosen in the cycle of the failure, from an offer registered before it,
+still leaves and fails in mrn_cpl.
 7. Queue status
 ===============
 

@@ -98,19 +98,37 @@ module mrn_sched_retire
   // ===========================================================================
   // Record choice
   // ===========================================================================
-  // Records of a queue leave back to back, each as soon as it is DONE, with
-  // no wait for the write result of the one before. After a failed write the
-  // queue starts again from its oldest record, which is sent only once every
-  // record of the queue still in flight has its result, because mrn_cpl
-  // fails all of those.
+  // Records of a queue leave back to back, with no wait for the write result
+  // of the one before. After a failed write the queue starts again from its
+  // oldest record, which is sent only once every record of the queue still
+  // in flight has its result, because mrn_cpl fails all of those.
+  //
+  // The offers are registered. A queue that sends or gets a failed result in
+  // a cycle offers nothing in the next, so a registered offer always names
+  // the record at the send pointer. A record chosen in the cycle of a failure
+  // still leaves and fails in mrn_cpl.
+  logic [NQ-1:0] offer;
+  logic [NQ-1:0] cand_q;
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      cand[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] && !cpl_stopped_i[q] &&
-                !(done_err_o && (done_queue == QW'(q))) &&
-                ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
+      offer[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] && !cpl_stopped_i[q] &&
+                 ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        cand_q[q] <= offer[q] && !(send_o && (pick_queue == QW'(q))) &&
+                     !(done_err_o && (done_queue == QW'(q))) && !stop_o[q];
+      end
+    end
+  end
+
+  assign cand         = cand_q;
   assign pick_queue   = rr_pick(cand, rr_ptr_q);
   assign take         = !rec_valid_q || cpl_ready_i;
   assign send_o       = take && (cand != '0);

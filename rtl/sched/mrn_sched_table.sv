@@ -260,6 +260,21 @@ module mrn_sched_table
   assign disp_fire = take && (cand != '0);
   assign bad_cap   = cap_fire_i && (cap_status_i != ST_OK);
 
+  // A job that fails its checks leaves the waiting count one cycle after its
+  // capture, to keep the checks off the path into the fetch arbiter.
+  logic          bad_cap_q;
+  logic [JW-1:0] bad_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bad_cap_q   <= 1'b0;
+      bad_entry_q <= '0;
+    end else begin
+      bad_cap_q   <= bad_cap;
+      bad_entry_q <= cap_entry_i;
+    end
+  end
+
   // ===========================================================================
   // Lock acquire
   // ===========================================================================
@@ -284,6 +299,8 @@ module mrn_sched_table
   logic          acq_busy;
   logic          lock_grant;
   logic          lock_bad;
+  logic [NQ-1:0] lock_wait;
+  logic [NQ-1:0] lock_wait_q;
 
   always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
@@ -293,11 +310,20 @@ module mrn_sched_table
     for (int unsigned i = 0; i < JE; i++) begin
       if (want_lock[i] && ((want_lock & older_q[i]) == '0)) acq_pick = JW'(i);
     end
-    lock_wait_o = '0;
+    lock_wait = '0;
     for (int unsigned i = 0; i < JE; i++) begin
-      if (want_lock[i]) lock_wait_o[queue_q[i]] = 1'b1;
+      if (want_lock[i]) lock_wait[queue_q[i]] = 1'b1;
     end
   end
+
+  // The fetch sees the lock wait of a queue one cycle late, which lets at
+  // most one more descriptor of that queue in, within its two-job limit.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) lock_wait_q <= '0;
+    else lock_wait_q <= lock_wait;
+  end
+
+  assign lock_wait_o = lock_wait_q;
 
   assign acq_busy   = acq_read_q || acq_req_q || acq_wait_q;
   assign acq_start  = !acq_busy && (want_lock != '0);
@@ -697,20 +723,20 @@ module mrn_sched_table
         q_pend_q[q] <= q_pend_q[q]
                      + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
                      - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
-                     - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)))
+                     - PEND_W'(bad_cap_q && (queue_q[bad_entry_q] == QW'(q)))
                      - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
                      + recall_queue_count[q];
       end
       dec_pend_q <= dec_pend_q
                   + PEND_W'(alloc_i && alloc_dec_i)
                   - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i])
+                  - PEND_W'(bad_cap_q && cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
                   + recall_dec_count;
       enc_pend_q <= enc_pend_q
                   + PEND_W'(alloc_i && !alloc_dec_i)
                   - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i])
+                  - PEND_W'(bad_cap_q && !cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
                   + recall_enc_count;
     end

@@ -58,6 +58,7 @@ package sched_tb_pkg;
     int          recalls;
     bit          aborted;
     bit          inv_due;
+    bit          rec_sent;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -127,6 +128,8 @@ package sched_tb_pkg;
     bit          ring_apply [NQ];
     int          ring_next  [NQ];
     int          quiet_until [NQ];
+    // A doorbell takes its own APB access after a RING_SIZE write.
+    int          ring_settle [NQ];
     bit          cmd_pause  [NQ];
     bit          cmd_resume [NQ];
     bit          eng_offline [NE];
@@ -151,6 +154,11 @@ package sched_tb_pkg;
     int          cpl_fail_idx [NQ];
     int          recall_wait [NQ];
     int          recall_class [2];
+    job_item     recall_list [$];
+    // The scheduler takes a refused job off its waiting count one cycle
+    // after the answer is driven, and a job that fails its checks one cycle
+    // after its capture, so the testbench does so too.
+    job_item     leave_list [$];
     int          recall_count;
 
     // abort phase
@@ -397,6 +405,7 @@ package sched_tb_pkg;
           retire_next[q] = 0;
           send_next[q]   = 0;
           last_cons[q]   = 0;
+          ring_settle[q] = cycle + 2;
           foreach (items[q][i]) items[q][i] = null;
           continue;
         end
@@ -562,10 +571,10 @@ package sched_tb_pkg;
             if (s_aborting[q]) begin
               it.aborted = 1'b1;
               it.ecc_dbl = 1'b0;
-              leave(it);
+              leave_list.push_back(it);
             end
             it.bad      = !it.read_err && !it.aborted && desc_bad(it.desc, it.ctx, it.ecc_dbl);
-            if (!it.aborted && (it.bad || it.read_err)) leave(it);
+            if (!it.aborted && (it.bad || it.read_err)) leave_list.push_back(it);
             if (it.bad) begin
               err_entry_t ee;
               ee       = '0;
@@ -863,6 +872,7 @@ package sched_tb_pkg;
           fail($sformatf("queue %0d record %0d interrupt group %0d", q, it.idx, s_cpl_group));
         end
       end
+      if (it != null) it.rec_sent = 1'b1;
       cpl_done_at.push_back(cycle + urand(1, 60));
       cpl_done_id.push_back(s_cpl_job_id);
       cpl_done_q.push_back(q);
@@ -902,7 +912,7 @@ package sched_tb_pkg;
           it.lock_bad   = 1'b1;
           it.comb_valid = 1'b1;
           lock_mismatches++;
-          leave(it);
+          leave_list.push_back(it);
           ee       = '0;
           ee.code  = ERR_BAD_DESC;
           ee.queue = 4'(it.queue);
@@ -1062,6 +1072,7 @@ package sched_tb_pkg;
     endfunction
 
     function void sample_units(bit [NE-1:0] eng_hs, bit enc_hs, bit rrec_hs);
+      recall_seen();
       for (int e = 0; e < NE; e++) begin
         if (eng_hs[e]) begin
           job_item it;
@@ -1127,18 +1138,31 @@ package sched_tb_pkg;
       end
     endfunction
 
-    // The recalled job waits again with its entry, generation and lock, and
-    // counts as waiting. Its queue and every decode queue may change
-    // eligibility, so fetch picks near the recall are not compared.
+    // The recall is driven now and seen by the scheduler at the next edge,
+    // where recall_seen books it.
     function void recall(int e);
       unit_job uj;
-      job_item it;
       uj = eng_fifo[e].pop_front();
-      it = items[uj.job.queue][uj.job.ring_idx];
       eng_rel[e]     = 1'b1;
       eng_recall[e]  = 1'b1;
       eng_rel_buf[e] = uj.job.ibuf;
       resv[e][uj.job.ibuf] = 1'b0;
+      recall_list.push_back(items[uj.job.queue][uj.job.ring_idx]);
+    endfunction
+
+    // The recalled job waits again with its entry, generation and lock, and
+    // counts as waiting. Its queue and every decode queue may change
+    // eligibility, so fetch picks near the recall are not compared.
+    function void recall_seen();
+      while (leave_list.size() > 0) leave(leave_list.pop_front());
+      while (recall_list.size() > 0) begin
+        job_item it;
+        it = recall_list.pop_front();
+        recall_book(it);
+      end
+    endfunction
+
+    function void recall_book(job_item it);
       it.dispatched  = 1'b0;
       it.presented   = 1'b0;
       it.main_done   = 1'b0;
@@ -1379,7 +1403,9 @@ package sched_tb_pkg;
       abort_cmd[q] = 1'b0;
       if (abort_seen) return;
       if (abort_at < 0) begin
-        if (ring_log2[q] != 6 || ring_apply[q]) begin
+        if (cycle < ring_settle[q]) begin
+          // wait for the ring change
+        end else if (ring_log2[q] != 6 || ring_apply[q]) begin
           // a 64-entry ring, set while the queue is idle
           if (!ring_apply[q] && !ring_clear[q]) begin
             ring_clear[q] = 1'b1;
@@ -1419,6 +1445,9 @@ package sched_tb_pkg;
         job_item it;
         it = items[q][(retire_next[q] + k) % 128];
         if (it == null || (retire_next[q] + k) % 128 == sq_prod[q]) break;
+        // a record already handed over keeps its status, also when its write
+        // fails and it is sent again
+        if (it.rec_sent) continue;
         if (it.captured && !it.bad && !it.read_err && !it.lock_bad && !it.presented) leave(it);
         it.aborted = 1'b1;
       end
