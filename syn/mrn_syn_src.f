@@ -25,6 +25,7 @@ rtl/if/mrn_comb_if.sv
 
 // wrappers, the macros come from their Liberty models
 rtl/common/mrn_fifo.sv
+rtl/common/mrn_fifo_ram.sv
 rtl/common/mrn_ram_tile_2p.sv
 rtl/common/mrn_ram_tile_1p.sv
 rtl/common/mrn_ram_1r1w.sv

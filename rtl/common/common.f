@@ -1,4 +1,5 @@
 rtl/common/mrn_fifo.sv
+rtl/common/mrn_fifo_ram.sv
 rtl/common/mrn_ram_tile_2p.sv
 rtl/common/mrn_ram_tile_1p.sv
 rtl/common/mrn_ram_1r1w.sv

@@ -23,18 +23,20 @@ module mrn_ram_1rw #(
   // Up to 4,096 bits the array is kept in flip-flops. Larger arrays are tiled
   // from 64-bit single-port macros of 256 to 2,048 words, with more rows of
   // 2,048 words where DEPTH needs them.
-  localparam int unsigned FLOP_BITS = 4096;
-  localparam bit          USE_FLOPS = (WIDTH * DEPTH <= FLOP_BITS);
-  localparam int unsigned MACRO_W   = 64;
-  localparam int unsigned MACRO_D   = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 :
-                                      (DEPTH <= 1024) ? 1024 : 2048;
-  localparam int unsigned MACRO_A   = unsigned'($clog2(MACRO_D));
-  localparam int unsigned COLS      = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned ROWS      = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int unsigned ROW_W     = (ROWS > 1) ? unsigned'($clog2(ROWS)) : 1;
-  localparam int unsigned PAD_W     = COLS * MACRO_W;
+  localparam int unsigned FLOP_BITS  = 4096;
+  localparam bit          USE_FLOPS  = (WIDTH * DEPTH <= FLOP_BITS);
+  localparam int unsigned MACRO_W    = 64;
+  localparam int unsigned MACRO_D    = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 :
+                                       (DEPTH <= 1024) ? 1024 : 2048;
+  localparam int unsigned MACRO_A    = unsigned'($clog2(MACRO_D));
+  localparam int unsigned COLS       = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROWS       = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W      = (ROWS > 1) ? unsigned'($clog2(ROWS)) : 1;
+  localparam int unsigned PAD_W      = COLS * MACRO_W;
+  localparam bit          FULL_DEPTH = (DEPTH == (1 << ADDR_W));
+  localparam bit          FULL_ROWS  = (ROWS == (1 << ROW_W));
 
-  if (USE_FLOPS) begin : g_flops
+  if (USE_FLOPS && FULL_DEPTH) begin : g_flops
     logic [WIDTH-1:0] mem_q [DEPTH];
 
     always_ff @(posedge clk_i) begin
@@ -43,6 +45,31 @@ module mrn_ram_1rw #(
 
     always_ff @(posedge clk_i) begin
       if (en_i && !we_i) rdata_o <= mem_q[addr_i];
+    end
+
+  end else if (USE_FLOPS) begin : g_flops_decoded
+    // The address range is wider than the array, so words are selected by
+    // comparison and an address past the end writes nothing and reads zero.
+    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] read_word;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (en_i && we_i && addr_i == ADDR_W'(i)) begin
+          mem_q[i] <= (mem_q[i] & ~wmask_i) | (wdata_i & wmask_i);
+        end
+      end
+    end
+
+    always_comb begin
+      read_word = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (addr_i == ADDR_W'(i)) read_word = mem_q[i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) rdata_o <= read_word;
     end
 
   end else begin : g_macros
@@ -90,7 +117,20 @@ module mrn_ram_1rw #(
       if (en_i && !we_i) row_q <= row;
     end
 
-    assign rdata_o = row_data[row_q][WIDTH-1:0];
+    if (FULL_ROWS) begin : g_row_index
+      assign rdata_o = row_data[row_q][WIDTH-1:0];
+    end else begin : g_row_decoded
+      logic [WIDTH-1:0] row_word;
+
+      always_comb begin
+        row_word = '0;
+        for (int unsigned index = 0; index < ROWS; index++) begin
+          if (row_q == ROW_W'(index)) row_word = row_data[index][WIDTH-1:0];
+        end
+      end
+
+      assign rdata_o = row_word;
+    end
   end
 
 endmodule
