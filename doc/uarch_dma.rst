@@ -77,15 +77,28 @@ free slot.
 Client   Buffer (beats) Request queue  Address FIFO Reason
 ======== ============== ============== ============ ==================================================
 RD_DESC  8              4              8            Four 32-byte descriptor reads in flight
-RD_RREC  32             8              16           Long LLR and combining reads at 100-cycle latency
+RD_RREC  192            8              16           One 16-beat burst on each of the 12 shared slots
 RD_ENC   16             8              16           Encoder payload, at most a few hundred bytes
 ======== ============== ============== ============ ==================================================
 
 The request queue holds requests accepted ahead of their data, and the
-address FIFO the start address of every burst in flight. The buffers are
-flip-flop FIFOs. The RD_RREC data array holds 4,096 bits
-exactly. A client streams at most its buffer depth per memory round trip, so
-at 100 cycles of latency RD_RREC reads about 0.3 beats a cycle.
+address FIFO the start address of every burst in flight. A client streams at
+most its buffer depth per memory round trip. The RD_RREC buffer holds 192
+beats, so it can keep all 12 shared slots busy with full bursts and its LLR
+stream runs at one beat a cycle once the first data returns. The RD_DESC and
+RD_ENC buffers are flip-flop FIFOs. The RD_RREC buffer (192 by 128 bits) is
+above the flip-flop limit, so its data is kept in ``mrn_fifo_ram`` on four
+256x32 two-port macros, and its per-beat error flags in a 192-entry
+flip-flop FIFO beside it. No depth needs to be a power of two (section 10).
+
+The limits of 16 reads and 8 writes in flight can only be reached with
+several clients active at once. 16 reads need four descriptor fetches in
+flight together with 12 bursts of an LLR read of at least 12 bursts (3,072
+bytes aligned), or with the LLR and encoder reads sharing those 12 slots. 8
+writes need the write-back of a combining buffer (up to 64 beats, 4 bursts)
+to overlap an encoder output of 4 bursts or more, or to overlap completion
+records and engine payloads, because a single client's request of 64 beats
+has at most 4 bursts.
 
 The arbiter is round robin over clients with an eligible burst, and it moves
 on after every burst. A descriptor read therefore waits behind at most one
@@ -125,7 +138,8 @@ is given to that client only. W data therefore never precedes its AW at the
 port, and the client's own ``dat_last`` is not used.
 
 Each client has a tracking FIFO of 8 entries holding the address of every
-burst awaiting B and whether it ends a request. B responses of one ID arrive
+burst awaiting B and whether it ends a request. The end flag is kept in the
+reset part of the FIFO entry (section 6). B responses of one ID arrive
 in order, so each B pops the head of its client's FIFO. The error flags of a
 request's bursts are ORed, and the B of its last burst pulses ``rsp_valid``
 with ``rsp_err`` one cycle later.
@@ -160,6 +174,14 @@ reset. Incoming valid and ready signals are masked the same way. Nothing
 outstanding survives a reset, as the memory side resets with the block, and
 a request offered in the first cycle after reset is accepted.
 
+FIFO entries whose fields steer a control output are reset as well, so that
+a netlist started from unknown values leaves reset with every control output
+known. These are the read request queues (offset and length, which set
+``dat_bytes`` and ``dat_last``), the error flag of each read buffer entry
+(``dat_err``), the W order queue (client and length, which set ``dat_ready``
+and ``wlast``) and the request-end flag of the write tracking FIFOs
+(``rsp_valid`` and ``rsp_err``). Addresses and data are not reset.
+
 7. Decisions where the specification is silent
 ==============================================
 
@@ -184,35 +206,40 @@ decided as follows.
 (``rtl/dma/dma_chk.f``). Its concurrent assertions are listed below. All but
 the first are disabled in reset.
 
-===================== =========================================================
-Assertion             Property
-===================== =========================================================
-a_quiet_in_reset      No ARVALID, AWVALID, WVALID, RREADY or BREADY in reset
-a_ar_stable           AR held with stable payload until ARREADY
-a_aw_stable           AW held with stable payload until AWREADY
-a_w_stable            W held with stable payload until WREADY
-a_dat_stable          Client read beat held stable until ``dat_ready``
-a_ar_shape            AR: at most 16 beats, aligned, inside one 4 KB page, fixed size, burst, cache, prot, known ID
-a_aw_shape            The same for AW
-a_rd_limit            At most 16 reads in flight
-a_wr_limit            At most 8 writes in flight
-a_r_expected          R only for an ID with a read in flight
-a_b_expected          B only for an ID with a write in flight
-a_buffer_space        No R beat finds its client's data buffer full
-a_address_space       No burst finds its client's address FIFO full
-a_w_after_aw          W beat only after its AW handshake
-a_wlast               WLAST exactly on the last beat of each burst
-a_dat_requested       Client read data only for an accepted request
-a_dat_shape           ``dat_last`` and ``dat_bytes`` match the request length, in request order
-a_rsp_requested       ``rsp_valid`` only for an accepted request
-a_rsp_after_data      ``rsp_valid`` only after all beats of that request were taken
-a_data_requested      Write data only for an accepted request
-a_client_last         Client ``dat_last`` on the last beat of its request
-a_req_len             Read request length within the rules of section 7
-a_req_beats           Write request length within the rules of section 7
-a_desc_shape          Descriptor reads are 32 bytes, 32-byte aligned
-a_desc_timing         Descriptor last beat two cycles after the last R beat
-===================== =========================================================
+====================== ========================================================
+Assertion              Property
+====================== ========================================================
+a_quiet_in_reset       No ARVALID, AWVALID, WVALID, RREADY or BREADY in reset
+a_ar_stable            AR held with stable payload until ARREADY
+a_aw_stable            AW held with stable payload until AWREADY
+a_w_stable             W held with stable payload until WREADY
+a_dat_stable           Client read beat held stable until ``dat_ready``
+a_ar_shape             AR: at most 16 beats, aligned, inside one 4 KB page, fixed size, burst, cache, prot, known ID
+a_aw_shape             The same for AW
+a_rd_limit             At most 16 reads in flight
+a_wr_limit             At most 8 writes in flight
+a_rd_no_issue_at_limit No AR handshake while 16 reads are in flight
+a_wr_no_issue_at_limit No AW handshake while 8 writes are in flight
+a_r_expected           R only for an ID with a read in flight
+a_b_expected           B only for an ID with a write in flight
+a_buffer_space         No R beat finds its client's data buffer full
+a_address_space        No burst finds its client's address FIFO full
+a_w_after_aw           W beat only after its AW handshake
+a_wlast                WLAST exactly on the last beat of each burst
+a_dat_requested        Client read data only for an accepted request
+a_dat_shape            ``dat_last`` and ``dat_bytes`` match the request length, in request order
+a_rsp_requested        ``rsp_valid`` only for an accepted request
+a_rsp_after_data       ``rsp_valid`` only after all beats of that request were taken
+a_data_requested       Write data only for an accepted request
+a_client_last          Client ``dat_last`` on the last beat of its request
+a_req_len              Read request length within the rules of section 7
+a_req_beats            Write request length within the rules of section 7
+a_desc_shape           Descriptor reads are 32 bytes, 32-byte aligned
+a_desc_timing          Descriptor last beat two cycles after the last R beat
+====================== ========================================================
+
+Two cover properties, ``c_rd_limit`` and ``c_wr_limit``, are hit when 16
+reads or 8 writes are in flight.
 
 9. Verification
 ===============
@@ -234,7 +261,11 @@ mid-traffic, a phase at 90 to 110 cycles of latency, and a phase of reads of
 at most 16 bytes and single-beat writes at the same latency with many error
 pages, which fills the 16 read and 8 write slots and makes read and write
 error reports meet. After each long-latency phase the longest descriptor
-read, from request to last beat, must be at most 150 cycles.
+read, from request to last beat, must be at most 150 cycles. A last phase
+measures the LLR stream of RD_RREC alone. One read of E bytes is issued at a
+fixed latency of 100 cycles, with no ready delay, no gaps and ``dat_ready``
+held high, and the time from its request handshake to its last beat is
+printed.
 
 The runs of ``make test-unit-dma`` are listed below. Each passed with the RTL
 described here.
@@ -249,6 +280,17 @@ Verilator, seed 4, coverage     large              pass, all reachable DMA lines
 RAM wrappers, simulator seed 5  none               pass
 RAM wrappers, Verilator seed 6  none               pass
 =============================== ================== ===================================
+
+The LLR stream times of the simulator run with seed 1 are listed below. An
+ideal port that returns the first beat after 100 cycles and then one beat a
+cycle would take 164 and 612 cycles.
+
+=================== ============ ===================
+E (bytes)           Cycles       Beats a cycle
+=================== ============ ===================
+1,024               170          0.38
+8,192               618          0.83
+=================== ============ ===================
 
 In the Verilator run every line and branch of ``rtl/dma`` is hit except the
 constant functions that size the read buffers, which are evaluated at
@@ -265,7 +307,11 @@ testbench.
 ``mrn_ram_1r1w`` and ``mrn_ram_1rw`` keep arrays of up to 4,096 bits in
 flip-flops. Larger arrays are tiled from the kit's SRAM macros in width and
 depth, with padding bits masked off and a registered row select on the read
-data. The macro chosen for an array is given below.
+data. Where the depth or the number of macro rows is not a power of two, the
+word or row is selected by comparison with the address rather than by
+indexing, so an address past the end writes nothing and reads zero, and no
+read can pass the end of an array. ``mrn_fifo`` selects its head the same way.
+The macro chosen for an array is given below.
 
 ============== ============================ ===================================
 Wrapper        Array (WIDTH, DEPTH)         Macro
@@ -288,6 +334,28 @@ conflict handling, so a read of the word written in the same cycle returns
 undefined data from a macro, while the flip-flop mapping returns the old
 word. Callers must not rely on either. The ``*_DLY`` pins are tied high and
 the BIST pins are tied off.
+
+``mrn_fifo_ram`` is a FIFO on ``mrn_ram_1r1w`` for buffers above the
+flip-flop limit. A word is read from the RAM at the earliest one cycle after
+it was written, so the two ports never meet on one word. Two output registers
+behind the RAM's one-cycle read latency give one word a cycle to a reader
+that takes one a cycle. The FIFO accepts a word while fewer than DEPTH words
+are in the RAM, so it can hold up to DEPTH + 2 words in all. The first word
+of an empty FIFO is shown three cycles after it is written.
+
+The RAM testbench (``tb_ram.sv``) checks each wrapper against a reference
+array at the sizes below, and checks ``mrn_fifo_ram`` and ``mrn_fifo``
+against a reference queue through phases of filling, draining and full-rate
+streaming.
+
+=================== ============================================================
+Module              Sizes (WIDTH x DEPTH)
+=================== ============================================================
+mrn_ram_1r1w        8x512, 6x8192, 192x32, 40x1500, 24x168, 8x2500
+mrn_ram_1rw         64x64, 16x4096, 100x300, 72x2500, 12x100, 16x5000
+mrn_fifo_ram        128x192 (macros), 40x20 (flip-flops)
+mrn_fifo            9x31, 1x192 (reset entries)
+=================== ============================================================
 
 The simulation models in ``rtl/common/macros`` were written from the macro
 datasheets of the PDK and carry the kit's module and pin names. They model

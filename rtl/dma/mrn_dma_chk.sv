@@ -193,6 +193,19 @@ module mrn_dma_chk
   a_wr_limit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_total <= MAX_WR_OUT);
 
+  // a further address handshake at the limit
+  a_rd_no_issue_at_limit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_total == MAX_RD_OUT && !(r_hs && m_axi_rlast_i) |-> !ar_hs);
+
+  a_wr_no_issue_at_limit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_total == MAX_WR_OUT && !b_hs |-> !aw_hs);
+
+  c_rd_limit: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_total == MAX_RD_OUT);
+
+  c_wr_limit: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_total == MAX_WR_OUT);
+
   // Responses only for IDs with a transaction in flight. These check the
   // memory side, so a failure points at the testbench or interconnect.
   a_r_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -51,13 +51,18 @@ module mrn_dma_rd
   // ===========================================================================
   // Sizing
   // ===========================================================================
+  localparam int unsigned DESC_SLOTS = 4;
+  localparam int unsigned FLOP_BITS  = 4096;
+
   // Data buffer per client in beats. The descriptor client needs four 2-beat
-  // reads in flight, rate recovery streams long LLR reads. Depths are powers
-  // of two so that no FIFO pointer can pass the end of its array.
+  // reads in flight. Rate recovery streams long LLR reads and gets room for a
+  // full burst on each of the 12 shared read slots, which covers the memory
+  // round trip at one beat a cycle. That buffer is above the flip-flop limit
+  // and is placed in SRAM macros.
   function automatic int unsigned buffer_depth(int unsigned client);
     case (client)
       RD_DESC: return 8;
-      RD_RREC: return 32;
+      RD_RREC: return (MAX_RD_OUT - DESC_SLOTS) * MAX_BURST;
       default: return 16;
     endcase
   endfunction
@@ -73,9 +78,16 @@ module mrn_dma_rd
     return (buffer_depth(client) < MAX_RD_OUT) ? buffer_depth(client) : MAX_RD_OUT;
   endfunction
 
+  function automatic int unsigned largest_buffer();
+    int unsigned largest = 0;
+    for (int unsigned c = 0; c < NUM; c++) begin
+      if (buffer_depth(c) > largest) largest = buffer_depth(c);
+    end
+    return largest;
+  endfunction
+
   localparam int unsigned BEATS_W    = 11;
-  localparam int unsigned DESC_SLOTS = 4;
-  localparam int unsigned CREDIT_W   = 6;
+  localparam int unsigned CREDIT_W   = $clog2(largest_buffer() + 1);
   localparam int unsigned OUT_W      = $clog2(MAX_RD_OUT + 1);
   localparam int unsigned BUF_W      = AXI_DATA_W + 1;
   localparam int unsigned INFO_W     = 4 + 16;
@@ -130,7 +142,6 @@ module mrn_dma_rd
     logic [BEATS_W-1:0]                     beats;
     logic [$clog2(info_depth(c) + 1)-1:0]   info_count;
     logic [$clog2(track_depth(c) + 1)-1:0]  addr_count;
-    logic [$clog2(buffer_depth(c) + 1)-1:0] buf_count;
 
     // words covering the bytes, at least one
     assign beats = BEATS_W'(({1'b0, req_len_i[c]} + 17'(req_addr_i[c][3:0]) + 17'd15) >> 4);
@@ -157,8 +168,9 @@ module mrn_dma_rd
 
     // request queue for the realigner
     mrn_fifo #(
-      .WIDTH (INFO_W),
-      .DEPTH (info_depth(c))
+      .WIDTH   (INFO_W),
+      .DEPTH   (info_depth(c)),
+      .RESET_W (INFO_W)
     ) u_info (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -217,21 +229,78 @@ module mrn_dma_rd
     // read data buffer, space reserved at issue
     assign buf_push[c] = r_beat && (rid_i == AXI_ID_W'(unsigned'(c)));
 
-    mrn_fifo #(
-      .WIDTH (BUF_W),
-      .DEPTH (buffer_depth(c))
-    ) u_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .in_valid_i  (buf_push[c]),
-      .in_ready_o  (buf_ready[c]),
-      .in_data_i   ({r_err, rdata_i}),
-      .out_valid_o (buf_valid[c]),
-      .out_ready_i (buf_pop[c]),
-      .out_data_o  (buf_out[c]),
-      .count_o     (buf_count)
-    );
+    if (buffer_depth(c) * BUF_W > FLOP_BITS) begin : g_ram_buffer
+      // Data goes to the RAM and the error flags to a flip-flop FIFO beside
+      // it, so that the 128-bit word fills four 32-bit macro columns.
+      logic data_ready;
+      logic data_valid;
+      logic flag_ready;
+      logic flag_valid;
+      logic flag_out;
+      logic [$clog2(buffer_depth(c) + 1)-1:0] flag_count;
+
+      mrn_fifo_ram #(
+        .WIDTH (AXI_DATA_W),
+        .DEPTH (buffer_depth(c))
+      ) u_buffer (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (buf_push[c]),
+        .in_ready_o  (data_ready),
+        .in_data_i   (rdata_i),
+        .out_valid_o (data_valid),
+        .out_ready_i (buf_pop[c]),
+        .out_data_o  (buf_out[c][AXI_DATA_W:1])
+      );
+
+      mrn_fifo #(
+        .WIDTH   (1),
+        .DEPTH   (buffer_depth(c)),
+        .RESET_W (1)
+      ) u_flags (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .in_valid_i  (buf_push[c]),
+        .in_ready_o  (flag_ready),
+        .in_data_i   (r_err),
+        .out_valid_o (flag_valid),
+        .out_ready_i (buf_pop[c]),
+        .out_data_o  (flag_out),
+        .count_o     (flag_count)
+      );
+
+      // The flag of a word is always written before the word leaves the RAM.
+      assign buf_ready[c]  = data_ready && flag_ready;
+      assign buf_valid[c]  = data_valid;
+      assign buf_out[c][0] = flag_out;
+
+      logic unused_flags;
+      assign unused_flags = ^{flag_valid, flag_count};
+
+    end else begin : g_flop_buffer
+      logic [$clog2(buffer_depth(c) + 1)-1:0] buf_count;
+
+      mrn_fifo #(
+        .WIDTH   (BUF_W),
+        .DEPTH   (buffer_depth(c)),
+        .RESET_W (1)
+      ) u_buffer (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .in_valid_i  (buf_push[c]),
+        .in_ready_o  (buf_ready[c]),
+        .in_data_i   ({rdata_i, r_err}),
+        .out_valid_o (buf_valid[c]),
+        .out_ready_i (buf_pop[c]),
+        .out_data_o  (buf_out[c]),
+        .count_o     (buf_count)
+      );
+
+      logic unused_count;
+      assign unused_count = ^buf_count;
+    end
 
     mrn_dma_realign u_realign (
       .clk_i         (clk_i),
@@ -241,8 +310,8 @@ module mrn_dma_rd
       .info_len_i    (info_len[c]),
       .info_pop_o    (info_pop[c]),
       .in_valid_i    (buf_valid[c]),
-      .in_data_i     (buf_out[c][AXI_DATA_W-1:0]),
-      .in_err_i      (buf_out[c][AXI_DATA_W]),
+      .in_data_i     (buf_out[c][AXI_DATA_W:1]),
+      .in_err_i      (buf_out[c][0]),
       .in_pop_o      (buf_pop[c]),
       .dat_valid_o   (dat_valid_o[c]),
       .dat_ready_i   (dat_ready_i[c]),
@@ -253,7 +322,7 @@ module mrn_dma_rd
     );
 
     logic unused_count;
-    assign unused_count = ^{info_count, addr_count, buf_count};
+    assign unused_count = ^{info_count, addr_count};
 
     // error seen on any beat of the current burst
     always_ff @(posedge clk_i) begin

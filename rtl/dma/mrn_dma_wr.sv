@@ -113,16 +113,19 @@ module mrn_dma_wr
     // address and request end of each burst awaiting B
     assign track_pop[c] = b_beat && (bid_i == AXI_ID_W'(unsigned'(c)));
 
+    // The request-end flag steers rsp_valid_o and rsp_err_o, so it sits in
+    // the bit that reset clears.
     mrn_fifo #(
-      .WIDTH (TRACK_W),
-      .DEPTH (MAX_WR_OUT)
+      .WIDTH   (TRACK_W),
+      .DEPTH   (MAX_WR_OUT),
+      .RESET_W (1)
     ) u_track (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
       .in_valid_i  (burst_take[c]),
       .in_ready_o  (track_ready[c]),
-      .in_data_i   ({burst_last[c], burst_word[c], 4'h0}),
+      .in_data_i   ({burst_word[c], 4'h0, burst_last[c]}),
       .out_valid_o (track_valid[c]),
       .out_ready_i (track_pop[c]),
       .out_data_o  (track_head[c]),
@@ -190,8 +193,9 @@ module mrn_dma_wr
   logic                  w_final;
 
   mrn_fifo #(
-    .WIDTH (ORDER_W),
-    .DEPTH (MAX_WR_OUT)
+    .WIDTH   (ORDER_W),
+    .DEPTH   (MAX_WR_OUT),
+    .RESET_W (ORDER_W)
   ) u_order (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -273,8 +277,8 @@ module mrn_dma_wr
     b_addr = '0;
     for (int unsigned c = 0; c < NUM; c++) begin
       if (track_pop[c]) begin
-        b_last = track_head[c][AXI_ADDR_W];
-        b_addr = track_head[c][AXI_ADDR_W-1:0];
+        b_last = track_head[c][0];
+        b_addr = track_head[c][TRACK_W-1:1];
       end
     end
   end

@@ -260,7 +260,7 @@ package dma_tb_pkg;
       // address channels, ready delay drawn per transaction
       if (vif.arvalid) begin
         if (!ar_drawn) begin
-          ar_wait  = chance(20) ? pick(1, ready_wait_max) : 0;
+          ar_wait  = (ready_wait_max != 0 && chance(20)) ? pick(1, ready_wait_max) : 0;
           ar_drawn = 1;
         end
         vif.arready = (ar_wait == 0);
@@ -271,7 +271,7 @@ package dma_tb_pkg;
 
       if (vif.awvalid) begin
         if (!aw_drawn) begin
-          aw_wait  = chance(20) ? pick(1, ready_wait_max) : 0;
+          aw_wait  = (ready_wait_max != 0 && chance(20)) ? pick(1, ready_wait_max) : 0;
           aw_drawn = 1;
         end
         vif.awready = (aw_wait == 0);
@@ -368,6 +368,10 @@ package dma_tb_pkg;
     int unsigned now;
     int unsigned max_latency;
     int unsigned stall;
+    rd_request   directed [$];
+    bit          steady;
+    int unsigned first_accept;
+    int unsigned last_beat;
 
     function new(virtual mrn_rd_if vif, dma_mem mem, int unsigned id);
       this.vif = vif;
@@ -391,6 +395,16 @@ package dma_tb_pkg;
       stall = 0;
     endfunction
 
+    // one request of a fixed length, taken ahead of random ones
+    function void add_directed(int unsigned addr, int unsigned len);
+      rd_request request;
+      request      = new();
+      request.addr = addr;
+      request.len  = len;
+      directed.push_back(request);
+      target++;
+    endfunction
+
     function rd_request make();
       rd_request request;
       request = new();
@@ -412,6 +426,7 @@ package dma_tb_pkg;
     function void sample();
       now++;
       if (vif.req_valid && vif.req_ready) begin
+        if (issued == 0) first_accept = now;
         offer.start = now;
         pending.push_back(offer);
         offer = null;
@@ -451,6 +466,7 @@ package dma_tb_pkg;
         end
       end
       beats++;
+      last_beat = now;
       if (err) err_beats++;
       request.done += count;
       if (request.done == request.len) begin
@@ -462,6 +478,7 @@ package dma_tb_pkg;
     endfunction
 
     function void drive();
+      if (offer == null && directed.size() != 0) offer = directed.pop_front();
       if (offer == null && issued < target && chance(id == RD_DESC ? 40 : 15)) offer = make();
       vif.req_valid = (offer != null);
       vif.req_addr  = (offer != null) ? offer.addr : $urandom;
@@ -469,8 +486,8 @@ package dma_tb_pkg;
       // Now and then a client stops taking data for a long while, which must
       // not hold up the others.
       if (stall != 0) stall--;
-      else if (id != RD_DESC && $urandom_range(999, 0) < 2) stall = pick(50, 400);
-      vif.dat_ready = (id == RD_DESC) ? 1'b1 : (stall == 0 && chance(ready_pct));
+      else if (id != RD_DESC && !steady && $urandom_range(999, 0) < 2) stall = pick(50, 400);
+      vif.dat_ready = (id == RD_DESC || steady) ? 1'b1 : (stall == 0 && chance(ready_pct));
     endfunction
 
     function void quiet();

@@ -3,7 +3,7 @@ rtl/pkg/mrn_pkg.sv
 rtl/if/mrn_rd_if.sv
 rtl/if/mrn_wr_if.sv
 rtl/if/mrn_err_if.sv
-rtl/common/mrn_fifo.sv
+-f rtl/common/common.f
 -f rtl/dma/dma.f
 -f rtl/dma/dma_chk.f
 dv/unit/dma/dma_axi_if.sv

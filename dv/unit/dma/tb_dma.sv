@@ -169,6 +169,20 @@ module tb;
     end
   endfunction
 
+  // One LLR read of rate recovery alone, at a fixed latency with no
+  // backpressure. The time runs from the request handshake to the last beat.
+  task automatic measure_stream(int unsigned bytes, int unsigned latency);
+    int unsigned cycles;
+    readers[RD_RREC].steady = 1'b1;
+    readers[RD_RREC].start(0, bytes);
+    readers[RD_RREC].add_directed(RD_BASE, bytes);
+    wait_idle(100000, "stream phase");
+    cycles = readers[RD_RREC].last_beat - readers[RD_RREC].first_accept;
+    $display("MEASURE dma RD_RREC read of %0d bytes at %0d-cycle latency: %0d cycles, %0.2f beats a cycle",
+             bytes, latency, cycles, real'(bytes / BEAT_BYTES) / real'(cycles));
+    readers[RD_RREC].steady = 1'b0;
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -226,6 +240,12 @@ module tb;
     $display("dma tb: longest descriptor read in the short transfer phase %0d cycles",
              readers[RD_DESC].max_latency);
     check_descriptor_latency(150);
+
+    // LLR stream rate at the throughput measurement's latency
+    mem.draw_errors(0, 0);
+    slave.configure(100, 100, 0, 0);
+    measure_stream(1024, 100);
+    measure_stream(8192, 100);
 
     $display("dma tb: %0d reads and %0d writes on the bus, %0d and %0d with errors",
              slave.reads, slave.writes, slave.read_errors, slave.write_errors);
