@@ -91,14 +91,13 @@ above the flip-flop limit, so its data is kept in ``mrn_fifo_ram`` on four
 256x32 two-port macros, and its per-beat error flags in a 192-entry
 flip-flop FIFO beside it. No depth needs to be a power of two (section 10).
 
-The limits of 16 reads and 8 writes in flight can only be reached with
-several clients active at once. 16 reads need four descriptor fetches in
-flight together with 12 bursts of an LLR read of at least 12 bursts (3,072
-bytes aligned), or with the LLR and encoder reads sharing those 12 slots. 8
-writes need the write-back of a combining buffer (up to 64 beats, 4 bursts)
-to overlap an encoder output of 4 bursts or more, or to overlap completion
-records and engine payloads, because a single client's request of 64 beats
-has at most 4 bursts.
+The limits of 16 reads and 8 writes in flight are reached only with several
+clients active at once. 16 reads need four descriptor fetches in flight
+together with 12 bursts of rate-recovery and encoder reads, for example an
+LLR read of at least 3,072 bytes. 8 writes need the write-back of a
+combining buffer (64 beats, 4 bursts) to overlap an encoder output of 4
+bursts, or either of them to overlap completion records and engine payloads,
+because none of these requests has more than 4 bursts.
 
 The arbiter is round robin over clients with an eligible burst, and it moves
 on after every burst. A descriptor read therefore waits behind at most one
