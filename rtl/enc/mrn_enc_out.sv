@@ -59,23 +59,27 @@ module mrn_enc_out
 
   // Generator
   logic                 gen_run_q;
+  logic                 gen_last;
   logic   [  POS_W-1:0] gen_k_q;
   logic   [ SIDE_W-1:0] gen_col_q;
-  logic   [ SIDE_W-1:0] gen_row_q;
   logic   [  POS_W-1:0] gen_src_q;
-  logic   [  POS_W-1:0] gen_emitted_q;
-  logic   [  POS_W-1:0] lane_src      [LANES];
-  logic   [  LANES-1:0] lane_ok;
-  logic   [  CNT_W-1:0] lane_count;
+  logic   [ SIDE_W-1:0] side_q;
+  logic   [ SIDE_W-1:0] height_q;
+  logic   [ SIDE_W-1:0] room_q;
+  logic   [ SIDE_W-1:0] col_height_q;
+  logic   [  POS_W-1:0] lane_src     [LANES];
+  logic   [  CNT_W-1:0] lane_room;
   logic                 col_more;
 
   // Pipeline
   logic                 advance;
   logic                 p1_valid_q;
-  logic   [  POS_W-1:0] p1_src_q      [LANES];
-  logic   [  CNT_W-1:0] p1_count_q;
+  logic   [  POS_W-1:0] p1_src_q     [LANES];
+  logic   [  CNT_W-1:0] p1_room_q;
+  logic   [  LANES-1:0] p1_ok;
+  logic   [  CNT_W-1:0] p1_count;
   logic                 p2_valid_q;
-  logic   [        9:0] p2_index_q    [LANES];
+  logic   [        9:0] p2_index_q   [LANES];
   logic   [  CNT_W-1:0] p2_count_q;
   logic                 p3_valid_q;
   logic   [  LANES-1:0] p3_bits_q;
@@ -96,12 +100,11 @@ module mrn_enc_out
 
   logic   [ NLOG_W-1:0] n_log;
   logic   [  POS_W-1:0] n_full;
-  logic   [  POS_W-1:0] offset;
+  logic   [  POS_W-1:0] offset_q;
   logic   [        2:0] sub_shift;
 
   assign n_log      = code_q.n_log;
   assign n_full     = POS_W'('d1) << n_log;
-  assign offset     = (code_q.rm_mode == RM_PUNCT) ? n_full - POS_W'(code_q.e_len) : '0;
   assign sub_shift  = 3'(n_log - NLOG_W'('d5));
 
   // ---------------------------------------------------------------------------
@@ -176,59 +179,58 @@ module mrn_enc_out
   // ---------------------------------------------------------------------------
   // The channel interleaver reads the triangle by columns. Sources grow down
   // a column and the empty cells sit at its end, so the usable lanes of a
-  // cycle are always a prefix.
+  // cycle are always a prefix. Lane r reads gen_src + r*height - r(r-1)/2,
+  // with height = T - row. The run ends on the last column, because its one
+  // cell (source T - 1) is below E whenever T is the smallest side.
   for (genvar r = 0; r < LANES; r++) begin : g_lane
-    logic [POS_W-1:0] step;
-    assign step = POS_W'(r) * POS_W'(side - gen_row_q) - POS_W'(r * (r - 1) / 2);
     always_comb begin
       if (code_q.ch_ilv) begin
-        lane_src[r] = gen_src_q + step;
-        lane_ok[r]  = (POS_W'(gen_row_q) + POS_W'(r) + POS_W'(gen_col_q) < POS_W'(side)) &&
-                      (lane_src[r] < POS_W'(code_q.e_len));
+        lane_src[r] = gen_src_q + POS_W'(r) * POS_W'(height_q) - POS_W'(r * (r - 1) / 2);
       end else begin
         lane_src[r] = gen_k_q + POS_W'(r);
-        lane_ok[r]  = (lane_src[r] < POS_W'(code_q.e_len));
       end
-      if (!gen_run_q) lane_ok[r] = 1'b0;
     end
   end
 
-  always_comb begin
-    lane_count = '0;
-    for (int r = 0; r < LANES; r++) lane_count = lane_count + CNT_W'(lane_ok[r]);
-  end
-
-  assign col_more = lane_ok[LANES-1] &&
-                    (POS_W'(gen_row_q) + POS_W'(LANES) + POS_W'(gen_col_q) < POS_W'(side));
+  assign lane_room = (!code_q.ch_ilv || (room_q >= SIDE_W'(LANES))) ? CNT_W'(LANES)
+                                                                    : CNT_W'(room_q);
+  assign col_more = (room_q > SIDE_W'(LANES)) && (lane_src[LANES-1] < POS_W'(code_q.e_len));
+  assign gen_last  = code_q.ch_ilv ? (!col_more && (col_height_q == SIDE_W'('d1)))
+                                   : (gen_k_q + POS_W'(LANES) >= POS_W'(code_q.e_len));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       gen_run_q <= 1'b0;
     end else if ((state_q == ST_WR_REQ) && wr.req_ready) begin
       gen_run_q <= 1'b1;
-    end else if (advance && gen_run_q &&
-                 (gen_emitted_q + POS_W'(lane_count) >= POS_W'(code_q.e_len))) begin
+    end else if (advance && gen_run_q && gen_last) begin
       gen_run_q <= 1'b0;
     end
   end
 
+  // The triangle side is final from ST_WR_REQ on, and the run starts there
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_SETUP) begin
-      gen_k_q       <= '0;
-      gen_col_q     <= '0;
-      gen_row_q     <= '0;
-      gen_src_q     <= '0;
-      gen_emitted_q <= '0;
+    if ((state_q == ST_SETUP) || (state_q == ST_WR_REQ)) begin
+      gen_k_q      <= '0;
+      gen_col_q    <= '0;
+      gen_src_q    <= '0;
+      side_q       <= side;
+      height_q     <= side;
+      room_q       <= side;
+      col_height_q <= side;
+      offset_q     <= (code_q.rm_mode == RM_PUNCT) ? n_full - POS_W'(code_q.e_len) : '0;
     end else if (advance && gen_run_q) begin
-      gen_k_q       <= gen_k_q + POS_W'(LANES);
-      gen_emitted_q <= gen_emitted_q + POS_W'(lane_count);
+      gen_k_q <= gen_k_q + POS_W'(LANES);
       if (col_more) begin
-        gen_row_q <= gen_row_q + SIDE_W'(LANES);
-        gen_src_q <= lane_src[LANES-1] + POS_W'(side) - POS_W'(gen_row_q) - POS_W'(LANES - 1);
+        height_q <= height_q - SIDE_W'(LANES);
+        room_q <= room_q - SIDE_W'(LANES);
+        gen_src_q <= gen_src_q + POS_W'(height_q) * POS_W'(LANES) - POS_W'(LANES * (LANES - 1) / 2);
       end else begin
-        gen_row_q <= '0;
-        gen_col_q <= gen_col_q + 1'b1;
-        gen_src_q <= POS_W'(gen_col_q) + 1'b1;
+        gen_col_q    <= gen_col_q + 1'b1;
+        gen_src_q    <= POS_W'(gen_col_q) + 1'b1;
+        height_q     <= side_q;
+        room_q       <= col_height_q - 1'b1;
+        col_height_q <= col_height_q - 1'b1;
       end
     end
   end
@@ -248,17 +250,27 @@ module mrn_enc_out
     end
   end
 
+  // Lanes past the column end or at an empty cell are dropped here
+  for (genvar r = 0; r < LANES; r++) begin : g_ok
+    assign p1_ok[r] = p1_valid_q && (CNT_W'(r) < p1_room_q) && (p1_src_q[r] < POS_W'(code_q.e_len));
+  end
+
+  always_comb begin
+    p1_count = '0;
+    for (int r = 0; r < LANES; r++) p1_count = p1_count + CNT_W'(p1_ok[r]);
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
       p1_src_q   <= lane_src;
-      p1_count_q <= lane_count;
-      p2_count_q <= p1_count_q;
+      p1_room_q  <= lane_room;
+      p2_count_q <= p1_count;
       p3_count_q <= p2_count_q;
       for (int r = 0; r < LANES; r++) begin
         logic [POS_W-1:0] position;
         logic [      9:0] sub;
         logic [      4:0] block;
-        position = (p1_src_q[r] + offset) & (n_full - 1'b1);
+        position = (p1_src_q[r] + offset_q) & (n_full - 1'b1);
         block = 5'(position >> sub_shift);
         sub           = 10'((10'(mrn_tables_pkg::SUB_PAT[block]) << sub_shift) |
                             (10'(position) & ((10'('d1) << sub_shift) - 1'b1)));
