@@ -53,6 +53,7 @@ module mrn_enc_in
     ST_RD_REQ,
     ST_RD_DATA,
     ST_CRC,
+    ST_CRC_LAST,
     ST_ASSEMBLE,
     ST_WAIT_TBL,
     ST_ILV,
@@ -85,6 +86,9 @@ module mrn_enc_in
   logic   [PAY_BITS-1:0] c_q;
   logic   [PAY_BITS-1:0] u_q;
   logic   [   CRC_W-1:0] crc_q;
+  logic                  crc_run_q;
+  logic   [         7:0] crc_byte_q;
+  logic   [         7:0] crc_mask_q;
   logic   [  ALEN_W-1:0] index_q;
   logic   [         3:0] beat_q;
   logic   [         4:0] y_q;
@@ -93,9 +97,9 @@ module mrn_enc_in
   logic   [         4:0] crc_len;
   logic   [   CRC_W-1:0] poly;
   logic   [   CRC_W-1:0] crc_next;
-  logic   [         7:0] crc_byte;
   logic   [   CRC_W-1:0] crc_vec;
   logic   [        31:0] crc_first;
+  logic   [PAY_BITS-1:0] crc_placed;
   logic   [PAY_BITS-1:0] c_next;
   logic   [   LANES-1:0] u_lane;
   logic   [         4:0] y_next;
@@ -167,7 +171,11 @@ module mrn_enc_in
 
         ST_CRC: begin
           index_q <= index_q + ALEN_W'('d8);
-          if (index_q + ALEN_W'('d8) >= a_len) state_q <= ST_ASSEMBLE;
+          if (index_q + ALEN_W'('d8) >= a_len) state_q <= ST_CRC_LAST;
+        end
+
+        ST_CRC_LAST: begin
+          state_q <= ST_ASSEMBLE;
         end
 
         ST_ASSEMBLE: begin
@@ -233,15 +241,27 @@ module mrn_enc_in
   // ---------------------------------------------------------------------------
   // CRC, eight payload bits a cycle, register left-aligned in 24 bits
   // ---------------------------------------------------------------------------
-  assign crc_byte = pay_q[8*int'(index_q[9:3])+:8];
+  // The byte and its valid bits are registered a cycle ahead of the CRC step
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      crc_run_q <= 1'b0;
+    end else begin
+      crc_run_q <= (state_q == ST_CRC);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    crc_byte_q <= pay_q[8*int'(index_q[9:3])+:8];
+    for (int b = 0; b < 8; b++) crc_mask_q[b] <= (index_q + ALEN_W'(b) < a_len);
+  end
 
   always_comb begin
     logic feedback;
     feedback = 1'b0;
     crc_next = crc_q;
     for (int b = 0; b < 8; b++) begin
-      if (index_q + ALEN_W'(b) < a_len) begin
-        feedback = crc_next[CRC_W-1] ^ crc_byte[b];
+      if (crc_mask_q[b]) begin
+        feedback = crc_next[CRC_W-1] ^ crc_byte_q[b];
         crc_next = crc_next << 1;
         if (feedback) crc_next ^= poly;
       end
@@ -251,7 +271,7 @@ module mrn_enc_in
   always_ff @(posedge clk_i) begin
     if ((state_q == ST_IDLE) && job_valid_i) begin
       crc_q <= (job_i.op == OP_ENC_DCI) ? DCI_INIT : '0;
-    end else if (state_q == ST_CRC) begin
+    end else if (crc_run_q) begin
       crc_q <= crc_next;
     end
   end
@@ -267,12 +287,15 @@ module mrn_enc_in
     for (int b = 0; b < CRC_W; b++) crc_first[b] = crc_vec[CRC_W-1-b];
   end
 
+  // One shifter places the CRC instead of an index subtraction per bit
+  assign crc_placed = PAY_BITS'(crc_first) << a_len;
+
   always_comb begin
     for (int i = 0; i < PAY_BITS; i++) begin
       if (ALEN_W'(i) < a_len) begin
         c_next[i] = pay_q[i];
       end else if (ALEN_W'(i) < a_len + ALEN_W'(crc_len)) begin
-        c_next[i] = crc_first[5'(ALEN_W'(i)-a_len)];
+        c_next[i] = crc_placed[i];
       end else begin
         c_next[i] = 1'b0;
       end
