@@ -31,6 +31,7 @@ module mrn_cons_rel
   localparam int unsigned U_W = MAX_N_LOG;
   localparam int unsigned LANE_W = $clog2(LANES + 1);
   localparam int unsigned POP_W = $clog2(U_W + 1);
+  localparam int unsigned DIFF_W = KLEN_W + 2;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -39,37 +40,67 @@ module mrn_cons_rel
     ST_FINISH
   } state_e;
 
-  state_e              state_q;
-  logic   [STEP_W-1:0] step_q;
-  logic                issue;
-  logic                issue_last;
+  typedef struct packed {
+    logic             hit;
+    logic [POP_W-1:0] pop;
+    logic [U_W-1:0]   u;
+  } weight_t;
 
-  logic                v1_q;
-  logic   [   U_W-1:0] u1_q       [LANES];
-  logic                v2_q;
-  logic   [ LANES-1:0] elig2_q;
-  logic   [   U_W-1:0] u2_q       [LANES];
-  logic                v3_q;
-  logic   [ LANES-1:0] take3_q;
-  logic   [ LANES-1:0] pc3_q;
-  logic   [ LANES-1:0] cand3_q;
-  logic   [   U_W-1:0] u3_q       [LANES];
-  logic   [ POP_W-1:0] pop3_q     [LANES];
+  state_e               state_q;
+  logic    [STEP_W-1:0] step_q;
+  logic                 issue;
+  logic                 issue_last;
+  logic                 busy;
 
-  logic   [KLEN_W-1:0] base_q;
-  logic   [ MAX_N-1:0] sel_q;
-  logic   [ MAX_N-1:0] pc_q;
-  logic   [ POP_W-1:0] best_pop_q;
-  logic   [   U_W-1:0] best_u_q;
+  logic                 v1_q;
+  logic    [STEP_W-1:0] step1_q;
+  logic    [   U_W-1:0] u1_q         [LANES];
+  logic    [   U_W-1:0] sub1_q       [LANES];
+  logic                 v2_q;
+  logic    [STEP_W-1:0] step2_q;
+  logic    [ LANES-1:0] elig2_q;
+  logic    [   U_W-1:0] u2_q         [LANES];
+  logic                 v3_q;
+  logic    [STEP_W-1:0] step3_q;
+  logic    [ LANES-1:0] elig3_q;
+  logic    [LANE_W-1:0] prefix3_q    [LANES];
+  logic    [LANE_W-1:0] count3_q;
+  logic    [   U_W-1:0] u3_q         [LANES];
+  logic    [ POP_W-1:0] pop3_q       [LANES];
+  logic                 v4_q;
+  logic    [STEP_W-1:0] step4_q;
+  logic    [ LANES-1:0] take4_q;
+  logic    [ LANES-1:0] pc4_q;
+  logic    [ LANES-1:0] cand4_q;
+  logic    [   U_W-1:0] u4_q         [LANES];
+  logic    [ POP_W-1:0] pop4_q       [LANES];
+  logic                 v5_q;
+  weight_t              lane_best5_q;
 
-  logic   [ LANES-1:0] elig;
-  logic   [       2:0] shift;
-  logic   [KLEN_W-1:0] rank       [LANES];
-  logic   [LANE_W-1:0] prefix     [LANES];
-  logic   [LANE_W-1:0] elig_count;
-  logic   [ POP_W-1:0] lane_pop;
-  logic   [   U_W-1:0] lane_u;
-  logic                lane_hit;
+  logic    [KLEN_W-1:0] base_q;
+  logic    [ MAX_N-1:0] sel_q;
+  logic    [ MAX_N-1:0] pc_q;
+  logic    [ POP_W-1:0] best_pop_q;
+  logic    [   U_W-1:0] best_u_q;
+
+  logic    [ LANES-1:0] elig;
+  logic    [       2:0] shift_q;
+  logic    [ELEN_W-1:0] n_full_q;
+  logic    [ELEN_W-1:0] punct_room_q;
+  logic    [LANE_W-1:0] prefix       [LANES];
+  logic    [LANE_W-1:0] elig_count;
+  logic    [LANE_W-1:0] take_room;
+  logic    [LANE_W-1:0] cand_room;
+  logic    [LANE_W-1:0] pc_floor;
+  logic    [ STEPS-1:0] step4_hit;
+  weight_t              lane_best;
+
+  // Clamp a signed distance from base_q to the lane prefix range 0 to LANES
+  function automatic logic [LANE_W-1:0] clamp_lanes(logic signed [DIFF_W-1:0] distance);
+    if (distance < 0) return '0;
+    if (distance > $signed(DIFF_W'(LANES))) return LANE_W'(LANES);
+    return LANE_W'(distance);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Control
@@ -78,6 +109,7 @@ module mrn_cons_rel
   // then rank past the total and are dropped.
   assign issue      = (state_q == ST_RUN);
   assign issue_last = (step_q == STEP_W'(STEPS - 1)) || (base_q >= sel_total_i);
+  assign busy       = v1_q || v2_q || v3_q || v4_q || v5_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -96,7 +128,7 @@ module mrn_cons_rel
           if (issue_last) state_q <= ST_DRAIN;
         end
         ST_DRAIN: begin
-          if (!v1_q && !v2_q && !v3_q) state_q <= ST_FINISH;
+          if (!busy) state_q <= ST_FINISH;
         end
         default: begin
           state_q <= ST_IDLE;
@@ -109,21 +141,55 @@ module mrn_cons_rel
   assign sel_o  = sel_q;
   assign pc_o   = pc_q;
 
-  // ---------------------------------------------------------------------------
-  // Stage 1, table read from the most reliable end
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       v1_q <= 1'b0;
+      v2_q <= 1'b0;
+      v3_q <= 1'b0;
+      v4_q <= 1'b0;
+      v5_q <= 1'b0;
     end else begin
       v1_q <= issue;
+      v2_q <= v1_q;
+      v3_q <= v2_q;
+      v4_q <= v3_q;
+      v5_q <= v4_q;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Job constants
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (start_i && (state_q == ST_IDLE)) begin
+      shift_q      <= 3'(n_log_i - NLOG_W'('d5));
+      n_full_q     <= ELEN_W'('d1) << n_log_i;
+      punct_room_q <= (ELEN_W'('d1) << n_log_i) - e_len_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, table read from the most reliable end, subblock position
+  // ---------------------------------------------------------------------------
+  // The subblock position of u is found by inverting J(n) lane by lane:
+  // the top five bits of u go through the inverse pattern, the rest pass.
+  always_ff @(posedge clk_i) begin
+    if (issue) step1_q <= step_q;
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_read
+    logic [U_W-1:0] u;
+    logic [    4:0] block;
+    logic [U_W-1:0] low_mask;
+
+    assign u        = mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*int'(step_q)-l];
+    assign block    = 5'(u >> shift_q);
+    assign low_mask = (U_W'('d1) << shift_q) - U_W'('d1);
+
     always_ff @(posedge clk_i) begin
       if (issue) begin
-        u1_q[l] <= mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*int'(step_q)-l];
+        u1_q[l]   <= u;
+        sub1_q[l] <= (U_W'(mrn_tables_pkg::SUB_INV[block]) << shift_q) | (u & low_mask);
       end
     end
   end
@@ -131,29 +197,19 @@ module mrn_cons_rel
   // ---------------------------------------------------------------------------
   // Stage 2, pre-frozen check
   // ---------------------------------------------------------------------------
-  // The subblock position of u is found by inverting J(n) lane by lane:
-  // the top five bits of u go through the inverse pattern, the rest pass.
-  assign shift = 3'(n_log_i - NLOG_W'('d5));
-
+  // Punctured: sub + E < N is sub < N - E
   for (genvar l = 0; l < LANES; l++) begin : g_elig
-    logic [    4:0] block;
-    logic [U_W-1:0] low_mask;
-    logic [U_W-1:0] sub_pos;
-    logic           in_range;
-    logic           frozen;
+    logic in_range;
+    logic frozen;
 
-    assign block    = 5'(u1_q[l] >> shift);
-    assign low_mask = (U_W'('d1) << shift) - U_W'('d1);
-    assign sub_pos  = (U_W'(mrn_tables_pkg::SUB_INV[block]) << shift) | (u1_q[l] & low_mask);
-    assign in_range = (ELEN_W'(u1_q[l]) < (ELEN_W'('d1) << n_log_i));
+    assign in_range = (ELEN_W'(u1_q[l]) < n_full_q);
 
     always_comb begin
       frozen = 1'b0;
       if (rm_mode_i == RM_PUNCT) begin
-        frozen = (KLEN_W'(u1_q[l]) < pf_limit_i) ||
-                 (ELEN_W'(sub_pos) + e_len_i < (ELEN_W'('d1) << n_log_i));
+        frozen = (KLEN_W'(u1_q[l]) < pf_limit_i) || (ELEN_W'(sub1_q[l]) < punct_room_q);
       end else if (rm_mode_i == RM_SHORTEN) begin
-        frozen = (ELEN_W'(sub_pos) >= e_len_i);
+        frozen = (ELEN_W'(sub1_q[l]) >= e_len_i);
       end
     end
 
@@ -161,102 +217,133 @@ module mrn_cons_rel
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      v2_q <= 1'b0;
-    end else begin
-      v2_q <= v1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (v1_q) begin
+      step2_q <= step1_q;
       elig2_q <= elig;
       u2_q    <= u1_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3, ranking
+  // Stage 3, prefix count of the eligible lanes
   // ---------------------------------------------------------------------------
-  always_comb begin
-    elig_count = '0;
-    for (int l = 0; l < LANES; l++) begin
-      prefix[l]  = elig_count;
-      elig_count = elig_count + LANE_W'(elig2_q[l]);
+  // Each prefix is its own population count, so no lane waits on the one below
+  for (genvar l = 0; l < LANES; l++) begin : g_prefix
+    localparam logic [LANES-1:0] BELOW = LANES'((1 << l) - 1);
+    assign prefix[l] = LANE_W'($countones(elig2_q & BELOW));
+  end
+
+  assign elig_count = prefix[LANES-1] + LANE_W'(elig2_q[LANES-1]);
+
+  always_ff @(posedge clk_i) begin
+    if (v2_q) begin
+      step3_q   <= step2_q;
+      elig3_q   <= elig2_q;
+      prefix3_q <= prefix;
+      count3_q  <= elig_count;
+      u3_q      <= u2_q;
+      for (int l = 0; l < LANES; l++) pop3_q[l] <= POP_W'($countones(u2_q[l]));
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_rank
-    assign rank[l] = base_q + KLEN_W'(prefix[l]);
-  end
+  // ---------------------------------------------------------------------------
+  // Stage 4, ranking
+  // ---------------------------------------------------------------------------
+  // Rank base + prefix is compared as prefix against the room left above
+  // base_q, so the lane compares do not wait for the 11-bit add.
+  assign take_room = clamp_lanes(DIFF_W'(sel_total_i) - DIFF_W'(base_q));
+  assign cand_room = clamp_lanes(DIFF_W'(k_len_i) - DIFF_W'(base_q));
+  assign pc_floor  = clamp_lanes(DIFF_W'(k_len_i) + DIFF_W'(n_pc_wm_i) - DIFF_W'(base_q));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      v3_q   <= 1'b0;
       base_q <= '0;
-    end else begin
-      v3_q <= v2_q;
-      if (start_i && (state_q == ST_IDLE)) begin
-        base_q <= '0;
-      end else if (v2_q) begin
-        base_q <= base_q + KLEN_W'(elig_count);
-      end
+    end else if (start_i && (state_q == ST_IDLE)) begin
+      base_q <= '0;
+    end else if (v3_q) begin
+      base_q <= base_q + KLEN_W'(count3_q);
     end
   end
 
   // The last nPC - nPC_wm survivors are PC bits, the K most reliable are the
   // candidates for the minimum-weight PC bit.
   always_ff @(posedge clk_i) begin
-    if (v2_q) begin
+    if (v3_q) begin
       for (int l = 0; l < LANES; l++) begin
-        take3_q[l] <= elig2_q[l] && (rank[l] < sel_total_i);
-        pc3_q[l]   <= elig2_q[l] && (rank[l] < sel_total_i) &&
-                      (rank[l] >= k_len_i + KLEN_W'(n_pc_wm_i));
-        cand3_q[l] <= elig2_q[l] && (rank[l] < k_len_i);
-        pop3_q[l] <= POP_W'($countones(u2_q[l]));
+        take4_q[l] <= elig3_q[l] && (prefix3_q[l] < take_room);
+        pc4_q[l]   <= elig3_q[l] && (prefix3_q[l] < take_room) && (prefix3_q[l] >= pc_floor);
+        cand4_q[l] <= elig3_q[l] && (prefix3_q[l] < cand_room);
       end
-      u3_q <= u2_q;
+      step4_q <= step3_q;
+      u4_q    <= u3_q;
+      pop4_q  <= pop3_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4, bitmaps and minimum row weight
+  // Stage 5, bitmaps and lane minimum row weight
   // ---------------------------------------------------------------------------
+  // Lane l of step s always reads table entry MAX_N - 1 - LANES*s - l, so
+  // every bitmap bit has exactly one lane and step that can set it. The write
+  // is a constant wire per bit instead of sixteen decoded indices.
   always_comb begin
-    lane_hit = 1'b0;
-    lane_pop = '1;
-    lane_u   = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (cand3_q[l] && (!lane_hit || (pop3_q[l] < lane_pop))) begin
-        lane_hit = 1'b1;
-        lane_pop = pop3_q[l];
-        lane_u   = u3_q[l];
-      end
-    end
+    step4_hit = '0;
+    step4_hit[step4_q] = v4_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      sel_q      <= '0;
-      pc_q       <= '0;
+      sel_q <= '0;
+      pc_q  <= '0;
+    end else if (start_i && (state_q == ST_IDLE)) begin
+      sel_q <= '0;
+      pc_q  <= '0;
+    end else begin
+      for (int s = 0; s < STEPS; s++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (step4_hit[s] && take4_q[l]) sel_q[mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*s-l]] <= 1'b1;
+          if (step4_hit[s] && pc4_q[l]) pc_q[mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*s-l]] <= 1'b1;
+        end
+      end
+      if ((state_q == ST_DRAIN) && !busy && n_pc_wm_i) pc_q[best_u_q] <= 1'b1;
+    end
+  end
+
+  // Comparator tree, the lower lane wins a tie as in a serial scan
+  always_comb begin
+    weight_t node[2*LANES-1];
+    for (int l = 0; l < LANES; l++) begin
+      node[LANES-1+l].hit = cand4_q[l];
+      node[LANES-1+l].pop = pop4_q[l];
+      node[LANES-1+l].u   = u4_q[l];
+    end
+    for (int n = LANES - 2; n >= 0; n--) begin
+      if (node[2*n+2].hit && (!node[2*n+1].hit || (node[2*n+2].pop < node[2*n+1].pop))) begin
+        node[n] = node[2*n+2];
+      end else begin
+        node[n] = node[2*n+1];
+      end
+    end
+    lane_best = node[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v4_q) lane_best5_q <= lane_best;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6, running minimum
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       best_pop_q <= '1;
       best_u_q   <= '0;
     end else if (start_i && (state_q == ST_IDLE)) begin
-      sel_q      <= '0;
-      pc_q       <= '0;
       best_pop_q <= '1;
       best_u_q   <= '0;
-    end else if (v3_q) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (take3_q[l]) sel_q[u3_q[l]] <= 1'b1;
-        if (pc3_q[l]) pc_q[u3_q[l]] <= 1'b1;
-      end
-      if (lane_hit && (lane_pop < best_pop_q)) begin
-        best_pop_q <= lane_pop;
-        best_u_q   <= lane_u;
-      end
-    end else if ((state_q == ST_DRAIN) && !v1_q && !v2_q && n_pc_wm_i) begin
-      pc_q[best_u_q] <= 1'b1;
+    end else if (v5_q && lane_best5_q.hit && (lane_best5_q.pop < best_pop_q)) begin
+      best_pop_q <= lane_best5_q.pop;
+      best_u_q   <= lane_best5_q.u;
     end
   end
 
