@@ -23,6 +23,7 @@ module mrn_cons
   typedef enum logic [3:0] {
     PH_IDLE,
     PH_PARAM,
+    PH_LIMIT,
     PH_START,
     PH_LEAF,
     PH_WAIT_REL,
@@ -107,6 +108,8 @@ module mrn_cons
   // Parameter derivation
   // ---------------------------------------------------------------------------
   mrn_cons_param u_param (
+      .clk_i      (clk_i),
+      .capture_i  (phase_q == PH_PARAM),
       .op_i       (job_q.op),
       .a_len_i    (job_q.a_len),
       .e_len_i    (job_q.e_len),
@@ -191,7 +194,7 @@ module mrn_cons
   end
 
   always_ff @(posedge clk_i) begin
-    if (phase_q == PH_PARAM) begin
+    if (phase_q == PH_LIMIT) begin
       code_q      <= code_new;
       sel_total_q <= sel_total_new;
       pf_limit_q  <= pf_limit_new;
@@ -228,6 +231,10 @@ module mrn_cons
         end
 
         PH_PARAM: begin
+          phase_q <= PH_LIMIT;
+        end
+
+        PH_LIMIT: begin
           phase_q <= PH_START;
         end
 

@@ -25,18 +25,25 @@ module mrn_cons_ilv #(
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_RUN,
+    ST_FLUSH,
     ST_DONE
   } state_e;
 
   state_e              state_q;
   logic   [STEP_W-1:0] step_q;
   logic   [       7:0] count_q;
-  logic   [       7:0] pattern_q  [IL_MAX];
+  logic   [       7:0] pattern_q    [IL_MAX];
   logic   [       7:0] offset;
   logic   [ LANES-1:0] keep;
-  logic   [       7:0] value      [ LANES];
-  logic   [LANE_W-1:0] prefix     [ LANES];
+  logic   [       7:0] value        [ LANES];
+  logic   [LANE_W-1:0] prefix       [ LANES];
   logic   [LANE_W-1:0] keep_count;
+
+  // Compaction pipeline register
+  logic   [ LANES-1:0] keep_q;
+  logic   [       7:0] value_q      [ LANES];
+  logic   [LANE_W-1:0] prefix_q     [ LANES];
+  logic   [LANE_W-1:0] keep_count_q;
 
   assign offset = 8'(IL_MAX) - k_len_i;
 
@@ -59,8 +66,11 @@ module mrn_cons_ilv #(
         end
         ST_RUN: begin
           step_q  <= step_q + 1'b1;
-          count_q <= count_q + 8'(keep_count);
-          if (step_q == STEP_W'(STEPS - 1)) state_q <= ST_DONE;
+          count_q <= count_q + 8'(keep_count_q);
+          if (step_q == STEP_W'(STEPS - 1)) state_q <= ST_FLUSH;
+        end
+        ST_FLUSH: begin
+          state_q <= ST_DONE;
         end
         default: begin
           state_q <= ST_IDLE;
@@ -93,9 +103,25 @@ module mrn_cons_ilv #(
     end
   end
 
+  // Lanes are registered ahead of the write to keep the table read and the
+  // prefix count out of the write address path
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      keep_q <= '0;
+    end else begin
+      keep_q <= keep;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    value_q      <= value;
+    prefix_q     <= prefix;
+    keep_count_q <= keep_count;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < LANES; l++) begin
-      if (keep[l]) pattern_q[count_q+8'(prefix[l])] <= value[l];
+      if (keep_q[l]) pattern_q[count_q+8'(prefix_q[l])] <= value_q[l];
     end
   end
 

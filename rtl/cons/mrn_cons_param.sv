@@ -7,6 +7,10 @@ module mrn_cons_param
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
 (
+    input logic clk_i,
+
+    // Registers the mother code length, the outputs follow a cycle later
+    input logic              capture_i,
     input logic [       3:0] op_i,
     input logic [ALEN_W-1:0] a_len_i,
     input logic [ELEN_W-1:0] e_len_i,
@@ -40,6 +44,7 @@ module mrn_cons_param
   logic     [ CL2_W-1:0] n2;
   logic     [ CL2_W-1:0] n_sel;
   logic     [NLOG_W-1:0] n_log;
+  logic     [NLOG_W-1:0] n_log_q;
   logic     [WIDE_W-1:0] e_x16;
   logic     [WIDE_W-1:0] e_x9;
   logic     [WIDE_W-1:0] k_x16;
@@ -132,8 +137,14 @@ module mrn_cons_param
     if (n_sel < CL2_W'('d5)) n_sel = CL2_W'('d5);
   end
 
-  assign n_log  = NLOG_W'(n_sel);
-  assign n_full = (ELEN_W + 1)'('d1) << n_log;
+  assign n_log = NLOG_W'(n_sel);
+
+  // The length search and the limit arithmetic below do not fit one cycle
+  always_ff @(posedge clk_i) begin
+    if (capture_i) n_log_q <= n_log;
+  end
+
+  assign n_full = (ELEN_W + 1)'('d1) << n_log_q;
 
   // ---------------------------------------------------------------------------
   // Rate matching mode, 16K <= 7E selects puncturing
@@ -170,7 +181,7 @@ module mrn_cons_param
   always_comb begin
     code_o         = '0;
     code_o.bad     = !(is_valid && a_ok && e_ok);
-    code_o.n_log   = n_log;
+    code_o.n_log   = n_log_q;
     code_o.k_len   = k_len;
     code_o.e_len   = e_len_i;
     code_o.rm_mode = rm_mode;
