@@ -7,7 +7,7 @@ mrn_cons microarchitecture
 
 ``mrn_cons`` builds the code of every job that the scheduler dispatches. It
 serves one job at a time in arrival order. The job is registered, its code
-parameters are derived in the next cycle, and a good job is forwarded with
+parameters are derived in the next two cycles, and a good job is forwarded with
 its ``code_t`` to ``mrn_enc`` (encode) or ``mrn_rrec`` (decode) while its
 tables are being built. The tables are then written one 64-bit word a cycle
 into the consumer's input buffer, and the TBL_HDR word is written last.
@@ -22,7 +22,8 @@ Four submodules do the work:
 * ``mrn_cons_node`` reduces the frozen and information flags one tree level
   a step and forms the node map words.
 * ``mrn_cons_ilv`` compacts the 164-entry input interleaver pattern for K,
-  four entries a cycle.
+  four entries a cycle. The kept entries are registered before they are
+  written, so the pattern is complete one cycle after the last read.
 
 2. Ports
 ========
@@ -50,7 +51,8 @@ given below in order. A phase that a job does not need is skipped.
 =========== ===================================================================
 Phase       Work
 =========== ===================================================================
-PARAM       ``code_t`` is registered from ``mrn_cons_param``
+PARAM       n is registered inside ``mrn_cons_param``
+LIMIT       ``code_t``, K + nPC and the punctured prefix are registered
 START       Forward is raised, the reliability stream and interleaver start
 LEAF        Node words N/16 to N/8 - 1 (leaves, all OTHER) are written while
             the stream runs (decode)
@@ -94,12 +96,32 @@ is punctured (below N - E) or shortened (E or above). The subblock position
 is found by inverting J: the top five bits of u pass through the inverse of
 the 32-entry pattern and the low n - 5 bits pass unchanged. The survivors are
 ranked with a running count, and ranks below K + nPC are taken. The stream
-stops issuing once K + nPC survivors are ranked.
+stops issuing once K + nPC survivors are ranked, and the entries still in
+flight then rank past K + nPC and are dropped.
 
 Ranks K + nPC_wm to K + nPC - 1 are PC bits. When nPC_wm is 1, the rank below
 K with the smallest popcount of u is also a PC bit. Ties go to the lower rank
 (the more reliable position) because an update needs a strictly smaller
 weight, both across lanes and across cycles.
+
+The stream is a six-stage pipeline, listed below.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+1     Table read and subblock position of each lane
+2     Drop check against N, the punctured prefix and E
+3     Prefix count of the surviving lanes, one population count per lane
+4     Ranking, with each prefix compared against the room left above the
+      running count, and the running count update
+5     Bitmap writes and the lane minimum of the row weight, by comparator tree
+6     Running minimum of the row weight
+===== ==========================================================================
+
+Lane l of cycle s always reads entry 1023 - 16s - l, so every bit of the
+information and PC bitmaps can be set by exactly one lane in one cycle. The
+bitmap write is therefore a fixed wire per bit, gated by the cycle number,
+and no index is decoded.
 
 4.3 Node map
 ------------
@@ -146,13 +168,13 @@ CRC24C_INIT    141     Syndrome of the 24 leading ones for A = 0 to 140
 6. Performance
 ==============
 
-The cycles from job acceptance to the accepted TBL_HDR, measured in the unit
-testbench with no backpressure, are given below.
+The cycles from job acceptance to the accepted TBL_HDR, measured by ``make
+test-unit-cons`` with no backpressure, are given below.
 
 =============================================== ======
 Job                                             Cycles
 =============================================== ======
-DEC_UCI, A = 117, E = 1024 (N = 1024, K = 128)  169
+DEC_UCI, A = 117, E = 1024 (N = 1024, K = 128)  170
 =============================================== ======
 
 A decode job at N = 1024 writes 161 words (128 node, 16 frozen, 16 PC and

@@ -58,13 +58,15 @@ the job on. A job with ``code.bad`` uses no half.
 The payload read asks for ceil(A/8) bytes at ``job.in_addr``. The beats are
 stored in a 1,024-bit register. The CRC register is kept left-aligned in 24
 bits, so that CRC6, CRC11 and CRC24C share one shift path, and eight payload
-bits are processed a cycle. DCI starts from the register value after 24 ones
-and XORs the RNTI into the last 16 CRC bits. The payload and CRC are then
-assembled into c. For DCI and BCH, four bits a cycle of c' = c(ilv(k)) are
-gathered through the table. The u vector is built eight positions a cycle in
-increasing u order: frozen positions give 0, PC positions give y0 of the
-cyclic register of 3GPP TS 38.212 clause 5.3.1.2, and information positions
-take the next bit of c'.
+bits are processed a cycle. The byte and its valid bits are registered one
+cycle ahead of the CRC step, so the CRC takes one cycle more than ceil(A/8).
+DCI starts from the register value after 24 ones and XORs the RNTI into the
+last 16 CRC bits. The payload and CRC are then assembled into c, with the CRC
+placed at bit A by one shifter. For DCI and BCH, four bits a cycle of
+c' = c(ilv(k)) are gathered through the table. The u vector is built eight
+positions a cycle in increasing u order: frozen positions give 0, PC
+positions give y0 of the cyclic register of 3GPP TS 38.212 clause 5.3.1.2,
+and information positions take the next bit of c'.
 
 4.2 Transform stage
 -------------------
@@ -82,6 +84,12 @@ bit k comes from rate-matching position k. With it, the triangle side T
 positions are generated down each column of the triangle. The source of row
 i + r is the source of row i plus r(T - i) - r(r - 1)/2. Empty cells only
 occur at the end of a column, so the usable lanes of a cycle form a prefix.
+
+The generator keeps T - i and the cells left in the column as registers, so
+that a cycle holds only the lane sources and one compare. The lanes are
+counted a stage later. Generation ends on the last column, whose one cell
+has source T - 1, which is always below E. Without the channel interleaver it
+ends when 16 more positions reach E.
 
 A rate-matching position m maps to subblock position (m + N - E) mod N when
 puncturing and m mod N otherwise, and subblock position j to x index J(j)
@@ -110,14 +118,14 @@ in arrival order.
 6. Performance
 ==============
 
-The job interval was measured with back-to-back ENC_DCI and ENC_BCH jobs at
-N = 512 and E = 864, a 100-cycle read and write-response latency and no
-backpressure.
+The job interval was measured by ``make test-unit-cons`` with back-to-back
+ENC_DCI and ENC_BCH jobs at N = 512 and E = 864, a 100-cycle read and
+write-response latency and no backpressure.
 
 =================================== =========
 Measurement                         Cycles
 =================================== =========
-Average report interval, 39 jobs    193
+Average report interval, 39 jobs    194
 =================================== =========
 
 7. Verification
