@@ -20,9 +20,10 @@ module mrn_cons
   localparam int unsigned CNT_W = 11;
   localparam int unsigned CRC_W = 24;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     PH_IDLE,
     PH_PARAM,
+    PH_LENGTH,
     PH_LIMIT,
     PH_START,
     PH_LEAF,
@@ -109,7 +110,7 @@ module mrn_cons
   // ---------------------------------------------------------------------------
   mrn_cons_param u_param (
       .clk_i      (clk_i),
-      .capture_i  (phase_q == PH_PARAM),
+      .capture_i  ((phase_q == PH_PARAM) || (phase_q == PH_LENGTH)),
       .op_i       (job_q.op),
       .a_len_i    (job_q.a_len),
       .e_len_i    (job_q.e_len),
@@ -231,6 +232,10 @@ module mrn_cons
         end
 
         PH_PARAM: begin
+          phase_q <= PH_LENGTH;
+        end
+
+        PH_LENGTH: begin
           phase_q <= PH_LIMIT;
         end
 

@@ -9,7 +9,7 @@ module mrn_cons_param
 (
     input logic clk_i,
 
-    // Registers the mother code length, the outputs follow a cycle later
+    // Held for two cycles, the outputs follow a cycle later
     input logic              capture_i,
     input logic [       3:0] op_i,
     input logic [ALEN_W-1:0] a_len_i,
@@ -38,8 +38,11 @@ module mrn_cons_param
 
   logic     [ELEN_W-1:0] e_minus_1;
   logic     [ CL2_W-1:0] cl2_e;
+  logic     [ CL2_W-1:0] cl2_e_q;
   logic     [KLEN_W-1:0] k_minus_1;
   logic     [ CL2_W-1:0] cl2_k;
+  logic     [ CL2_W-1:0] cl2_k_q;
+  logic                  rate_low_q;
   logic     [ CL2_W-1:0] n1;
   logic     [ CL2_W-1:0] n2;
   logic     [ CL2_W-1:0] n_sel;
@@ -123,12 +126,22 @@ module mrn_cons_param
 
   // E <= (9/8) 2^(cl2_e - 1) is 16E <= 9 2^cl2_e, K/E < 9/16 is 16K < 9E
   assign e_x16 = WIDE_W'(e_len_i) << 4;
-  assign e_x9 = (WIDE_W'(e_len_i) << 3) + WIDE_W'(e_len_i);
+  assign e_x9  = (WIDE_W'(e_len_i) << 3) + WIDE_W'(e_len_i);
   assign k_x16 = WIDE_W'(k_len) << 4;
-  assign pow_x9 = (WIDE_W'('d1) << (cl2_e + 3)) + (WIDE_W'('d1) << cl2_e);
 
-  assign n1 = ((e_x16 <= pow_x9) && (k_x16 < e_x9)) ? cl2_e - CL2_W'('d1) : cl2_e;
-  assign n2 = cl2_k + CL2_W'('d3);
+  // The length search takes two cycles and the limit arithmetic a third
+  always_ff @(posedge clk_i) begin
+    if (capture_i) begin
+      cl2_e_q    <= cl2_e;
+      cl2_k_q    <= cl2_k;
+      rate_low_q <= (k_x16 < e_x9);
+    end
+  end
+
+  assign pow_x9 = (WIDE_W'('d1) << (cl2_e_q + 3)) + (WIDE_W'('d1) << cl2_e_q);
+
+  assign n1 = ((e_x16 <= pow_x9) && rate_low_q) ? cl2_e_q - CL2_W'('d1) : cl2_e_q;
+  assign n2 = cl2_k_q + CL2_W'('d3);
 
   always_comb begin
     n_sel = n1;
@@ -139,7 +152,6 @@ module mrn_cons_param
 
   assign n_log = NLOG_W'(n_sel);
 
-  // The length search and the limit arithmetic below do not fit one cycle
   always_ff @(posedge clk_i) begin
     if (capture_i) n_log_q <= n_log;
   end
