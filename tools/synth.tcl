@@ -7,7 +7,8 @@
 #
 # Run from the repository root. MACRO_LIST is the simulation-model list of the
 # SRAM macros; only the names of its RM_IHPSG13_* files are used, to pick the
-# Liberty models of the same macros.
+# Liberty models of the same macros. SYNTH_TOP names another top, such as one
+# unit, with the same constraints on its ports.
 
 if {[llength $argv] < 4} {
   puts stderr "synth.tcl: FILE_LIST SDC MACRO_LIST OUT_DIR \[THREADS\] expected"
@@ -16,6 +17,10 @@ if {[llength $argv] < 4} {
 lassign $argv file_list sdc_file macro_list out_dir threads
 if {$threads eq ""} {
   set threads 4
+}
+set top mrn_top
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
 }
 if {![info exists ::env(PDK_ROOT)]} {
   puts stderr "synth.tcl: PDK_ROOT is not set"
@@ -95,11 +100,15 @@ read_lef -tech $tech_lef
 # ------------------------------------------------------------------------------
 # Design and constraints
 # ------------------------------------------------------------------------------
+# Cells are grouped by the module they came from, for the per-unit table.
+# Logic is still optimized across the borders.
+set_keep_hierarchy -all -across
+
 set read_options {}
 foreach name $defines {
   lappend read_options -define $name
 }
-read_rtl -top mrn_top {*}$read_options {*}$sources
+read_rtl -top $top {*}$read_options {*}$sources
 
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_ni
@@ -121,7 +130,7 @@ set start [clock milliseconds]
 synthesize -removed $out_dir/removed.txt
 set seconds [expr {([clock milliseconds] - $start) / 1000.0}]
 
-write_netlist $out_dir/mrn_top_syn.v
+write_netlist $out_dir/${top}_syn.v
 
 # ------------------------------------------------------------------------------
 # Reports
@@ -132,6 +141,7 @@ proc section {title} {
 }
 
 section "run"
+puts "top              $top"
 puts "file list        $file_list"
 puts "corner           $corner"
 puts "macro models     [join $macro_names { }]"
@@ -161,3 +171,65 @@ report_checks -path_count 10
 
 section "estimate"
 report_estimate -path_count 4
+
+# ------------------------------------------------------------------------------
+# Per-unit figures
+# ------------------------------------------------------------------------------
+# Engine units are reported per engine, everything else by its instance under
+# the top. Cells outside every unit are the top level's glue.
+proc unit_of {name} {
+  if {[regexp {^(g_engine\[[0-9]+\])[./](u_[A-Za-z0-9_]+)[./]} $name -> engine unit]} {
+    return "$engine.$unit"
+  }
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
+    return $unit
+  }
+  return "(top level)"
+}
+
+section "units"
+set flop_names [dict create]
+foreach cell [all_registers -cells] {
+  dict set flop_names [get_full_name $cell] 1
+}
+
+set units [dict create]
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set unit [unit_of $name]
+  if {![dict exists $units $unit]} {
+    dict set units $unit {0 0 0 0.0}
+  }
+  lassign [dict get $units $unit] flops others macros area
+  if {[get_property $cell is_macro]} {
+    incr macros
+  } elseif {[dict exists $flop_names $name]} {
+    incr flops
+  } else {
+    incr others
+  }
+  set area [expr {$area + [get_property $cell area]}]
+  dict set units $unit [list $flops $others $macros $area]
+}
+
+puts [format "%-24s %12s %12s %8s %16s" unit flip-flops "other cells" macros "area, um^2"]
+set missing {}
+foreach unit [lsort [dict keys $units]] {
+  lassign [dict get $units $unit] flops others macros area
+  puts [format "%-24s %12d %12d %8d %16.1f" $unit $flops $others $macros $area]
+}
+
+# A unit without cells means its hierarchy was lost, so the table is wrong
+if {$top ne "mrn_top"} {
+  exit 0
+}
+foreach unit {u_csr u_sched u_dma u_cons u_enc u_rrec u_cpl g_engine[0].u_sc g_engine[0].u_list
+              g_engine[0].u_sel} {
+  if {![dict exists $units $unit]} {
+    lappend missing $unit
+  }
+}
+if {[llength $missing] > 0} {
+  puts stderr "synth.tcl: no cells found for [join $missing {, }]"
+  exit 2
+}
