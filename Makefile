@@ -10,7 +10,7 @@ BUILDS      := large small
 JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci lint lint-verilator lint-slang elab test mutants synth clean
+.PHONY: ci lint lint-verilator lint-slang elab test mutants synth synth-unit clean
 
 ci:
 	$(MAKE) lint
@@ -71,6 +71,7 @@ test-py: model-cli model-dpi
 # ------------------------------------------------------------------------------
 SYNTH_BUILDS  ?= large
 SYNTH_THREADS ?= 4
+SYNTH_UNITS   ?= mrn_cons mrn_enc
 
 # Waiver: the rate-recovery read buffer of the AXI master holds 32 beats of
 # 129 bits (4,128 bits) in flip-flops, just above the 4,096-bit limit.
@@ -82,6 +83,17 @@ synth:
 	  echo "synth $$build"; \
 	  mkdir -p $$out; \
 	  $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc rtl/common/macros/macros.f \
+	    $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
+	    || { tail -n 5 $$out/messages.log; exit 1; }; \
+	done
+
+# Units of the large build alone, with the top level's port delays on their ports
+synth-unit:
+	@for unit in $(SYNTH_UNITS); do \
+	  out=$(BUILD_DIR)/synth/unit/$$unit; \
+	  echo "synth $$unit"; \
+	  mkdir -p $$out; \
+	  SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_large_syn.f syn/mrn_top.sdc rtl/common/macros/macros.f \
 	    $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
 	    || { tail -n 5 $$out/messages.log; exit 1; }; \
 	done
