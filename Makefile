@@ -73,10 +73,6 @@ SYNTH_BUILDS  ?= large
 SYNTH_THREADS ?= 4
 SYNTH_UNITS   ?= mrn_cons mrn_enc
 
-# Waiver: the rate-recovery read buffer of the AXI master holds 32 beats of
-# 129 bits (4,128 bits) in flip-flops, just above the 4,096-bit limit.
-synth: export SYNTH_MEMORY_MAX_BITS ?= 4224
-
 synth:
 	@for build in $(SYNTH_BUILDS); do \
 	  out=$(BUILD_DIR)/synth/$$build; \
