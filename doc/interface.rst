@@ -114,14 +114,16 @@ Offset    Name           Access Fields
 0x018     ECC_INJECT     RW     [21:0] bits flipped in the next context RAM write, then cleared
 0x01C     ECC_COUNT      RW     [15:0] corrected errors, [31:16] uncorrectable errors,
                                 saturating, any write clears both
-0x020     IRQ_STATUS     W1C    [g] group g pending, [16] error interrupt pending
-0x024     IRQ_ENABLE     RW     [g] group g enabled, [16] error interrupt enabled
+0x020     IRQ_STATUS     W1C    [g] group g pending, [16] error interrupt pending, reset 0
+0x024     IRQ_ENABLE     RW     [g] group g enabled, [16] error interrupt enabled, reset 0
 0x028     LOG_STATUS     RW     [3:0] entries held, [8] overflow, write 1 to [8] clears it
 0x02C     LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
 0x030     LOG_ADDR       RO     head entry address
 0x034     LOG_POP        WO     any write removes the head entry
-0x040+8g  COAL_COUNT     RW     [7:0] completions before group g raises, 0 and 1 mean every one
-0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unreported completion, 0 disables
+0x040+8g  COAL_COUNT     RW     [7:0] completions that make group g signal, reset 0,
+                                0 and 1 signal every completion
+0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unsignalled completion
+                                to a signal, reset 0, 0 disables the timer
 ========= ============== ====== ==========================================================
 
 5.3 Queue registers
@@ -156,10 +158,56 @@ any time, and takes effect for the next record written.
 5.4 Statistics
 --------------
 
-Statistics registers are read-only, saturate at their maximum and are cleared
-by reset. The completion counter of queue q and status s is at
-0x800 + 0x20 * q + 4 * s. Engine e's busy-cycle counter is at 0xC00 + 4 * e,
-and the AXI error counter at 0xC40.
+The statistics registers are listed below. Counters are cleared by reset and
+by STAT_CLEAR, and saturate at their maximum. Reads take one wait state.
+Registers of a queue or engine above the build's count read 0.
+
+=================== ============== ====== =====================================================
+Offset              Name           Access Fields
+=================== ============== ====== =====================================================
+0x800+0x20q+4s      STAT_CPL       RO     [31:0] records of queue q with status s (0 to 4)
+0xC00+8e            STAT_BUSY_LO   RO     [31:0] bits 31:0 of engine e's busy-cycle count
+0xC04+8e            STAT_BUSY_HI   RO     [15:0] bits 47:32 captured by the last STAT_BUSY_LO
+                                          read of engine e
+0xC40               STAT_AXI_RD    RO     [31:0] read bursts that ended with an error
+0xC44               STAT_AXI_WR    RO     [31:0] data write bursts with an error response
+0xC48               STAT_AXI_CPL   RO     [31:0] record write bursts with an error response
+0xC80               STAT_CLEAR     WO     [0] clear STAT_CPL, [1] clear STAT_BUSY,
+                                          [2] clear STAT_AXI_RD, _WR and _CPL
+=================== ============== ====== =====================================================
+
+The busy-cycle counters are 48 bits wide, moved from 0xC00 + 4 * e so that
+each engine has a low and a high word. A read of STAT_BUSY_LO copies bits
+47:32 of the same count into the engine's STAT_BUSY_HI, so a low-word read
+followed by a high-word read gives one consistent value. STAT_CLEAR does not
+change STAT_BUSY_HI.
+
+The events counted are given below.
+
+============== =================================================================
+Counter        Counted event
+============== =================================================================
+STAT_CPL       A record whose write has an OKAY response, in the cycle after that
+               B handshake (section 12.3). A burst of n records adds to the
+               counters of its records' statuses in that one cycle.
+STAT_BUSY      Every cycle in which the engine decodes a job.
+STAT_AXI_RD    A read burst that had SLVERR or DECERR on any beat, once per burst.
+STAT_AXI_WR    A B handshake with SLVERR or DECERR on write IDs 1 and above.
+STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
+============== =================================================================
+
+Let w be the cycle in which a STAT_CLEAR access completes. The cleared
+counters start again from 0 in cycle w, and an event that counts in cycle w is
+kept: a counter cleared in the cycle of a burst of n records reads n
+afterwards, and a busy counter cleared in a busy cycle reads 1. A statistics
+read returns the counter as held in the first cycle of its enable phase (the
+cycle with ``pready_o`` low), so events counted in that cycle show in the
+next read. The AXI error counters follow the error log entries of codes
+AXI_READ, AXI_WRITE and CPL_WRITE, and count also those that the log drops.
+
+Errors of the context store are counted in ECC_COUNT (section 7.3), which
+has its own clear and follows the same rule for a count and a clear in one
+cycle.
 
 6. Queues and rings
 ===================
@@ -183,9 +231,8 @@ write of value c to CQ_CONS is accepted when (c - CQ_CONS) mod 128 is at most
 (CQ_PROD - CQ_CONS) mod 128, and refused with ``pslverr_o`` otherwise.
 
 A job is accepted when its descriptor index lies between SQ_CONS and SQ_PROD.
-SQ_CONS advances when the descriptor read is issued. The records of a queue
-are written in index order, one at a time, and CQ_PROD passes a slot only
-after the record in it has its write response.
+SQ_CONS advances when the descriptor read is issued. Records are written and
+CQ_PROD advances as section 12.3 gives.
 
 6.2 Fetch order
 ---------------
@@ -481,13 +528,84 @@ OK and CRC_FAIL come from a decode that ran, and OK from an encode. ABORTED,
 BAD_DESC and AXI_ERR take precedence over them in that order. A job's record
 is written only after every data write of the job has its write response.
 
+12.3 Record writes
+------------------
+
+Records of one queue are written in index order. Consecutive records of a
+queue that are ready together are written as one burst on write ID 0, with
+one 16-byte beat a record. A burst holds at most 16 records and never
+crosses a 4 KB boundary or the end of the ring, where the next record goes
+to slot 0. The block chooses where bursts split, and a testbench must accept
+any split that keeps these rules. Records of different queues are written as
+section 18 gives.
+
+Let b be the cycle of a burst's B handshake at the AXI port. With an OKAY
+response every record of the burst is complete in cycle b + 1: CQ_PROD passes
+all of its slots, the records count for interrupts (section 13.1) and
+statistics (section 5.4), and a CQ_PROD read that completes in cycle b + 2 or
+later returns the new value. With an error response none of the burst's
+records is complete, and section 15.2 applies from the burst's first record.
+
 13. Interrupts
 ==============
 
-Group g becomes pending when a record of a queue whose captured context names
-group g has its write response. ``irq_o[g]`` is IRQ_STATUS[g] and IRQ_ENABLE[g],
-registered, so it follows a change of either one cycle later. The error
-interrupt becomes pending when an error log entry is added.
+13.1 Completion interrupts
+--------------------------
+
+A record counts for the interrupt group named by IRQ_GROUP in the context
+that its job captured, in the cycle in which it completes (section 12.3). A
+record whose write failed does not count, and it counts when its rewrite
+completes. A commit that moves a queue to another group therefore changes
+only the group of jobs captured after it. Records already counted, or
+captured before the commit, stay with the old group and are signalled by it.
+
+Each group has a count C of its records not yet signalled, reset to 0, and a
+timer. In a cycle in which n of its records complete, with T equal to
+COAL_COUNT[g], or 1 when COAL_COUNT[g] is 0, the group acts as follows.
+
+1. When C + n is at least T, the group signals, C becomes 0 and the timer
+   stops.
+2. Otherwise C becomes C + n. When C was 0 and COAL_TIMER[g] is not 0, the
+   timer starts with the value of COAL_TIMER[g].
+
+A timer started in cycle s with value V expires in cycle s + V, and the group
+then signals, C becomes 0 and the timer stops. Records that complete in the
+expiry cycle are signalled with it. A signal sets IRQ_STATUS[g] at the end of
+its cycle, so a read that completes one cycle later returns it set. For a
+record with threshold 1 and its B handshake in cycle b, IRQ_STATUS[g] reads 1
+from cycle b + 2.
+
+``irq_o[g]`` is registered from IRQ_STATUS[g] and IRQ_ENABLE[g]: in cycle t + 1
+it equals their AND as held in cycle t. It therefore rises in cycle b + 3 for
+the record above, and changes two cycles after an APB access to IRQ_STATUS
+or IRQ_ENABLE that completes in cycle w.
+
+Firmware acknowledges group g by writing 1 to IRQ_STATUS[g]. A write that
+completes in cycle w clears the bit at the end of cycle w. When the group
+signals in cycle w the bit stays set, so no signal is lost. The acknowledge
+does not change C or the timer, so records counted but not yet signalled are
+signalled later by the threshold or the timer. Every record that counts is
+signalled exactly once, by the first signal of its group in or after its
+count cycle.
+
+A write to COAL_COUNT or COAL_TIMER takes effect in the next cycle. A new
+threshold is compared at the group's next completion, so lowering it below C
+does not signal by itself. A running timer keeps the value it started with.
+With COAL_TIMER 0 and a threshold of 2 or more, records below the threshold
+wait for further completions of the group, and firmware that needs them must
+poll CQ_PROD.
+
+13.2 Error interrupt
+--------------------
+
+The error interrupt is never coalesced. IRQ_STATUS[16] is set at the end of
+every cycle in which an entry is offered to the error log (section 14), also
+an entry that the log drops. For a refused doorbell whose access completes in
+cycle w it reads 1 from cycle w + 2. For AXI error responses and context
+errors it is set within 16 cycles of the B handshake, the last R beat or the
+capture. It is acknowledged as in section 13.1, and an entry offered in the
+acknowledge cycle keeps it set. ``irq_err_o`` follows IRQ_STATUS[16] and
+IRQ_ENABLE[16] one cycle later, as ``irq_o`` does.
 
 14. Error log
 =============
@@ -495,7 +613,10 @@ interrupt becomes pending when an error log entry is added.
 The error log holds up to 8 entries in arrival order. An entry that finds it
 full is dropped and sets the overflow flag. The codes are: 1 DOORBELL,
 2 ECC_DOUBLE, 3 AXI_READ, 4 AXI_WRITE, 5 CPL_WRITE, 6 BAD_DESC. AXI entries
-carry the failing transaction's address.
+carry the failing transaction's address. Entries offered in one cycle are
+stored in the order csr (DOORBELL), scheduler (ECC_DOUBLE, BAD_DESC), DMA
+(AXI_READ, AXI_WRITE, CPL_WRITE). A pop in the same cycle frees its entry for
+the entries of that cycle.
 
 15. AXI behaviour
 =================
@@ -528,11 +649,11 @@ requested bytes. Write data beats follow the order of their addresses.
 -----------
 
 An SLVERR or DECERR response on a job's read or write gives the job AXI_ERR
-and an error log entry. A descriptor read with an error gives AXI_ERR with
-TAG 0. A failed completion-record write stops the queue's completion stream
-at that record: CQ_PROD does not pass it, the queue pauses, CPL_STOPPED is
-set and a CPL_WRITE entry is logged. The host may rewrite CQ_BASE and resume
-the queue, which rewrites the failed record and continues.
+and an error log entry. A descriptor read with an error gives AXI_ERR with TAG
+0. A failed completion-record write stops the queue's completion stream at the
+first record of the failed burst: CQ_PROD does not pass it, the queue pauses,
+CPL_STOPPED is set and a CPL_WRITE entry is logged. The host may rewrite
+CQ_BASE and resume the queue, which rewrites the failed record and continues.
 
 16. Soft combining
 ==================
@@ -589,4 +710,8 @@ The outcomes below apply when two requests meet on one resource.
   have a record ready, so no queue's records starve, and completed in any
   order. Each queue's records are written in index order.
 * Responses on different AXI IDs: accepted in any order.
+* An IRQ_STATUS acknowledge and a signal of the same bit in one cycle: the
+  bit stays set (section 13.1).
+* A STAT_CLEAR or ECC_COUNT clear and a count of the same counter in one
+  cycle: the counter holds that cycle's count afterwards (section 5.4).
 * COMB_INV on an owned buffer: ignored.

@@ -86,9 +86,10 @@
 #define MRN_ERR_CPL_WRITE           5u
 #define MRN_ERR_BAD_DESC            6u
 
-/* COAL_COUNT and COAL_TIMER */
+/* COAL_COUNT and COAL_TIMER, 0 in COAL_COUNT means every completion */
 #define MRN_COAL_COUNT_MASK         0x000000FFu
 #define MRN_COAL_TIMER_MASK         0x0000FFFFu
+#define MRN_COAL_TIMER_OFF          0u
 
 /* -----------------------------------------------------------------------------
  * Queue registers
@@ -168,8 +169,21 @@
  * Statistics
  * ----------------------------------------------------------------------------- */
 #define MRN_REG_STAT_CPL(q, s)      (0x800u + 0x20u * (uint32_t)(q) + 4u * (uint32_t)(s))
-#define MRN_REG_STAT_BUSY(e)        (0xC00u + 4u * (uint32_t)(e))
-#define MRN_REG_STAT_AXI_ERR        0xC40u
+#define MRN_REG_STAT_BUSY_LO(e)     (0xC00u + 8u * (uint32_t)(e))
+#define MRN_REG_STAT_BUSY_HI(e)     (0xC04u + 8u * (uint32_t)(e))
+#define MRN_REG_STAT_AXI_RD         0xC40u
+#define MRN_REG_STAT_AXI_WR         0xC44u
+#define MRN_REG_STAT_AXI_CPL        0xC48u
+#define MRN_REG_STAT_CLEAR          0xC80u
+
+/* STAT_BUSY_HI holds bits 47:32 captured by the last STAT_BUSY_LO read */
+#define MRN_STAT_BUSY_HI_MASK       0x0000FFFFu
+#define MRN_STAT_BUSY_BITS          48u
+
+/* STAT_CLEAR */
+#define MRN_STAT_CLEAR_CPL          (1u << 0)
+#define MRN_STAT_CLEAR_BUSY         (1u << 1)
+#define MRN_STAT_CLEAR_AXI          (1u << 2)
 
 /* -----------------------------------------------------------------------------
  * Descriptor, 32 bytes, 32-byte aligned slots, little-endian words
