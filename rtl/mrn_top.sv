@@ -98,6 +98,7 @@ module mrn_top
   mrn_rpt_if  rpt_rrec ();
   mrn_rpt_if  rpt_eng [NUM_ENGINES] ();
   mrn_cpl_if  cpl ();
+  mrn_stat_if stat ();
 
   // ===========================================================================
   // Registers and contexts
@@ -268,6 +269,11 @@ module mrn_top
   // ===========================================================================
   // Completions, interrupts and error log
   // ===========================================================================
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_stat
+    assign stat.eng_report[e] = rpt_eng[e].valid && rpt_eng[e].ready;
+    assign stat.eng_cycles[e] = rpt_eng[e].cycles;
+  end
+
   mrn_cpl u_cpl (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -277,6 +283,7 @@ module mrn_top
     .err_csr   (err_csr),
     .err_sched (err_sched),
     .err_dma   (err_dma),
+    .stat      (stat),
     .irq_o     (irq_o),
     .irq_err_o (irq_err_o)
   );

@@ -18,6 +18,7 @@ rtl/if/mrn_cpl_if.sv
 rtl/if/mrn_qctl_if.sv
 rtl/if/mrn_cq_if.sv
 rtl/if/mrn_err_if.sv
+rtl/if/mrn_stat_if.sv
 rtl/if/mrn_eng_if.sv
 rtl/if/mrn_ctl_if.sv
 rtl/if/mrn_lock_if.sv

@@ -1,13 +1,13 @@
 // =============================================================================
 // mrn_cpl.sv
-// Completion record writer, interrupts and error log
+// Completion record writer, interrupts, statistics and error log
 // =============================================================================
 
 module mrn_cpl
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
 #(
-  parameter  int unsigned DEPTH = 4,
+  parameter  int unsigned DEPTH = JOB_ENTRIES,
   localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
   input logic clk_i,
@@ -19,6 +19,7 @@ module mrn_cpl
   mrn_err_if.dst   err_csr,
   mrn_err_if.dst   err_sched,
   mrn_err_if.dst   err_dma,
+  mrn_stat_if.dst  stat,
 
   output logic [IRQ_GROUPS-1:0] irq_o,
   output logic                  irq_err_o
@@ -26,50 +27,56 @@ module mrn_cpl
 
   // verilog_format: off
   localparam int unsigned CQ_BYTES_LOG = 4;
+  localparam int unsigned CQ_BYTES     = 1 << CQ_BYTES_LOG;
   localparam int unsigned SLOT_W       = 6;
   localparam int unsigned LOW_W        = SLOT_W + 1;
   localparam int unsigned HIGH_LSB     = CQ_BYTES_LOG + SLOT_W;
+  localparam int unsigned PAGE_LSB     = 12;
+  localparam int unsigned BURST_W      = $clog2(MAX_BURST + 1);
+  localparam int unsigned STATUSES     = 5;
   // verilog_format: on
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
-    cpl_rec_t              rec;
-    logic [JOB_ID_W-1:0]   job_id;
-    logic [QID_W-1:0]      qid;
-    logic [GRP_W-1:0]      group;
-  } entry_t;
+    cpl_rec_t            rec;
+    logic [JOB_ID_W-1:0] job_id;
+    logic [GRP_W-1:0]    group;
+  } slot_t;
+
+  typedef logic [BURST_W-1:0] status_count_t[STATUSES];
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]       addr;
+    logic [BURST_W-1:0]          length;
+    logic [STATUSES*BURST_W-1:0] counts;
+  } burst_t;
 
   // ===========================================================================
   // Record slots
   // ===========================================================================
-  // Slots are written at acceptance and freed at the write response. The
-  // request, data and response pointers follow in that order, so records
-  // leave in acceptance order, which is also the order of the responses.
-  entry_t           slot_q    [DEPTH];
-  logic   [PTR_W:0] acc_ptr_q;
-  logic   [PTR_W:0] req_ptr_q;
-  logic   [PTR_W:0] dat_ptr_q;
-  logic   [PTR_W:0] rsp_ptr_q;
-  logic   [PTR_W:0] used;
+  // Slots are filled at acceptance and freed when their done pulse is sent.
+  // The request, data, response and done pointers follow in that order.
+  slot_t           slot_q     [DEPTH];
+  logic  [PTR_W:0] acc_ptr_q;
+  logic  [PTR_W:0] dat_ptr_q;
+  logic  [PTR_W:0] rsp_ptr_q;
+  logic  [PTR_W:0] done_ptr_q;
+  logic  [PTR_W:0] used;
+  logic            accept;
 
-  logic             accept;
-  logic             req_fire;
-  logic             dat_fire;
-  logic             rsp;
-
-  assign used      = acc_ptr_q - rsp_ptr_q;
+  assign used      = acc_ptr_q - done_ptr_q;
   assign cpl.ready = rst_ni && (used != (PTR_W + 1)'(DEPTH));
   assign accept    = cpl.valid && cpl.ready;
 
   // ring address, the slot offset is below 1 KiB so only a carry reaches
   // the upper base bits
-  logic   [                QID_W-1:0] acc_queue;
-  logic   [AXI_ADDR_W-1:CQ_BYTES_LOG] acc_base;
-  logic   [               SLOT_W-1:0] acc_mask;
-  logic   [               SLOT_W-1:0] acc_slot;
-  logic   [                LOW_W-1:0] acc_low;
-  logic   [    AXI_ADDR_W-1:HIGH_LSB] acc_high;
-  entry_t                             acc_entry;
+  logic  [                QID_W-1:0] acc_queue;
+  logic  [AXI_ADDR_W-1:CQ_BYTES_LOG] acc_base;
+  logic  [               SLOT_W-1:0] acc_mask;
+  logic  [               SLOT_W-1:0] acc_slot;
+  logic  [                LOW_W-1:0] acc_low;
+  logic  [    AXI_ADDR_W-1:HIGH_LSB] acc_high;
+  logic  [           AXI_ADDR_W-1:0] acc_addr;
+  slot_t                             acc_entry;
 
   assign acc_queue = cpl.rec.queue[QID_W-1:0];
   assign acc_base  = cq.cq_base[acc_queue][AXI_ADDR_W-1:CQ_BYTES_LOG];
@@ -77,15 +84,14 @@ module mrn_cpl
   assign acc_slot  = cpl.rec.ring_idx[SLOT_W-1:0] & acc_mask;
   assign acc_low   = {1'b0, acc_base[HIGH_LSB-1:CQ_BYTES_LOG]} + {1'b0, acc_slot};
   assign acc_high  = acc_base[AXI_ADDR_W-1:HIGH_LSB] + (AXI_ADDR_W - HIGH_LSB)'(acc_low[SLOT_W]);
+  assign acc_addr  = {acc_high, acc_low[SLOT_W-1:0], CQ_BYTES_LOG'(0)};
 
   always_comb begin
     acc_entry           = '0;
-    acc_entry.addr      = {acc_high, acc_low[SLOT_W-1:0], CQ_BYTES_LOG'(0)};
     acc_entry.rec       = cpl.rec;
     acc_entry.rec.rsvd0 = 1'b0;
     acc_entry.rec.word3 = '0;
     acc_entry.job_id    = cpl.job_id;
-    acc_entry.qid       = acc_queue;
     acc_entry.group     = cpl.irq_group;
   end
 
@@ -94,65 +100,216 @@ module mrn_cpl
   end
 
   // ===========================================================================
-  // Write requests and data
+  // Burst forming
   // ===========================================================================
-  assign wr.req_valid = rst_ni && (req_ptr_q != acc_ptr_q);
-  assign wr.req_addr  = slot_q[req_ptr_q[PTR_W-1:0]].addr;
-  assign wr.req_beats = 11'd1;
-  assign req_fire     = wr.req_valid && wr.req_ready;
+  // An open run grows while accepted records continue it: same queue and
+  // group, the next 16-byte address, no 4 KB page or ring end in between
+  // (the ring end breaks the address step). The run is closed by a record that
+  // does not continue it, by its sixteenth record, or by a cycle without
+  // acceptance, so a lone record waits one cycle at most.
+  logic                           run_open_q;
+  logic          [     QID_W-1:0] run_queue_q;
+  logic          [     GRP_W-1:0] run_group_q;
+  logic          [AXI_ADDR_W-1:0] run_addr_q;
+  logic          [AXI_ADDR_W-1:0] run_next_q;
+  logic          [   BURST_W-1:0] run_length_q;
+  status_count_t                  run_counts_q;
 
-  assign wr.dat_valid = rst_ni && (dat_ptr_q != req_ptr_q);
-  assign wr.dat_data  = slot_q[dat_ptr_q[PTR_W-1:0]].rec;
-  assign wr.dat_strb  = '1;
-  assign wr.dat_last  = 1'b1;
-  assign dat_fire     = wr.dat_valid && wr.dat_ready;
+  logic                           extend;
+  logic                           close_old;
+  logic                           close_full;
+  logic          [  STATUSES-1:0] acc_status;
+  status_count_t                  grown_counts;
+  burst_t                         push_burst;
 
-  assign rsp          = rst_ni && wr.rsp_valid;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      acc_ptr_q <= '0;
-      req_ptr_q <= '0;
-      dat_ptr_q <= '0;
-      rsp_ptr_q <= '0;
-    end else begin
-      if (accept) acc_ptr_q <= acc_ptr_q + 1'b1;
-      if (req_fire) req_ptr_q <= req_ptr_q + 1'b1;
-      if (dat_fire) dat_ptr_q <= dat_ptr_q + 1'b1;
-      if (rsp) rsp_ptr_q <= rsp_ptr_q + 1'b1;
+  always_comb begin
+    for (int unsigned s = 0; s < STATUSES; s++) begin
+      acc_status[s]   = (cpl.rec.status == 3'(s));
+      grown_counts[s] = run_counts_q[s] + BURST_W'(acc_status[s]);
     end
   end
 
-  // ===========================================================================
-  // Responses, producer indexes and interrupts
-  // ===========================================================================
-  logic [  JOB_ID_W-1:0] rsp_job_id;
-  logic [     QID_W-1:0] rsp_queue;
-  logic [     GRP_W-1:0] rsp_group;
-  logic                  rsp_ok;
-  logic                  done_q;
-  logic [  JOB_ID_W-1:0] done_job_id_q;
-  logic                  done_err_q;
-  logic [    RIDX_W-1:0] cq_prod_q     [NUM_QUEUES];
-  logic [IRQ_GROUPS-1:0] pending_q;
-  logic                  err_pending_q;
-  logic                  log_added;
+  assign extend = run_open_q && (acc_queue == run_queue_q) && (cpl.irq_group == run_group_q) &&
+                  (acc_addr == run_next_q) && (acc_addr[PAGE_LSB-1:CQ_BYTES_LOG] != '0);
+  assign close_old = run_open_q && !(accept && extend);
+  assign close_full = accept && extend && (run_length_q == BURST_W'(MAX_BURST - 1));
 
-  assign rsp_job_id = slot_q[rsp_ptr_q[PTR_W-1:0]].job_id;
-  assign rsp_queue  = slot_q[rsp_ptr_q[PTR_W-1:0]].qid;
-  assign rsp_group  = slot_q[rsp_ptr_q[PTR_W-1:0]].group;
-  assign rsp_ok    = rsp && !wr.rsp_err;
+  always_comb begin
+    push_burst.addr   = run_addr_q;
+    push_burst.length = run_length_q + BURST_W'(close_full);
+    for (int unsigned s = 0; s < STATUSES; s++) begin
+      push_burst.counts[s*BURST_W+:BURST_W] = close_full ? grown_counts[s] : run_counts_q[s];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      run_open_q <= 1'b0;
+    end else begin
+      run_open_q <= accept && !close_full;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && !extend) begin
+      run_queue_q  <= acc_queue;
+      run_group_q  <= cpl.irq_group;
+      run_addr_q   <= acc_addr;
+      run_length_q <= BURST_W'(1);
+      for (int unsigned s = 0; s < STATUSES; s++) run_counts_q[s] <= BURST_W'(acc_status[s]);
+    end else if (accept) begin
+      run_length_q <= run_length_q + 1'b1;
+      run_counts_q <= grown_counts;
+    end
+    if (accept) run_next_q <= acc_addr + AXI_ADDR_W'(CQ_BYTES);
+  end
+
+  // ===========================================================================
+  // Burst queue
+  // ===========================================================================
+  // Every burst holds at least one slot, so DEPTH entries never overflow.
+  burst_t           burst_q     [DEPTH];
+  logic   [PTR_W:0] burst_acc_q;
+  logic   [PTR_W:0] burst_req_q;
+  logic   [PTR_W:0] burst_dat_q;
+  logic   [PTR_W:0] burst_rsp_q;
+  logic             push;
+
+  assign push = close_old || close_full;
+
+  always_ff @(posedge clk_i) begin
+    if (push) burst_q[burst_acc_q[PTR_W-1:0]] <= push_burst;
+  end
+
+  // ===========================================================================
+  // Write requests and data
+  // ===========================================================================
+  logic [BURST_W-1:0] dat_length;
+  logic               req_fire;
+  logic               dat_fire;
+  logic [BURST_W-1:0] dat_beat_q;
+  logic               dat_final;
+
+  assign wr.req_valid = rst_ni && (burst_req_q != burst_acc_q);
+  assign wr.req_addr  = burst_q[burst_req_q[PTR_W-1:0]].addr;
+  assign wr.req_beats = 11'(burst_q[burst_req_q[PTR_W-1:0]].length);
+  assign req_fire     = wr.req_valid && wr.req_ready;
+
+  // data beats only for requests already accepted
+  assign dat_length   = burst_q[burst_dat_q[PTR_W-1:0]].length;
+  assign dat_final    = (dat_beat_q + 1'b1 == dat_length);
+  assign wr.dat_valid = rst_ni && (burst_dat_q != burst_req_q);
+  assign wr.dat_data  = slot_q[dat_ptr_q[PTR_W-1:0]].rec;
+  assign wr.dat_strb  = '1;
+  assign wr.dat_last  = dat_final;
+  assign dat_fire     = wr.dat_valid && wr.dat_ready;
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+  // A burst completes when its response is OKAY and it starts at the queue's
+  // CQ_PROD. A burst behind a failed one of its queue fails as well, so the
+  // retire point rewrites every record from the first failed one.
+  logic          [BURST_W-1:0] rsp_length;
+  logic          [  QID_W-1:0] rsp_queue;
+  logic          [  GRP_W-1:0] rsp_group;
+  logic          [ RIDX_W-1:0] rsp_index;
+  logic          [ RIDX_W-1:0] cq_prod_q  [NUM_QUEUES];
+  logic                        rsp;
+  logic                        rsp_ok;
+  logic          [  DEPTH-1:0] failed_q;
+  status_count_t               rsp_counts;
+
+  assign rsp_length = burst_q[burst_rsp_q[PTR_W-1:0]].length;
+  assign rsp_queue  = slot_q[rsp_ptr_q[PTR_W-1:0]].rec.queue[QID_W-1:0];
+  assign rsp_group  = slot_q[rsp_ptr_q[PTR_W-1:0]].group;
+  assign rsp_index  = slot_q[rsp_ptr_q[PTR_W-1:0]].rec.ring_idx;
+  assign rsp        = rst_ni && wr.rsp_valid;
+  assign rsp_ok     = rsp && !wr.rsp_err && (rsp_index == cq_prod_q[rsp_queue]);
+
+  always_comb begin
+    for (int unsigned s = 0; s < STATUSES; s++) begin
+      rsp_counts[s] = burst_q[burst_rsp_q[PTR_W-1:0]].counts[s*BURST_W+:BURST_W];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      acc_ptr_q   <= '0;
+      dat_ptr_q   <= '0;
+      rsp_ptr_q   <= '0;
+      burst_acc_q <= '0;
+      burst_req_q <= '0;
+      burst_dat_q <= '0;
+      burst_rsp_q <= '0;
+      dat_beat_q  <= '0;
+    end else begin
+      if (accept) acc_ptr_q <= acc_ptr_q + 1'b1;
+      if (push) burst_acc_q <= burst_acc_q + 1'b1;
+      if (req_fire) burst_req_q <= burst_req_q + 1'b1;
+      if (dat_fire) begin
+        dat_ptr_q  <= dat_ptr_q + 1'b1;
+        dat_beat_q <= dat_final ? '0 : dat_beat_q + 1'b1;
+        if (dat_final) burst_dat_q <= burst_dat_q + 1'b1;
+      end
+      if (rsp) begin
+        rsp_ptr_q   <= rsp_ptr_q + (PTR_W + 1)'(rsp_length);
+        burst_rsp_q <= burst_rsp_q + 1'b1;
+      end
+    end
+  end
+
+  // failed flag of every slot of the answered burst
+  for (genvar i = 0; i < DEPTH; i++) begin : g_slot
+    logic [PTR_W:0] offset;
+
+    assign offset = {1'b0, PTR_W'(unsigned'(i)) - rsp_ptr_q[PTR_W-1:0]};
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        failed_q[i] <= 1'b0;
+      end else if (rsp && (offset < (PTR_W + 1)'(rsp_length))) begin
+        failed_q[i] <= !rsp_ok;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || cq.ring_clear[q]) begin
+        cq_prod_q[q] <= '0;
+      end else if (rsp_ok && rsp_queue == QID_W'(unsigned'(q))) begin
+        cq_prod_q[q] <= cq_prod_q[q] + RIDX_W'(rsp_length);
+      end
+    end
+
+    assign cq.cq_prod[q] = cq_prod_q[q];
+  end
+
+  // ===========================================================================
+  // Done pulses
+  // ===========================================================================
+  // One record a cycle goes back to the retire point after its burst's
+  // response, and its slot is freed.
+  logic                done_q;
+  logic [JOB_ID_W-1:0] done_job_id_q;
+  logic                done_err_q;
+  logic                done_next;
+
+  assign done_next = (done_ptr_q != rsp_ptr_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      done_ptr_q    <= '0;
       done_q        <= 1'b0;
       done_job_id_q <= '0;
       done_err_q    <= 1'b0;
     end else begin
-      done_q <= rsp;
-      if (rsp) begin
-        done_job_id_q <= rsp_job_id;
-        done_err_q    <= wr.rsp_err;
+      done_q <= done_next;
+      if (done_next) begin
+        done_ptr_q    <= done_ptr_q + 1'b1;
+        done_job_id_q <= slot_q[done_ptr_q[PTR_W-1:0]].job_id;
+        done_err_q    <= failed_q[done_ptr_q[PTR_W-1:0]];
       end
     end
   end
@@ -161,24 +318,34 @@ module mrn_cpl
   assign cpl.done_job_id = done_job_id_q;
   assign cpl.done_err    = done_err_q;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni || cq.ring_clear[q]) begin
-        cq_prod_q[q] <= '0;
-      end else if (rsp_ok && rsp_queue == QID_W'(unsigned'(q))) begin
-        cq_prod_q[q] <= cq_prod_q[q] + 1'b1;
-      end
-    end
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+  // A signal wins over an acknowledge in the same cycle.
+  logic [IRQ_GROUPS-1:0] signal;
+  logic [IRQ_GROUPS-1:0] pending_q;
+  logic                  err_pending_q;
+  logic [IRQ_GROUPS-1:0] irq_q;
+  logic                  irq_err_q;
+  logic                  log_added;
 
-    assign cq.cq_prod[q] = cq_prod_q[q];
-  end
-
-  // A new completion wins over a clear in the same cycle.
   for (genvar g = 0; g < IRQ_GROUPS; g++) begin : g_group
+    mrn_cpl_coal #(
+      .BURST_W(BURST_W)
+    ) u_coal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .count_valid_i(rsp_ok && (rsp_group == GRP_W'(unsigned'(g)))),
+      .count_i      (rsp_length),
+      .threshold_i  (cq.coal_count[g]),
+      .timer_i      (cq.coal_timer[g]),
+      .signal_o     (signal[g])
+    );
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         pending_q[g] <= 1'b0;
-      end else if (rsp_ok && rsp_group == GRP_W'(unsigned'(g))) begin
+      end else if (signal[g]) begin
         pending_q[g] <= 1'b1;
       end else if (cq.irq_clear[g]) begin
         pending_q[g] <= 1'b0;
@@ -196,10 +363,20 @@ module mrn_cpl
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_q     <= '0;
+      irq_err_q <= 1'b0;
+    end else begin
+      irq_q     <= pending_q & cq.irq_enable;
+      irq_err_q <= err_pending_q && cq.err_irq_enable;
+    end
+  end
+
   assign cq.irq_pending     = pending_q;
   assign cq.err_irq_pending = err_pending_q;
-  assign irq_o              = rst_ni ? (pending_q & cq.irq_enable) : '0;
-  assign irq_err_o          = rst_ni && err_pending_q && cq.err_irq_enable;
+  assign irq_o              = rst_ni ? irq_q : '0;
+  assign irq_err_o          = rst_ni && irq_err_q;
 
   // ===========================================================================
   // Error log
@@ -238,18 +415,38 @@ module mrn_cpl
   );
 
   // ===========================================================================
-  // Statistics and coalescing
+  // Statistics
   // ===========================================================================
-  // Counters and the coalescing timers are not built yet. Statistics read as
-  // zero, and every completion raises its group at once.
-  assign cq.stat_rdata = '0;
+  logic axi_rd_err;
+  logic axi_wr_err;
+  logic axi_cpl_err;
+
+  assign axi_rd_err  = err_dma.valid && (err_dma.entry.code == ERR_AXI_READ);
+  assign axi_wr_err  = err_dma.valid && (err_dma.entry.code == ERR_AXI_WRITE);
+  assign axi_cpl_err = err_dma.valid && (err_dma.entry.code == ERR_CPL_WRITE);
+
+  mrn_cpl_stat #(
+    .BURST_W(BURST_W)
+  ) u_stat (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cpl_valid_i  (rsp_ok),
+    .cpl_queue_i  (rsp_queue),
+    .cpl_count_i  (rsp_counts),
+    .eng_report_i (stat.eng_report),
+    .eng_cycles_i (stat.eng_cycles),
+    .axi_rd_err_i (axi_rd_err),
+    .axi_wr_err_i (axi_wr_err),
+    .axi_cpl_err_i(axi_cpl_err),
+    .clear_i      (cq.stat_clear),
+    .rd_i         (cq.stat_rd),
+    .addr_i       (cq.stat_addr),
+    .rdata_o      (cq.stat_rdata)
+  );
 
   logic unused_cq;
   always_comb begin
-    unused_cq = cq.stat_rd ^ (^cq.stat_addr);
-    for (int unsigned g = 0; g < IRQ_GROUPS; g++) begin
-      unused_cq = unused_cq ^ (^cq.coal_count[g]) ^ (^cq.coal_timer[g]);
-    end
+    unused_cq = 1'b0;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) unused_cq = unused_cq ^ (^cq.cq_cons[q]);
     unused_cq = unused_cq ^ (^cpl.rec.ring_idx[RIDX_W-1:SLOT_W]) ^ (^cpl.rec.queue);
   end

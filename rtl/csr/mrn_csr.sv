@@ -51,6 +51,9 @@ module mrn_csr
   localparam logic [7:0] G_COAL       = 8'h10;
   // verilog_format: on
 
+  // STAT_CLEAR, the only writable statistics address
+  localparam logic [APB_ADDR_W-1:0] STAT_CLEAR_ADDR = APB_ADDR_W'(12'hC80);
+
   // queue registers, word index within 0x400 + 0x40 * q
   // verilog_format: off
   localparam logic [3:0] Q_SQ_BASE   = 4'h0;
@@ -170,8 +173,6 @@ module mrn_csr
   logic       [           ECC_CNT_W-1:0] ecc_double_q;
   logic       [          IRQ_GROUPS-1:0] irq_enable_q;
   logic                                  err_irq_enable_q;
-  logic       [          IRQ_GROUPS-1:0] irq_clear_q;
-  logic                                  err_irq_clear_q;
   logic                                  log_pop_q;
   logic                                  log_clear_ovf_q;
   logic       [                     7:0] coal_count_q     [IRQ_GROUPS];
@@ -392,8 +393,6 @@ module mrn_csr
       ecc_inject_q     <= '0;
       irq_enable_q     <= '0;
       err_irq_enable_q <= 1'b0;
-      irq_clear_q      <= '0;
-      err_irq_clear_q  <= 1'b0;
       log_pop_q        <= 1'b0;
       log_clear_ovf_q  <= 1'b0;
     end else begin
@@ -421,8 +420,6 @@ module mrn_csr
       end
 
       // single-cycle pulses to mrn_cpl
-      irq_clear_q <= (global_write && global_word == G_IRQ_STATUS) ? pwdata_i[IRQ_GROUPS-1:0] : '0;
-      err_irq_clear_q <= global_write && (global_word == G_IRQ_STATUS) && pwdata_i[ERR_IRQ_BIT];
       log_pop_q <= global_write && (global_word == G_LOG_POP);
       log_clear_ovf_q <= global_write && (global_word == G_LOG_STATUS) && pwdata_i[LOG_OVF_BIT];
     end
@@ -501,10 +498,17 @@ module mrn_csr
   assign comb.inv_buf          = comb_inv_buf_q;
   assign cq.irq_enable         = irq_enable_q;
   assign cq.err_irq_enable     = err_irq_enable_q;
-  assign cq.irq_clear          = irq_clear_q;
-  assign cq.err_irq_clear      = err_irq_clear_q;
-  assign cq.log_pop            = log_pop_q;
   assign cq.log_clear_overflow = log_clear_ovf_q;
+
+  // Acknowledges and statistics clears act in the cycle of their write, so
+  // that a signal or count in that cycle is kept.
+  logic irq_status_write;
+
+  assign irq_status_write = global_write && (global_word == G_IRQ_STATUS);
+  assign cq.irq_clear     = irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0;
+  assign cq.err_irq_clear = irq_status_write && pwdata_i[ERR_IRQ_BIT];
+  assign cq.stat_clear    = (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[2:0] : '0;
+  assign cq.log_pop       = log_pop_q;
 
   // ===========================================================================
   // Read data

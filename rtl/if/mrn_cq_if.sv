@@ -4,7 +4,8 @@
 // =============================================================================
 
 // ring_clear pulses in the cycle a RING_SIZE write is accepted, and the
-// queue's CQ_PROD must be 0 in the next cycle.
+// queue's CQ_PROD must be 0 in the next cycle. irq_clear, err_irq_clear and
+// stat_clear are driven in the cycle in which their APB write completes.
 interface mrn_cq_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
@@ -35,6 +36,7 @@ interface mrn_cq_if;
   logic                  log_clear_overflow;
 
   // statistics read port, data valid the cycle after stat_rd
+  logic [2:0]            stat_clear;
   logic                  stat_rd;
   logic [9:0]            stat_addr;
   logic [31:0]           stat_rdata;
@@ -42,7 +44,7 @@ interface mrn_cq_if;
   modport csr (
     output cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
     output irq_clear, err_irq_clear,
-    output log_pop, log_clear_overflow, stat_rd, stat_addr,
+    output log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr,
     input  cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     input  stat_rdata
   );
@@ -50,7 +52,7 @@ interface mrn_cq_if;
   modport cpl (
     input  cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
     input  irq_clear, err_irq_clear,
-    input  log_pop, log_clear_overflow, stat_rd, stat_addr,
+    input  log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr,
     output cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     output stat_rdata
   );

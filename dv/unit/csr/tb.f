@@ -5,6 +5,7 @@ rtl/if/mrn_cpl_if.sv
 rtl/if/mrn_qctl_if.sv
 rtl/if/mrn_cq_if.sv
 rtl/if/mrn_err_if.sv
+rtl/if/mrn_stat_if.sv
 rtl/if/mrn_comb_if.sv
 -f rtl/csr/csr.f
 -f rtl/cpl/cpl.f

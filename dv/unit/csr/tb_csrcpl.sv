@@ -75,6 +75,7 @@ module tb_csrcpl;
   mrn_err_if err_dma ();
   mrn_wr_if wr ();
   mrn_cpl_if cpl ();
+  mrn_stat_if stat ();
 
   mrn_csr u_csr (
     .clk_i    (clk),
@@ -104,6 +105,7 @@ module tb_csrcpl;
     .err_csr  (err_csr),
     .err_sched(err_sched),
     .err_dma  (err_dma),
+    .stat     (stat),
     .irq_o    (irq),
     .irq_err_o(irq_err)
   );
@@ -141,12 +143,31 @@ module tb_csrcpl;
   // ===========================================================================
   // Memory stand-in
   // ===========================================================================
+  typedef struct {
+    logic [31:0]  addr;
+    logic [127:0] data;
+    int           queue;
+    int           index;
+    int           group;
+    int           status;
+  } rec_t;
+
+  typedef struct {
+    rec_t        recs[$];
+    int unsigned due;
+    bit          fail;
+  } burst_t;
+
   int unsigned                seed_backpressure = 1;
   bit                         fail_next_write = 1'b0;
-  logic        [        31:0] exp_addr               [$];
-  logic        [       127:0] exp_data               [$];
-  int unsigned                rsp_due                [$];
-  bit                         rsp_fail               [$];
+  bit                         fail_once = 1'b0;
+  rec_t                       exp_recs               [$];
+  burst_t                     req_bursts             [$];
+  burst_t                     wait_bursts            [$];
+  burst_t                     rsp_bursts             [$];
+  int unsigned                beat = 0;
+  int unsigned                max_burst = 0;
+  int unsigned                bursts_seen = 0;
   int unsigned                cycle = 0;
   int unsigned                errors = 0;
   int unsigned                done_count = 0;
@@ -160,41 +181,267 @@ module tb_csrcpl;
     wr.dat_ready <= rst_n && ($urandom % 3 != 0);
   end
 
-  // write channel checks and responses in order
+  // Requests take their records from the expected list in order, one beat a
+  // record, and are answered in order after their last beat.
   always @(posedge clk) begin
     wr.rsp_valid <= 1'b0;
     wr.rsp_err   <= 1'b0;
     if (!rst_n) begin
-      rsp_due.delete();
-      rsp_fail.delete();
+      req_bursts.delete();
+      wait_bursts.delete();
+      rsp_bursts.delete();
+      beat = 0;
     end else begin
       if (wr.req_valid && wr.req_ready) begin
-        if (exp_addr.size() == 0) begin
-          $error("unexpected write request at %h", wr.req_addr);
+        burst_t burst;
+        int     beats;
+        beats = int'(wr.req_beats);
+        burst.recs.delete();
+        if (beats < 1 || beats > 16 || beats > exp_recs.size() ||
+            (int'(wr.req_addr[11:4]) + beats) > 256) begin
+          $error("write request at %h of %0d beats, %0d records expected", wr.req_addr, beats,
+                 exp_recs.size());
           errors++;
         end else begin
-          if (wr.req_addr !== exp_addr[0] || wr.req_beats !== 11'd1) begin
-            $error("write address %h beats %0d, expected %h", wr.req_addr, wr.req_beats,
-                   exp_addr[0]);
-            errors++;
+          for (int k = 0; k < beats; k++) begin
+            if (exp_recs[0].addr !== wr.req_addr + 32'(16 * k)) begin
+              $error("write beat %0d at %h, expected record at %h", k, wr.req_addr + 32'(16 * k),
+                     exp_recs[0].addr);
+              errors++;
+            end
+            if (k > 0 && exp_recs[0].queue != burst.recs[0].queue) begin
+              $error("burst mixes queues %0d and %0d", burst.recs[0].queue, exp_recs[0].queue);
+              errors++;
+            end
+            burst.recs.push_back(exp_recs.pop_front());
           end
-          void'(exp_addr.pop_front());
+          burst.fail = fail_next_write || fail_once;
+          fail_once  = 1'b0;
+          req_bursts.push_back(burst);
+          bursts_seen++;
+          if (beats > max_burst) max_burst = beats;
         end
       end
       if (wr.dat_valid && wr.dat_ready) begin
-        if (exp_data.size() == 0 || wr.dat_data !== exp_data[0] || wr.dat_strb !== '1 || !wr.dat_last) begin
-          $error("write data %h", wr.dat_data);
+        if (req_bursts.size() == 0) begin
+          $error("write data %h without a request", wr.dat_data);
           errors++;
+        end else begin
+          if (wr.dat_data !== req_bursts[0].recs[beat].data || wr.dat_strb !== '1 ||
+              wr.dat_last !== (beat + 1 == req_bursts[0].recs.size())) begin
+            $error("write data %h last %0d, expected %h", wr.dat_data, wr.dat_last,
+                   req_bursts[0].recs[beat].data);
+            errors++;
+          end
+          beat++;
+          if (beat == req_bursts[0].recs.size()) begin
+            burst_t burst;
+            burst.recs.delete();
+            burst     = req_bursts.pop_front();
+            burst.due = cycle + 2 + $urandom % 12;
+            wait_bursts.push_back(burst);
+            beat = 0;
+          end
         end
-        if (exp_data.size() != 0) void'(exp_data.pop_front());
-        rsp_due.push_back(cycle + 2 + $urandom % 12);
-        rsp_fail.push_back(fail_next_write);
       end
-      if (rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
+      if (wait_bursts.size() != 0 && cycle >= wait_bursts[0].due) begin
         wr.rsp_valid <= 1'b1;
-        wr.rsp_err   <= rsp_fail[0];
-        void'(rsp_due.pop_front());
-        void'(rsp_fail.pop_front());
+        wr.rsp_err   <= wait_bursts[0].fail;
+        rsp_bursts.push_back(wait_bursts.pop_front());
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Interrupt and statistics model
+  // ===========================================================================
+  // Follows the specification cycle by cycle from the responses it gave, the
+  // APB writes and the events it drives, and is compared with the pending
+  // bits and lines after every edge.
+  logic            [NUM_ENGINES-1:0] eng_report = '0;
+  logic            [    CYCLE_W-1:0] eng_cycles          [NUM_ENGINES];
+  int unsigned                       m_prod              [ NUM_QUEUES];
+  int unsigned                       m_count             [ IRQ_GROUPS];
+  int unsigned                       m_timer             [ IRQ_GROUPS];
+  bit                                m_running           [ IRQ_GROUPS];
+  int unsigned                       m_threshold         [ IRQ_GROUPS];
+  int unsigned                       m_timer_value       [ IRQ_GROUPS];
+  logic            [ IRQ_GROUPS-1:0] m_pending;
+  logic            [ IRQ_GROUPS-1:0] m_enable;
+  logic            [ IRQ_GROUPS-1:0] m_irq;
+  longint unsigned                   m_stat_cpl          [ NUM_QUEUES] [5];
+  longint unsigned                   m_busy              [NUM_ENGINES];
+  longint unsigned                   m_busy_hi           [NUM_ENGINES];
+  longint unsigned                   m_axi               [          3];
+  logic            [           31:0] m_snapshot;
+  int unsigned                       m_signals = 0;
+  int unsigned                       m_ack_meets = 0;
+  int unsigned                       m_timer_signals = 0;
+
+  initial for (int e = 0; e < NUM_ENGINES; e++) eng_cycles[e] = '0;
+
+  assign stat.eng_report = eng_report;
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    assign stat.eng_cycles[e] = eng_cycles[e];
+  end
+
+  function automatic longint unsigned sat(longint unsigned value, int bits);
+    longint unsigned limit;
+    limit = (64'd1 << bits) - 1;
+    return (value > limit) ? limit : value;
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] addr);
+    int word;
+    if (addr[11:10] == 2'b10) begin
+      if (addr[9:5] < NUM_QUEUES && addr[4:2] < 5) return 32'(m_stat_cpl[addr[9:5]][addr[4:2]]);
+      return 32'h0;
+    end
+    word = int'(addr[9:2]);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (word == 2 * e) return m_busy[e][31:0];
+      if (word == 2 * e + 1) return 32'(m_busy_hi[e]);
+    end
+    if (word >= 'h10 && word <= 'h12) return 32'(m_axi[word-'h10]);
+    return 32'h0;
+  endfunction
+
+  task automatic model_reset();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      m_prod[q] = 0;
+      for (int st = 0; st < 5; st++) m_stat_cpl[q][st] = 0;
+    end
+    for (int g = 0; g < IRQ_GROUPS; g++) begin
+      m_count[g]       = 0;
+      m_timer[g]       = 0;
+      m_running[g]     = 1'b0;
+      m_threshold[g]   = 0;
+      m_timer_value[g] = 0;
+    end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      m_busy[e]    = 0;
+      m_busy_hi[e] = 0;
+    end
+    for (int c = 0; c < 3; c++) m_axi[c] = 0;
+    m_pending = '0;
+    m_enable  = '0;
+    m_irq     = '0;
+  endtask
+
+  always @(posedge clk) begin
+    bit                    apb_write;
+    bit                    apb_read_first;
+    int                    added          [IRQ_GROUPS];
+    int                    status_add     [         5];
+    int                    add_queue;
+    logic [IRQ_GROUPS-1:0] signal;
+    logic [           2:0] clear;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      apb_write      = psel && penable && pready && pwrite;
+      apb_read_first = psel && penable && !pready && !pwrite;
+
+      // statistics read sample and high word snapshot
+      if (apb_read_first) begin
+        m_snapshot = model_read(paddr);
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          if (paddr == 12'hC00 + 12'(8 * e)) m_busy_hi[e] = m_busy[e] >> 32;
+        end
+      end
+
+      // completed records
+      for (int g = 0; g < IRQ_GROUPS; g++) added[g] = 0;
+      for (int st = 0; st < 5; st++) status_add[st] = 0;
+      add_queue = -1;
+      if (wr.rsp_valid && rsp_bursts.size() != 0) begin
+        burst_t burst;
+        burst.recs.delete();
+        burst = rsp_bursts.pop_front();
+        if (!wr.rsp_err && burst.recs[0].index == int'(m_prod[burst.recs[0].queue])) begin
+          m_prod[burst.recs[0].queue] = (m_prod[burst.recs[0].queue] + burst.recs.size()) % 128;
+          add_queue = burst.recs[0].queue;
+          foreach (burst.recs[k]) begin
+            added[burst.recs[k].group]++;
+            status_add[burst.recs[k].status]++;
+          end
+        end
+      end
+
+      // coalescing
+      for (int g = 0; g < IRQ_GROUPS; g++) begin
+        int threshold;
+        threshold = (m_threshold[g] == 0) ? 1 : int'(m_threshold[g]);
+        signal[g] = 1'b0;
+        if (added[g] != 0 && m_count[g] + added[g] >= threshold) signal[g] = 1'b1;
+        if (m_running[g] && m_timer[g] == 1) begin
+          signal[g] = 1'b1;
+          m_timer_signals++;
+        end
+        if (signal[g]) begin
+          m_count[g]   = 0;
+          m_running[g] = 1'b0;
+          m_signals++;
+        end else begin
+          if (m_running[g]) m_timer[g]--;
+          if (added[g] != 0 && m_count[g] == 0 && m_timer_value[g] != 0) begin
+            m_running[g] = 1'b1;
+            m_timer[g]   = m_timer_value[g];
+          end
+          m_count[g] += added[g];
+        end
+      end
+
+      // pending bits and lines
+      m_irq = m_pending & m_enable;
+      for (int g = 0; g < IRQ_GROUPS; g++) begin
+        if (signal[g] && apb_write && paddr == R_IRQ_STATUS && pwdata[g]) m_ack_meets++;
+        if (signal[g]) m_pending[g] = 1'b1;
+        else if (apb_write && paddr == R_IRQ_STATUS && pwdata[g]) m_pending[g] = 1'b0;
+      end
+
+      // statistics
+      clear = (apb_write && paddr == 12'hC80) ? pwdata[2:0] : 3'b000;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int st = 0; st < 5; st++) begin
+          if (clear[0]) m_stat_cpl[q][st] = 0;
+          if (q == add_queue) m_stat_cpl[q][st] = sat(m_stat_cpl[q][st] + status_add[st], 32);
+        end
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (clear[1]) m_busy[e] = 0;
+        if (eng_report[e]) m_busy[e] = sat(m_busy[e] + eng_cycles[e], 48);
+      end
+      for (int c = 0; c < 3; c++) begin
+        if (clear[2]) m_axi[c] = 0;
+        if (err_dma.valid && err_dma.entry.code == err_code_e'(ERR_AXI_READ + c)) begin
+          m_axi[c] = sat(m_axi[c] + 1, 32);
+        end
+      end
+
+      // register writes for later cycles, an accepted RING_SIZE write clears CQ_PROD
+      if (apb_write && paddr[11:10] == 2'b01 && paddr[5:0] == Q_RING_SIZE[5:0] && !pslverr &&
+          int'(paddr[9:6]) < NUM_QUEUES) begin
+        m_prod[paddr[9:6]] = 0;
+      end
+      if (apb_write && paddr == R_IRQ_ENABLE) m_enable = pwdata[IRQ_GROUPS-1:0];
+      for (int g = 0; g < IRQ_GROUPS; g++) begin
+        if (apb_write && paddr == R_COAL + 12'(8 * g)) m_threshold[g] = pwdata[7:0];
+        if (apb_write && paddr == R_COAL + 12'(8 * g + 4)) m_timer_value[g] = pwdata[15:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #2;
+    if (rst_n) begin
+      if (cq.irq_pending !== m_pending) begin
+        $error("cycle %0d: IRQ_STATUS groups %b, model %b", cycle, cq.irq_pending, m_pending);
+        errors++;
+      end
+      if (irq !== m_irq) begin
+        $error("cycle %0d: irq_o %b, model %b", cycle, irq, m_irq);
+        errors++;
       end
     end
   end
@@ -251,6 +498,16 @@ module tb_csrcpl;
     end
   endtask
 
+  // statistics read against the model's value in the access's sample cycle
+  task automatic check_stat(input string what, input logic [11:0] addr);
+    apb(1'b0, addr, '0);
+    if (rd !== m_snapshot || err_flag || wait_states != 1) begin
+      $error("%s: read %h from %h, model %h, %0d wait states", what, rd, addr, m_snapshot,
+             wait_states);
+      errors++;
+    end
+  endtask
+
   task automatic check_read(input string what, input logic [11:0] addr, input logic [31:0] exp);
     apb(1'b0, addr, '0);
     if (rd !== exp || err_flag) begin
@@ -265,18 +522,24 @@ module tb_csrcpl;
   int unsigned exp_prod[NUM_QUEUES];
 
   task automatic post(input int q, input int idx, input int group, input int job, input int tag,
-                      input logic [31:0] cq_base, input int log2);
+                      input logic [31:0] cq_base, input int log2, input int status = ST_OK);
     cpl_rec_t rec;
-    rec          = '0;
-    rec.tag      = 16'(tag);
-    rec.status   = 3'(ST_OK);
-    rec.queue    = 4'(q);
-    rec.ring_idx = 7'(idx);
-    rec.gen      = 16'(tag * 3);
-    rec.metric   = 16'(tag + 7);
-    rec.cycles   = 32'(tag * 100);
-    exp_addr.push_back(cq_base + 32'(16 * (idx % (1 << log2))));
-    exp_data.push_back(rec);
+    rec_t     expected;
+    rec             = '0;
+    rec.tag         = 16'(tag);
+    rec.status      = 3'(status);
+    rec.queue       = 4'(q);
+    rec.ring_idx    = 7'(idx);
+    rec.gen         = 16'(tag * 3);
+    rec.metric      = 16'(tag + 7);
+    rec.cycles      = 32'(tag * 100);
+    expected.addr   = cq_base + 32'(16 * (idx % (1 << log2)));
+    expected.data   = rec;
+    expected.queue  = q;
+    expected.index  = idx & 127;
+    expected.group  = group;
+    expected.status = status;
+    exp_recs.push_back(expected);
     @(negedge clk);
     cpl.valid     = 1'b1;
     cpl.rec       = rec;
@@ -705,6 +968,173 @@ module tb_csrcpl;
     wr_reg(R_LOG_STATUS, 32'h100);
     check_read("LOG_STATUS overflow cleared", R_LOG_STATUS, 32'h7);
 
+    // bursts, coalescing and statistics on a 64-entry ring across a 4 KB page
+    begin
+      int bq;
+      int bg;
+      bit stop_acks;
+      int tag;
+      bq        = 1;
+      bg        = 1 % IRQ_GROUPS;
+      stop_acks = 1'b0;
+      tag       = 16'h6000;
+      wr_reg(R_COAL + 12'(8 * bg), 32'd5);
+      wr_reg(R_COAL + 12'(8 * bg + 4), 32'd40);
+      wr_reg(R_COAL, 32'd3);
+      wr_reg(R_COAL + 12'd4, 32'd0);
+      wr_reg(qreg(bq, Q_CQ_BASE), 32'h3000_0F80);
+      check_write("RING_SIZE burst", qreg(bq, Q_RING_SIZE), 32'd6, 1'b0);
+      check_write("doorbell burst", qreg(bq, Q_SQ_PROD), 32'd64, 1'b0);
+      fetch(bq, 64);
+      max_burst = 0;
+      fork
+        begin
+          while (!stop_acks) begin
+            repeat (1 + $urandom % 24) @(negedge clk);
+            if (!stop_acks) wr_reg(R_IRQ_STATUS, $urandom);
+          end
+        end
+      join_none
+      for (int i = 0; i < 64; i++) begin
+        if (i == 24) fail_once = 1'b1;
+        post(bq, i, (i >= 40 && i < 44) ? 0 : bg, i % JOB_ENTRIES, tag, 32'h3000_0F80, 6,
+             $urandom % 5);
+        tag++;
+        posted++;
+      end
+      wait_done(posted);
+
+      // rewrite from the first record that did not complete
+      while (m_prod[bq] != 64) begin
+        for (int i = int'(m_prod[bq]); i < 64; i++) begin
+          post(bq, i, bg, i % JOB_ENTRIES, tag, 32'h3000_0F80, 6, ST_ABORTED);
+          tag++;
+          posted++;
+        end
+        wait_done(posted);
+      end
+      repeat (60) @(negedge clk);
+      stop_acks = 1'b1;
+      repeat (30) @(negedge clk);
+      check_read("CQ_PROD burst", qreg(bq, Q_CQ_PROD), 32'd64);
+      if (max_burst < 2) begin
+        $error("records of one queue were not written in bursts");
+        errors++;
+      end
+      for (int st = 0; st < 8; st++) check_stat("STAT_CPL", 12'h800 + 12'(32 * bq + 4 * st));
+      check_write("CQ_CONS burst", qreg(bq, Q_CQ_CONS), 32'd64, 1'b0);
+
+      // eight entries, the second round wraps the ring end
+      check_write("RING_SIZE 8", qreg(bq, Q_RING_SIZE), 32'd3, 1'b0);
+      check_write("doorbell 4", qreg(bq, Q_SQ_PROD), 32'd4, 1'b0);
+      fetch(bq, 4);
+      for (int i = 0; i < 4; i++) begin
+        post(bq, i, bg, i, tag, 32'h3000_0F80, 3, ST_CRC_FAIL);
+        tag++;
+        posted++;
+      end
+      wait_done(posted);
+      check_write("CQ_CONS 4", qreg(bq, Q_CQ_CONS), 32'd4, 1'b0);
+      check_write("doorbell 12", qreg(bq, Q_SQ_PROD), 32'd12, 1'b0);
+      fetch(bq, 8);
+      for (int i = 4; i < 12; i++) begin
+        post(bq, i, bg, i % JOB_ENTRIES, tag, 32'h3000_0F80, 3, ST_OK);
+        tag++;
+        posted++;
+      end
+      wait_done(posted);
+      check_read("CQ_PROD wrapped", qreg(bq, Q_CQ_PROD), 32'd12);
+      check_write("CQ_CONS 12", qreg(bq, Q_CQ_CONS), 32'd12, 1'b0);
+      $display(
+        "bursts: %0d, longest %0d records, %0d signals, %0d by timer, %0d met an acknowledge",
+        bursts_seen, max_burst, m_signals, m_timer_signals, m_ack_meets);
+    end
+
+    // timer and threshold of group 0 on queue 2
+    repeat (50) @(negedge clk);
+    wr_reg(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr_reg(R_COAL, 32'd4);
+    wr_reg(R_COAL + 12'd4, 32'd300);
+    check_write("doorbell timer", qreg(2, Q_SQ_PROD), 32'd9, 1'b0);
+    fetch(2, 3);
+    for (int i = 6; i < 9; i++) begin
+      post(2, i, 0, i % JOB_ENTRIES, 16'h700 + i, 32'h2000_23C0, 3);
+      posted++;
+      wait_done(posted);
+    end
+    check_read("below threshold", R_IRQ_STATUS, 32'h0);
+    repeat (300) @(negedge clk);
+    check_read("timer expired", R_IRQ_STATUS, 32'h1);
+    wr_reg(R_IRQ_STATUS, 32'h1);
+    wr_reg(R_COAL + 12'd4, 32'd0);
+    wr_reg(qreg(2, Q_CQ_CONS), 32'd9);
+    check_write("doorbell no timer", qreg(2, Q_SQ_PROD), 32'd13, 1'b0);
+    fetch(2, 4);
+    for (int i = 9; i < 11; i++) begin
+      post(2, i, 0, i % JOB_ENTRIES, 16'h700 + i, 32'h2000_23C0, 3);
+      posted++;
+      wait_done(posted);
+    end
+    repeat (100) @(negedge clk);
+    check_read("held without timer", R_IRQ_STATUS, 32'h0);
+    for (int i = 11; i < 13; i++) begin
+      post(2, i, 0, i % JOB_ENTRIES, 16'h700 + i, 32'h2000_23C0, 3);
+      posted++;
+    end
+    wait_done(posted);
+    repeat (4) @(negedge clk);
+    check_read("threshold reached", R_IRQ_STATUS, 32'h1);
+    wr_reg(qreg(2, Q_CQ_CONS), 32'd13);
+    wr_reg(R_COAL, 32'd0);
+    wr_reg(R_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // busy cycles, AXI errors and clears that meet events
+    begin
+      bit stop_events;
+      stop_events = 1'b0;
+      fork
+        begin
+          while (!stop_events) begin
+            @(negedge clk);
+            eng_report = NUM_ENGINES'($urandom);
+            for (int e = 0; e < NUM_ENGINES; e++) eng_cycles[e] = $urandom;
+            err_dma.valid = ($urandom % 3 == 0);
+            err_dma.entry = '0;
+            err_dma.entry.code = err_code_e'(ERR_AXI_READ + $urandom % 3);
+          end
+          eng_report    = '0;
+          err_dma.valid = 1'b0;
+        end
+      join_none
+      for (int round = 0; round < 40; round++) begin
+        case ($urandom % 3)
+          0: wr_reg(12'hC80, $urandom % 8);
+          1: check_stat("STAT_BUSY_LO", 12'hC00 + 12'(8 * ($urandom % NUM_ENGINES)));
+          default: check_stat("STAT_AXI", 12'hC40 + 12'(4 * ($urandom % 3)));
+        endcase
+      end
+      repeat (40) @(negedge clk);
+      stop_events = 1'b1;
+      repeat (3) @(negedge clk);
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        check_stat("STAT_BUSY_LO", 12'hC00 + 12'(8 * e));
+        check_stat("STAT_BUSY_HI", 12'hC04 + 12'(8 * e));
+      end
+      for (int c = 0; c < 3; c++) check_stat("STAT_AXI", 12'hC40 + 12'(4 * c));
+      if ((m_busy[0] >> 32) == 0) begin
+        $error("busy counter stayed below 2^32, high word not exercised");
+        errors++;
+      end
+      check_stat("unused statistics word", 12'hC4C);
+      check_stat("queue above NQ", 12'h800 + 12'(32 * NUM_QUEUES));
+      wr_reg(12'hC80, 32'h7);
+      check_stat("STAT_CPL cleared", 12'h800 + 12'(32 * 1 + 4 * ST_OK));
+      check_stat("STAT_AXI cleared", 12'hC40);
+      wr_reg(R_LOG_STATUS, 32'h100);
+      while (cq.log_count != 0) wr_reg(R_LOG_POP, 32'h0);
+      wr_reg(R_IRQ_STATUS, 32'h1_0000);
+    end
+
     // pause and abort pulses
     wr_reg(qreg(2, Q_CMD), 32'h2);
     check_read("FETCH_STOPPED", qreg(2, Q_STATUS), 32'h2);
@@ -713,13 +1143,11 @@ module tb_csrcpl;
 
     // reset in mid-traffic, then an access and a doorbell in the first cycle
     fetch(last_q, 2);
-    exp_addr.delete();
-    exp_data.delete();
+    exp_recs.delete();
     post(last_q, 6, 0, 1, 16'h400, 32'h2000_03C0 + 32'(last_q * 'h1000), 6);
     @(negedge clk);
     rst_n = 1'b0;
-    exp_addr.delete();
-    exp_data.delete();
+    exp_recs.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     check_write("RING_SIZE after reset", qreg(0, Q_RING_SIZE), 32'd3, 1'b0);

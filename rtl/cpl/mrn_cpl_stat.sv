@@ -1,0 +1,173 @@
+// =============================================================================
+// mrn_cpl_stat.sv
+// Statistics counters and their read port
+// =============================================================================
+
+module mrn_cpl_stat
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+#(
+  parameter  int unsigned BURST_W  = 5,
+  localparam int unsigned STATUSES = 5
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // completed records, one burst of one queue a cycle
+  input logic               cpl_valid_i,
+  input logic [  QID_W-1:0] cpl_queue_i,
+  input logic [BURST_W-1:0] cpl_count_i[STATUSES],
+
+  // other events
+  input logic [NUM_ENGINES-1:0] eng_report_i,
+  input logic [    CYCLE_W-1:0] eng_cycles_i [NUM_ENGINES],
+  input logic                   axi_rd_err_i,
+  input logic                   axi_wr_err_i,
+  input logic                   axi_cpl_err_i,
+
+  // register access
+  input  logic [ 2:0] clear_i,
+  input  logic        rd_i,
+  input  logic [ 9:0] addr_i,
+  output logic [31:0] rdata_o
+);
+
+  // verilog_format: off
+  localparam int unsigned CNT_W       = 32;
+  localparam int unsigned BUSY_W      = 48;
+  localparam int unsigned BUSY_HI_W   = BUSY_W - CNT_W;
+  localparam int unsigned AXI_CLASSES = 3;
+  localparam int unsigned CLR_CPL     = 0;
+  localparam int unsigned CLR_BUSY    = 1;
+  localparam int unsigned CLR_AXI     = 2;
+  localparam logic [7:0]  W_AXI_RD    = 8'h10;
+  localparam logic [7:0]  W_AXI_WR    = 8'h11;
+  localparam logic [7:0]  W_AXI_CPL   = 8'h12;
+  // verilog_format: on
+
+  function automatic logic [CNT_W-1:0] sat_add(logic [CNT_W-1:0] base, logic [BURST_W-1:0] step);
+    logic [CNT_W:0] sum;
+    sum = {1'b0, base} + (CNT_W + 1)'(step);
+    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Completions per queue and status
+  // ===========================================================================
+  // One row a queue, written whole, so five adders serve every queue.
+  logic [CNT_W-1:0] cpl_bank_q[NUM_QUEUES][STATUSES];
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic hit;
+
+    assign hit = cpl_valid_i && (cpl_queue_i == QID_W'(unsigned'(q)));
+
+    for (genvar s = 0; s < STATUSES; s++) begin : g_status
+      logic [CNT_W-1:0] count_q;
+      logic [CNT_W-1:0] base;
+
+      assign base = clear_i[CLR_CPL] ? '0 : count_q;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else if (hit) begin
+          count_q <= sat_add(base, cpl_count_i[s]);
+        end else if (clear_i[CLR_CPL]) begin
+          count_q <= '0;
+        end
+      end
+
+      assign cpl_bank_q[q][s] = count_q;
+    end
+  end
+
+  // ===========================================================================
+  // Engine busy cycles
+  // ===========================================================================
+  // A job's cycles are added when its engine reports it, so the count equals
+  // the sum of word 2 of the records of the jobs that the engine reported.
+  logic [   BUSY_W-1:0] busy_q   [NUM_ENGINES];
+  logic [BUSY_HI_W-1:0] busy_hi_q[NUM_ENGINES];
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    logic [BUSY_W-1:0] base;
+    logic [  BUSY_W:0] sum;
+
+    assign base = clear_i[CLR_BUSY] ? '0 : busy_q[e];
+    assign sum  = {1'b0, base} + (BUSY_W + 1)'(eng_report_i[e] ? eng_cycles_i[e] : '0);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        busy_q[e] <= '0;
+      end else begin
+        busy_q[e] <= sum[BUSY_W] ? '1 : sum[BUSY_W-1:0];
+      end
+    end
+
+    // high word snapshot on a low word read
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        busy_hi_q[e] <= '0;
+      end else if (rd_i && addr_i[9:8] == 2'b11 && addr_i[7:0] == 8'(unsigned'(2 * e))) begin
+        busy_hi_q[e] <= busy_q[e][BUSY_W-1:CNT_W];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // AXI error responses
+  // ===========================================================================
+  logic [      CNT_W-1:0] axi_q     [AXI_CLASSES];
+  logic [AXI_CLASSES-1:0] axi_event;
+
+  assign axi_event = {axi_cpl_err_i, axi_wr_err_i, axi_rd_err_i};
+
+  for (genvar c = 0; c < AXI_CLASSES; c++) begin : g_axi
+    logic [CNT_W-1:0] base;
+
+    assign base = clear_i[CLR_AXI] ? '0 : axi_q[c];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) axi_q[c] <= '0;
+      else axi_q[c] <= sat_add(base, BURST_W'(axi_event[c]));
+    end
+  end
+
+  // ===========================================================================
+  // Read port
+  // ===========================================================================
+  // Word address bits [9:8] select the block: 2'b10 completions (0x800),
+  // 2'b11 busy and AXI counters (0xC00).
+  logic [ 2:0] read_status;
+  logic [ 7:0] read_word;
+  logic [31:0] read_value;
+
+  assign read_status = addr_i[2:0];
+  assign read_word   = addr_i[7:0];
+
+  always_comb begin
+    read_value = '0;
+    if (addr_i[9:8] == 2'b10) begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        for (int unsigned s = 0; s < STATUSES; s++) begin
+          if (addr_i[7:3] == 5'(q) && read_status == 3'(s)) read_value = cpl_bank_q[q][s];
+        end
+      end
+    end else if (addr_i[9:8] == 2'b11) begin
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        if (read_word == 8'(2 * e)) read_value = busy_q[e][CNT_W-1:0];
+        if (read_word == 8'(2 * e + 1)) read_value = 32'(busy_hi_q[e]);
+      end
+      if (read_word == W_AXI_RD) read_value = axi_q[0];
+      if (read_word == W_AXI_WR) read_value = axi_q[1];
+      if (read_word == W_AXI_CPL) read_value = axi_q[2];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) rdata_o <= '0;
+    else if (rd_i) rdata_o <= read_value;
+  end
+
+endmodule
