@@ -190,7 +190,8 @@ Counter        Counted event
 STAT_CPL       A record whose write has an OKAY response, in the cycle after that
                B handshake (section 12.3). A burst of n records adds to the
                counters of its records' statuses in that one cycle.
-STAT_BUSY      Every cycle in which the engine decodes a job.
+STAT_BUSY      The cycle count (record word 2) of every job that engine e
+               reports, added before the job's record is written.
 STAT_AXI_RD    A read burst that had SLVERR or DECERR on any beat, once per burst.
 STAT_AXI_WR    A B handshake with SLVERR or DECERR on write IDs 1 and above.
 STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
@@ -558,6 +559,8 @@ record whose write failed does not count, and it counts when its rewrite
 completes. A commit that moves a queue to another group therefore changes
 only the group of jobs captured after it. Records already counted, or
 captured before the commit, stay with the old group and are signalled by it.
+On the small build the group is IRQ_GROUP modulo 2, so values 2 and 3 name
+groups 0 and 1.
 
 Each group has a count C of its records not yet signalled, reset to 0, and a
 timer. In a cycle in which n of its records complete, with T equal to

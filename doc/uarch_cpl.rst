@@ -6,12 +6,13 @@ mrn_cpl microarchitecture
 =========
 
 ``mrn_cpl`` writes completion records to the completion rings, keeps the
-completion producer indexes and interrupt pending bits, and holds the error
-log. Records are accepted from the retire point into a ring of four slots.
-Four pointers move over the slots in order: acceptance, write request, write
-data and write response. A slot is freed by its response, so up to four
-records are in flight and completion writes do not limit throughput. The
-write client answers requests in order, so responses match slots in order.
+completion producer indexes, coalesces interrupts per group, counts the
+statistics and holds the error log. Records from the retire point are held in
+a ring of slots, one per job-table entry (16 in the large build, 8 in the
+small one). Every record belongs to a job that holds a job-table entry, so
+the slots can hold every record that exists at once.
+Consecutive records of one queue are gathered into bursts of up to 16 beats,
+and each burst is one request to the write client.
 
 2. Ports
 ========
@@ -29,37 +30,98 @@ wr            mrn_wr_if.client   Write client with AXI ID 0
 err_csr       mrn_err_if.dst     Log entries from mrn_csr
 err_sched     mrn_err_if.dst     Log entries from the scheduler
 err_dma       mrn_err_if.dst     Log entries from the DMA
+stat          mrn_stat_if.dst    Job reports and cycle counts of every engine
 irq_o         output [NG]        Completion interrupt per group
 irq_err_o     output             Error interrupt
 ============= ================== =============================================
 
-3. Record writes
-================
+3. Record slots and bursts
+==========================
 
 ``cpl.ready`` is high while a slot is free and ``rst_ni`` is high. At
 acceptance the record address CQ_BASE + 16 * (ring_idx mod S) is formed from
-the queue's current CQ_BASE and RING_SIZE. The slot offset is below 1 KiB,
-so a 6-bit add and an increment of the upper base bits are enough. Word 3 and
-bit 31 of word 0 are written as 0 whatever the retire point supplies. Each
-record is one request of one beat with all strobes set. The data beat is
-offered only after its request has been accepted.
+the queue's current CQ_BASE and RING_SIZE. The slot offset is below 1 KiB, so
+a 6-bit add and an increment of the upper base bits are enough. Word 3 and
+bit 31 of word 0 are written as 0 whatever the retire point supplies.
 
-One cycle after ``wr.rsp_valid``, ``cpl.done`` pulses with the slot's job id
-and ``done_err`` = ``wr.rsp_err``. Without an error the queue's CQ_PROD is
-incremented and the pending bit of the record's ``irq_group`` is set in the
-same edge, so both are visible together with ``cpl.done``. With an error
-CQ_PROD stays, and the retire point owns the retry. ``cq.ring_clear`` sets the
-queue's CQ_PROD to 0.
+An open run collects the accepted records that continue it. A record
+continues the run when it has the run's queue and interrupt group, its
+address is 16 above the previous record's, and that address does not start a
+4 KB page. A record that wraps the ring fails the address test, so the ring
+end also splits a run. The run is closed and placed in the burst queue when a
+record does not continue it, when it reaches 16 records, or in a cycle
+without acceptance. A lone record therefore waits one cycle, and records that
+arrive back to back leave in one burst. A burst entry holds the address, the
+length and the number of records of each status.
 
-4. Interrupts
+Five pointers move over the slots and bursts in order: acceptance, write
+request (per burst), write data (per beat), write response (per burst) and
+done (per record). The data beats of a burst are offered only after its
+request has been accepted, with ``wr.dat_last`` on the last one.
+
+4. Responses and done pulses
+============================
+
+The write client answers requests in order, so ``wr.rsp_valid`` belongs to
+the oldest burst without a response, one cycle after its B handshake. The
+burst is complete when the response has no error and its first record's
+index equals the queue's CQ_PROD. In that cycle CQ_PROD advances by the
+burst's length, the burst's group counts the records, and the statistics of
+its queue add its status counts. A burst that fails, and every later burst of
+the same queue that was already issued, leaves CQ_PROD where it is, because
+its first index no longer matches. Those records are written to memory but
+are not complete, and the retire point rewrites them from the first one
+after a resume.
+
+The done pointer then walks the answered records at one a cycle and pulses
+``cpl.done`` with the record's job id and ``done_err`` set when its burst
+did not complete. The slot is freed by its done pulse. The first done pulse
+of a burst comes two cycles after ``wr.rsp_valid``.
+
+The retire point may hand over any number of records of a queue without
+waiting for their done pulses. After a ``done_err`` it must send no record of
+that queue until every record it sent before has its done pulse, and it then
+resumes from the first failed record. ``cq.ring_clear`` sets the queue's
+CQ_PROD to 0.
+
+5. Interrupts
 =============
 
-``irq_o[g]`` is IRQ_STATUS[g] and IRQ_ENABLE[g], and ``irq_err_o`` the same
-for the error bit. Both are held low while ``rst_ni`` is low. A pending bit
-that is set and cleared in one cycle stays set. The error bit is set by every
-push into the log, also by one that is dropped for lack of room.
+Each group has an instance of ``mrn_cpl_coal``. It holds the count of records
+not yet signalled (8 bits) and a 16-bit down-counter with a running flag. A
+complete burst of n records of the group signals when the count plus n
+reaches COAL_COUNT (1 when COAL_COUNT is 0). Otherwise the count grows by n,
+and when it was 0 and COAL_TIMER is not 0 the timer is loaded with
+COAL_TIMER. A running timer decrements every cycle and signals when it holds
+1. A signal clears the count and stops the timer. Because the count is
+always below the threshold between signals, 8 bits hold it.
 
-5. Error log
+A signal sets the group's pending bit. An acknowledge (``cq.irq_clear``)
+clears it in the cycle of the APB write, and a signal in the same cycle
+wins. ``irq_o`` is the registered AND of the pending bits and IRQ_ENABLE,
+forced low while ``rst_ni`` is low. The error bit is set by every push into
+the log, also one that is dropped for lack of room, and ``irq_err_o`` is
+registered in the same way.
+
+6. Statistics
+=============
+
+``mrn_cpl_stat`` holds the counters of section 5.4 of the interface
+specification in flip-flops. The completion counters form one register bank
+of NQ rows of five 32-bit counters. A complete burst writes one row, so five
+saturating adders serve every queue, and the 2,560 bits of the large build
+stay below the size that needs a RAM macro. The busy counters are 48 bits,
+one per engine, and add the cycle count of every job report of the engine
+(``stat.eng_report[e]`` with ``stat.eng_cycles[e]``), so a counter equals the
+sum of word 2 of the records of that engine's jobs. The three AXI error counters count the DMA's log pushes by code.
+
+A clear (``cq.stat_clear``) acts in the cycle of the APB write and loads 0
+into the adder's base, so the increment of that cycle is kept. A read
+(``cq.stat_rd``) registers the selected counter at the end of its first
+cycle, and a read of an engine's low word stores the high 16 bits of the same
+value for the high-word read.
+
+7. Error log
 ============
 
 The log is an eight-entry circular buffer with three push ports
@@ -70,19 +132,11 @@ frees its entry for the pushes of that cycle. The reserved bits [15:8] of an
 entry are stored as 0. The head entry, the count and the overflow flag are
 shown to ``mrn_csr`` through ``cq``.
 
-6. Features not built
-=====================
-
-Interrupt coalescing and statistics are not built. COAL_COUNT and
-COAL_TIMER are stored in ``mrn_csr`` and reach this unit unused, every good
-record sets its group's pending bit at once, and ``cq.stat_rdata`` is 0, so
-every statistics register reads 0.
-
-7. Assertions
+8. Assertions
 =============
 
-``mrn_cpl_chk`` is bound into every instance. Its properties are listed
-below.
+``mrn_cpl_chk``, ``mrn_cpl_coal_chk`` and ``mrn_cpl_stat_chk`` are bound into
+every instance. Their properties are listed below.
 
 ===================== =====================================================
 Property              Check
@@ -91,24 +145,45 @@ a_quiet_in_reset      no ready, request, data or interrupt in reset
 a_cpl_held            a waiting record keeps its payload
 a_req_held            a waiting request keeps its address and length
 a_dat_held            a waiting data beat keeps its data, strobes and last
-a_one_beat            requests are one beat at a 16-byte address
-a_done_after_rsp      every response gives a done pulse in the next cycle
-a_done_only_after_rsp no done pulse without a response
-a_slots_bound         at most four records are held
+a_burst_shape         1 to 16 beats at a 16-byte address inside one 4 KB page
+a_slots_bound         at most DEPTH records are held
 a_no_overflow         no acceptance into a full slot ring
-a_rsp_has_data        no response without a record whose data was sent
-a_ptr_order           request and data pointers stay between response and acceptance
+a_ptr_order           done, response, data and acceptance pointers in order
+a_burst_order         burst response, data, request and queue pointers in order
+a_rsp_has_data        a response only for a burst whose beats were all sent
+a_done_only_after_rsp no done pulse for a record without a response
 a_log_bound           the log holds at most eight entries
-a_one_per_queue       at most one record of a queue is in flight
-a_prod_step           CQ_PROD moves only by one good response of its queue
+a_prod_step           CQ_PROD moves only by a complete burst of its queue
+a_signal_sets         a group signal sets the pending bit
+a_pending_kept        a pending bit falls only by an acknowledge without a signal
+a_pending_source      a pending bit rises only by a signal
+a_err_kept, a_err_set the error bit follows the same rules for log pushes
+a_irq_registered      ``irq_o`` and ``irq_err_o`` are the registered AND with the enables
+a_signal_has_record   a group signals only with at least one record counted
+a_timer_has_record    a running timer has a record behind it
+a_timer_step          a running timer counts down by one until it signals
+a_count_kept          records are held in the count until a signal
+a_cpl_count           a completion counter takes exactly its burst's count,
+                      from 0 after a clear, and saturates
+a_busy_count          a busy counter takes exactly its engine's reported cycles
+a_axi_count           an AXI error counter takes exactly its log pushes
 ===================== =====================================================
 
-8. Verification status
+9. Verification status
 ======================
 
-The unit runs in the directed testbench of ``mrn_csr`` (``dv/unit/csr``),
-which checks every record address and data beat, CQ_PROD after good and
-failed writes, a retry at a new CQ_BASE, overlapping records of two queues,
-interrupt pending and clear, three log sources in one cycle with overflow,
-and reset in mid-traffic, with random ready backpressure and response delays.
-No formal proof has been run on this unit.
+The unit runs in the directed testbench of ``mrn_csr`` (``dv/unit/csr``). A
+cycle model in the testbench, written from the interface specification,
+follows the responses the memory stand-in gives, the APB writes and the
+events it drives, and is compared with the pending bits and ``irq_o`` after
+every clock edge and with every statistics read. The testbench checks every
+record address and data beat and that every burst holds consecutive records
+of one queue inside a 4 KB page. It runs a 64-entry ring across a 4 KB page
+with records back to back, random statuses, a group change, one failed burst
+and random acknowledges, then an 8-entry ring across its end. Further cases
+are a timer expiry, records held without a timer until the threshold, busy
+and AXI error events against random STAT_CLEAR writes, failed and retried
+records, interrupt clear and reset in mid-traffic. The random job reports
+carry 32-bit cycle counts, so the busy counters pass 2^32 and the high-word
+snapshot is read with a non-zero value. No formal proof has been run on this
+unit.

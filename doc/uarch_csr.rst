@@ -41,7 +41,9 @@ An access completes when ``psel_i``, ``penable_i`` and ``pready_o`` are high.
 0x800 to 0xFFF is a statistics read. In its first access cycle ``cq.stat_rd``
 is asserted with ``cq.stat_addr`` = ``paddr_i[11:2]`` and ``pready_o`` is low.
 In the next cycle ``pready_o`` is high and ``prdata_o`` is ``cq.stat_rdata``.
-Writes to that range are ignored without a wait state.
+Writes to that range complete without a wait state. A write to 0xC80
+(STAT_CLEAR) drives its bits [2:0] on ``cq.stat_clear`` in the completing
+cycle, and other writes there are ignored.
 
 ``pslverr_o`` is asserted in the completing cycle of three refused writes
 only: SQ_BASE or RING_SIZE while the queue is busy, and CQ_CONS outside its
@@ -103,11 +105,13 @@ syndrome that names no bit, is an uncorrectable error.
 6. Commands and status
 ======================
 
-The CMD bits, COMB_INV, the IRQ_STATUS clear, LOG_POP and the log overflow
-clear are registered, so each pulse reaches its unit in the cycle after the
-access completes. A read that follows on the APB bus starts at least one
-cycle later and already sees the result. The commands and their pulses are
-listed below.
+The CMD bits, COMB_INV, LOG_POP and the log overflow clear are registered, so
+each pulse reaches its unit in the cycle after the access completes. A read
+that follows on the APB bus starts at least one cycle later and already sees
+the result. The IRQ_STATUS acknowledge and STAT_CLEAR are not registered.
+They reach ``mrn_cpl`` in the completing cycle, because the specification
+fixes their outcome against a signal or a count of that same cycle. The
+commands and their pulses are listed below.
 
 ================= ======================================= ==========================
 Write             Pulse                                   Receiver
@@ -116,9 +120,10 @@ CMD[1] pause      ``qctl.cmd_pause[q]``                   scheduler
 CMD[2] resume     ``qctl.cmd_resume[q]``                  scheduler
 CMD[3] abort      ``qctl.cmd_abort[q]``                   scheduler
 COMB_INV          ``comb.inv_valid``                      rate recovery, buffers below NB only
-IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``  mrn_cpl
+IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``  mrn_cpl, same cycle
 LOG_POP           ``cq.log_pop``                          mrn_cpl
 LOG_STATUS[8]     ``cq.log_clear_overflow``               mrn_cpl
+STAT_CLEAR        ``cq.stat_clear``                       mrn_cpl, same cycle
 ================= ======================================= ==========================
 
 Bits written together all act. STATUS[1] FETCH_STOPPED is set by a pause or
