@@ -43,7 +43,8 @@ mid-traffic and starts once from a random state.
 Target             Scope
 ================== ==================================================================
 test-unit-csr      mrn_csr and mrn_cpl: register map, ring rules, SECDED injection,
-                   capture bypass, completion writer, error log
+                   capture bypass, record bursts, error log, and coalescing and
+                   statistics against a cycle model of the specification
 test-unit-sched    mrn_sched against a reference of fetch order, capture, dispatch,
                    waiting limits and record order
 test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
