@@ -3,8 +3,12 @@
 // Completion hand-off from the retire point to mrn_cpl
 // =============================================================================
 
-// done pulses once per accepted record after its write has a B response;
-// done_err says that the write failed and the record is still owed.
+// done pulses once per accepted record, in acceptance order, after the B
+// response of the burst that held it. done_err says that the record is still
+// owed: its burst failed, or an earlier record of its queue did. Records of a
+// queue may be sent without waiting for their done pulses, but after a
+// done_err no record of that queue may be sent until every record of it
+// already sent has had its done pulse.
 interface mrn_cpl_if;
   import mrn_pkg::*;
 
