@@ -340,8 +340,10 @@ module mrn_dma_chk
   // ===========================================================================
   // With its dat_ready held high, the descriptor client sees the last beat
   // of an aligned 32-byte read two cycles after the last R beat.
+  // An abort reads up to four descriptors at once for their tags.
   a_desc_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid[RD_DESC] |-> rd_req_addr[RD_DESC][4:0] == '0 && rd_req_len[RD_DESC] == 16'd32);
+    rd_req_valid[RD_DESC] |-> rd_req_addr[RD_DESC][4:0] == '0 && rd_req_len[RD_DESC][4:0] == '0
+                              && rd_req_len[RD_DESC] >= 16'd32 && rd_req_len[RD_DESC] <= 16'd128);
 
   a_desc_timing: assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_hs && m_axi_rlast_i && m_axi_rid_i == AXI_ID_W'(RD_DESC) && rd_dat_ready[RD_DESC]
