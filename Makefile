@@ -90,7 +90,7 @@ synth:
 # Line and branch coverage of the RTL and the cover points, large build
 # ------------------------------------------------------------------------------
 coverage:
-	$(MAKE) coverage-top
+	$(MAKE) -j $(JOBS) coverage-top
 	python3 scripts/coverage.py $(TB_BUILD)/cov/merged.dat --min 90 \
 	  --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt
 
