@@ -47,6 +47,10 @@ def read_exclusions(path):
 
 def excluded(rules, name, line):
     for rule in rules:
+        if rule.startswith("cover:"):
+            if fnmatch.fnmatch(name, rule):
+                return True
+            continue
         pattern, _, where = rule.partition(":")
         if fnmatch.fnmatch(name, pattern) and (not where or where == line):
             return True
