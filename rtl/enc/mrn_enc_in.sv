@@ -57,6 +57,7 @@ module mrn_enc_in
     ST_ASSEMBLE,
     ST_WAIT_TBL,
     ST_ILV,
+    ST_ILV_LAST,
     ST_UBUILD,
     ST_HANDOFF
   } state_e;
@@ -90,6 +91,9 @@ module mrn_enc_in
   logic   [         7:0] crc_byte_q;
   logic   [         7:0] crc_mask_q;
   logic   [  ALEN_W-1:0] index_q;
+  logic   [IL_LANES-1:0] gather_q;
+  logic   [         7:0] gather_dst_q;
+  logic   [         7:0] gather_src_q [IL_LANES];
   logic   [         3:0] beat_q;
   logic   [         4:0] y_q;
 
@@ -191,8 +195,12 @@ module mrn_enc_in
           index_q <= index_q + ALEN_W'(IL_LANES);
           if (index_q + ALEN_W'(IL_LANES) >= ALEN_W'(code_q.k_len)) begin
             index_q <= '0;
-            state_q <= ST_UBUILD;
+            state_q <= ST_ILV_LAST;
           end
+        end
+
+        ST_ILV_LAST: begin
+          state_q <= ST_UBUILD;
         end
 
         ST_UBUILD: begin
@@ -309,15 +317,30 @@ module mrn_enc_in
     assign ilv_index_o[l] = 8'(index_q) + 8'(l);
   end
 
-  // ILV gathers from pay_q, which holds c from ST_ASSEMBLE on
+  // The table read is registered ahead of the gather, so the last lanes are
+  // written in ST_ILV_LAST. ILV gathers from pay_q, which holds c from
+  // ST_ASSEMBLE on.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gather_q <= '0;
+    end else begin
+      for (int l = 0; l < IL_LANES; l++) begin
+        gather_q[l] <= (state_q == ST_ILV) && (index_q + ALEN_W'(l) < ALEN_W'(code_q.k_len));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gather_dst_q <= 8'(index_q);
+    gather_src_q <= ilv_data_i;
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == ST_ASSEMBLE) begin
       c_q <= c_next;
-    end else if (state_q == ST_ILV) begin
+    end else if (gather_q != '0) begin
       for (int l = 0; l < IL_LANES; l++) begin
-        if (index_q + ALEN_W'(l) < ALEN_W'(code_q.k_len)) begin
-          c_q[int'(index_q)+l] <= pay_q[10'(ilv_data_i[l])];
-        end
+        if (gather_q[l]) c_q[int'(gather_dst_q)+l] <= pay_q[10'(gather_src_q[l])];
       end
     end else if (state_q == ST_UBUILD) begin
       c_q <= c_q >> info_count;
