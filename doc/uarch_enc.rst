@@ -59,16 +59,15 @@ The payload read asks for ceil(A/8) bytes at ``job.in_addr``. The beats are
 stored in a 1,024-bit register. The CRC register is kept left-aligned in 24
 bits, so that CRC6, CRC11 and CRC24C share one shift path, and eight payload
 bits are processed a cycle. The byte and its valid bits are registered one
-cycle ahead of the CRC step, so the CRC takes one cycle more than ceil(A/8), and the gather one cycle more
-than ceil(K/4).
-DCI starts from the register value after 24 ones and XORs the RNTI into the
-last 16 CRC bits. The payload and CRC are then assembled into c, with the CRC
-placed at bit A by one shifter. For DCI and BCH, four bits a cycle of
-c' = c(ilv(k)) are gathered through the table, whose read is registered
-ahead of the gather. The u vector is built eight
-positions a cycle in increasing u order: frozen positions give 0, PC
-positions give y0 of the cyclic register of 3GPP TS 38.212 clause 5.3.1.2,
-and information positions take the next bit of c'.
+cycle ahead of the CRC step, so the CRC takes ceil(A/8) + 1 cycles. DCI starts
+from the register value after 24 ones and XORs the RNTI into the last 16 CRC
+bits. The payload and CRC are then assembled into c, with the CRC placed at
+bit A by one shifter. For DCI and BCH, four bits a cycle of c' = c(ilv(k)) are
+gathered through the table. The table read is registered ahead of the gather,
+which therefore takes ceil(K/4) + 1 cycles. The u vector is built eight
+positions a cycle in increasing u order: frozen positions give 0, PC positions
+give y0 of the cyclic register of 3GPP TS 38.212 clause 5.3.1.2, and
+information positions take the next bit of c'.
 
 4.2 Transform stage
 -------------------
