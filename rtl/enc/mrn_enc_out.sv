@@ -30,6 +30,7 @@ module mrn_enc_out
   localparam int unsigned POS_W = ELEN_W + 1;
   localparam int unsigned SIDE_W = 8;
   localparam int unsigned CNT_W = $clog2(LANES + 1);
+  localparam int unsigned HALF_W = CYCLE_W / 2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -49,6 +50,7 @@ module mrn_enc_out
   logic                 err_q;
   logic   [CYCLE_W-1:0] start_q;
   logic   [CYCLE_W-1:0] cycles_q;
+  logic   [CYCLE_W-1:0] cycles_next;
   logic   [  MAX_N-1:0] x_q;
 
   // Triangle side of the channel interleaver
@@ -330,9 +332,26 @@ module mrn_enc_out
   assign rpt.metric = '0;
   assign rpt.cycles = cycles_q;
 
+  // The count now - start + 1 is built from two halves, with the upper half
+  // ready for each of the three carries the lower half can give, so no carry
+  // runs across all 32 bits in the cycle.
+  always_comb begin
+    logic [HALF_W+1:0] low;
+    logic [HALF_W-1:0] start_low_n;
+    logic [HALF_W-1:0] high        [3];
+    start_low_n = ~start_q[HALF_W-1:0];
+    low = (HALF_W + 2)'(now_i[HALF_W-1:0]) + (HALF_W + 2)'(start_low_n) + (HALF_W + 2)'('d2);
+    for (int c = 0; c < 3; c++) begin
+      high[c] = now_i[CYCLE_W-1:HALF_W] + ~start_q[CYCLE_W-1:HALF_W] + HALF_W'(c);
+    end
+    if (low[HALF_W+1]) cycles_next = {high[2], low[HALF_W-1:0]};
+    else if (low[HALF_W]) cycles_next = {high[1], low[HALF_W-1:0]};
+    else cycles_next = {high[0], low[HALF_W-1:0]};
+  end
+
   // Count frozen on entry to the report so the payload holds under backpressure
   always_ff @(posedge clk_i) begin
-    if (state_q != ST_REPORT) cycles_q <= now_i - start_q + 1'b1;
+    if (state_q != ST_REPORT) cycles_q <= cycles_next;
   end
 
   always_comb begin
