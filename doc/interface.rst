@@ -187,9 +187,9 @@ The events counted are given below.
 ============== =================================================================
 Counter        Counted event
 ============== =================================================================
-STAT_CPL       A record whose write has an OKAY response, in the cycle after that
-               B handshake (section 12.3). A burst of n records adds to the
-               counters of its records' statuses in that one cycle.
+STAT_CPL       A record that completes (section 12.3), in its completion cycle.
+               A burst of n records adds to the counters of its records'
+               statuses in that one cycle.
 STAT_BUSY      The cycle count (record word 2) of every job that engine e
                reports, added before the job's record is written.
 STAT_AXI_RD    A read burst that had SLVERR or DECERR on any beat, once per burst.
@@ -200,7 +200,8 @@ STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
 Let w be the cycle in which a STAT_CLEAR access completes. The cleared
 counters start again from 0 in cycle w, and an event that counts in cycle w is
 kept: a counter cleared in the cycle of a burst of n records reads n
-afterwards, and a busy counter cleared in a busy cycle reads 1. A statistics
+afterwards, and a busy counter cleared in the cycle of a job report holds that
+job's cycle count. A statistics
 read returns the counter as held in the first cycle of its enable phase (the
 cycle with ``pready_o`` low), so events counted in that cycle show in the
 next read. The AXI error counters follow the error log entries of codes
@@ -540,12 +541,16 @@ to slot 0. The block chooses where bursts split, and a testbench must accept
 any split that keeps these rules. Records of different queues are written as
 section 18 gives.
 
-Let b be the cycle of a burst's B handshake at the AXI port. With an OKAY
-response every record of the burst is complete in cycle b + 1: CQ_PROD passes
-all of its slots, the records count for interrupts (section 13.1) and
-statistics (section 5.4), and a CQ_PROD read that completes in cycle b + 2 or
-later returns the new value. With an error response none of the burst's
-records is complete, and section 15.2 applies from the burst's first record.
+Let b be the cycle of a burst's B handshake at the AXI port. A burst completes
+when its response is OKAY and its first record is the one at CQ_PROD, so that
+no earlier record of the queue is still owed. Every record of a completing
+burst is complete in cycle b + 1: CQ_PROD passes all of its slots, the records
+count for interrupts (section 13.1) and statistics (section 5.4), and a
+CQ_PROD read that completes in cycle b + 2 or later returns the new value. A
+burst with an error response does not complete, and section 15.2 applies from
+its first record. Bursts of the same queue issued after it do not complete
+either, whatever their response, and their records are written again after
+the queue resumes.
 
 13. Interrupts
 ==============
