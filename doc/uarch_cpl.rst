@@ -50,8 +50,10 @@ address is 16 above the previous record's, and that address does not start a
 4 KB page. A record that wraps the ring fails the address test, so the ring
 end also splits a run. The run is closed and placed in the burst queue when a
 record does not continue it, when it reaches 16 records, or in a cycle
-without acceptance. A lone record therefore waits one cycle, and records that
-arrive back to back leave in one burst. A burst entry holds the address, the
+without acceptance in which no earlier burst waits for its request. A lone
+record therefore waits one cycle behind an idle write channel, and a run
+keeps growing for as long as the channel is busy, also with gaps between its
+records. A burst entry holds the address, the
 length and the number of records of each status.
 
 Five pointers move over the slots and bursts in order: acceptance, write
@@ -150,6 +152,7 @@ a_slots_bound         at most DEPTH records are held
 a_no_overflow         no acceptance into a full slot ring
 a_ptr_order           done, response, data and acceptance pointers in order
 a_burst_order         burst response, data, request and queue pointers in order
+a_run_covers          every accepted record is in a queued burst or the open run
 a_rsp_has_data        a response only for a burst whose beats were all sent
 a_done_only_after_rsp no done pulse for a record without a response
 a_log_bound           the log holds at most eight entries
@@ -180,7 +183,9 @@ every clock edge and with every statistics read. The testbench checks every
 record address and data beat and that every burst holds consecutive records
 of one queue inside a 4 KB page. It runs a 64-entry ring across a 4 KB page
 with records back to back, random statuses, a group change, one failed burst
-and random acknowledges, then an 8-entry ring across its end. Further cases
+and random acknowledges, then an 8-entry ring across its end, and records
+with gaps behind a held write channel, which must leave as one burst after
+the first. Further cases
 are a timer expiry, records held without a timer until the threshold, busy
 and AXI error events against random STAT_CLEAR writes, failed and retried
 records, interrupt clear and reset in mid-traffic. The random job reports

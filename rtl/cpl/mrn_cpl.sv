@@ -106,7 +106,9 @@ module mrn_cpl
   // group, the next 16-byte address, no 4 KB page or ring end in between
   // (the ring end breaks the address step). The run is closed by a record that
   // does not continue it, by its sixteenth record, or by a cycle without
-  // acceptance, so a lone record waits one cycle at most.
+  // acceptance in which no earlier burst waits for its request. A lone record
+  // therefore waits one cycle at most behind an idle write channel, and a run
+  // keeps growing for as long as the channel is busy.
   logic                           run_open_q;
   logic          [     QID_W-1:0] run_queue_q;
   logic          [     GRP_W-1:0] run_group_q;
@@ -117,6 +119,7 @@ module mrn_cpl
 
   logic                           extend;
   logic                           close_old;
+  logic                           burst_waiting;
   logic                           close_full;
   logic          [  STATUSES-1:0] acc_status;
   status_count_t                  grown_counts;
@@ -131,7 +134,7 @@ module mrn_cpl
 
   assign extend = run_open_q && (acc_queue == run_queue_q) && (cpl.irq_group == run_group_q) &&
                   (acc_addr == run_next_q) && (acc_addr[PAGE_LSB-1:CQ_BYTES_LOG] != '0);
-  assign close_old = run_open_q && !(accept && extend);
+  assign close_old = run_open_q && (accept ? !extend : !burst_waiting);
   assign close_full = accept && extend && (run_length_q == BURST_W'(MAX_BURST - 1));
 
   always_comb begin
@@ -146,7 +149,7 @@ module mrn_cpl
     if (!rst_ni) begin
       run_open_q <= 1'b0;
     end else begin
-      run_open_q <= accept && !close_full;
+      run_open_q <= accept ? !close_full : (run_open_q && !close_old);
     end
   end
 
@@ -175,7 +178,8 @@ module mrn_cpl
   logic   [PTR_W:0] burst_rsp_q;
   logic             push;
 
-  assign push = close_old || close_full;
+  assign push          = close_old || close_full;
+  assign burst_waiting = (burst_req_q != burst_acc_q);
 
   always_ff @(posedge clk_i) begin
     if (push) burst_q[burst_acc_q[PTR_W-1:0]] <= push_burst;

@@ -24,6 +24,10 @@ module mrn_cpl_chk
   input logic            [       PTR_W:0] burst_dat_q,
   input logic            [       PTR_W:0] burst_rsp_q,
   input logic                             accept,
+  input logic                             push,
+  input logic                             close_full,
+  input logic                             run_open_q,
+  input logic            [   BURST_W-1:0] run_length_q,
   input logic                             rsp,
   input logic                             rsp_ok,
   input logic            [     QID_W-1:0] rsp_queue,
@@ -110,6 +114,18 @@ module mrn_cpl_chk
 
   a_ptr_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_used <= dat_used && dat_used <= used);
+
+  // every accepted slot is in a queued burst or in the open run
+  logic [PTR_W:0] burst_slots_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) burst_slots_q <= '0;
+    else if (push) burst_slots_q <= burst_slots_q + (PTR_W + 1)'(run_length_q + close_full);
+  end
+
+  a_run_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc_ptr_q - burst_slots_q == (run_open_q ? (PTR_W + 1)'(run_length_q) : '0));
 
   a_burst_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -161,6 +161,7 @@ module tb_csrcpl;
   int unsigned                seed_backpressure = 1;
   bit                         fail_next_write = 1'b0;
   bit                         fail_once = 1'b0;
+  bit                         hold_req = 1'b0;
   rec_t                       exp_recs               [$];
   burst_t                     req_bursts             [$];
   burst_t                     wait_bursts            [$];
@@ -177,7 +178,7 @@ module tb_csrcpl;
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(negedge clk) begin
-    wr.req_ready <= rst_n && ($urandom % 4 != 0);
+    wr.req_ready <= rst_n && !hold_req && ($urandom % 4 != 0);
     wr.dat_ready <= rst_n && ($urandom % 3 != 0);
   end
 
@@ -1049,6 +1050,26 @@ module tb_csrcpl;
         "bursts: %0d, longest %0d records, %0d signals, %0d by timer, %0d met an acknowledge",
         bursts_seen, max_burst, m_signals, m_timer_signals, m_ack_meets);
     end
+
+    // records with gaps keep one run open while the write channel is held
+    check_write("RING_SIZE gaps", qreg(0, Q_RING_SIZE), 32'd6, 1'b0);
+    check_write("doorbell gaps", qreg(0, Q_SQ_PROD), 32'd6, 1'b0);
+    fetch(0, 6);
+    max_burst = 0;
+    hold_req  = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      post(0, i, 0, i, 16'h680 + i, 32'h2800_0000, 6);
+      posted++;
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    hold_req = 1'b0;
+    wait_done(posted);
+    if (max_burst != 5) begin
+      $error("records with gaps behind a held request: longest burst %0d, expected 5", max_burst);
+      errors++;
+    end
+    check_write("CQ_CONS gaps", qreg(0, Q_CQ_CONS), 32'd6, 1'b0);
 
     // timer and threshold of group 0 on queue 2
     repeat (50) @(negedge clk);
