@@ -188,6 +188,39 @@ package mrn_tb_pkg;
     virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                int unsigned cycle);
     endfunction
+    virtual function void on_apb_read(bit [11:0] addr, bit [31:0] data, int unsigned cycle);
+    endfunction
+  endclass
+
+  // Passes every event to its listeners in the order they were added.
+  class mrn_tb_fanout extends mrn_tb_listener;
+    mrn_tb_listener targets[$];
+
+    function void add(mrn_tb_listener target);
+      targets.push_back(target);
+    endfunction
+
+    virtual function void on_apb_write(bit [11:0] addr, bit [31:0] data, bit err,
+                                       int unsigned cycle);
+      foreach (targets[i]) targets[i].on_apb_write(addr, data, err, cycle);
+    endfunction
+    virtual function void on_apb_read(bit [11:0] addr, bit [31:0] data, int unsigned cycle);
+      foreach (targets[i]) targets[i].on_apb_read(addr, data, cycle);
+    endfunction
+    virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      foreach (targets[i]) targets[i].on_ar(id, addr, beats, cycle);
+    endfunction
+    virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                                    int unsigned cycle);
+      foreach (targets[i]) targets[i].on_r_last(id, addr, beats, resp, cycle);
+    endfunction
+    virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
+      foreach (targets[i]) targets[i].on_aw(id, addr, beats, cycle);
+    endfunction
+    virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
+                               int unsigned cycle);
+      foreach (targets[i]) targets[i].on_b(id, addr, beats, resp, cycle);
+    endfunction
   endclass
 
   // ===========================================================================
@@ -243,6 +276,7 @@ package mrn_tb_pkg;
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
       if (write) listener.on_apb_write(addr, wdata, err, last_cycle);
+      else listener.on_apb_read(addr, rdata, last_cycle);
       bus_lock.put();
     endtask
 
@@ -360,6 +394,14 @@ package mrn_tb_pkg;
     int unsigned rd_txns;
     int unsigned wr_txns;
     int unsigned reorders;
+
+    // outstanding transactions by ID, and the mix when each maximum was first seen
+    int unsigned rd_outstanding_id[16];
+    int unsigned wr_outstanding_id[16];
+    int unsigned rd_peak_id[16];
+    int unsigned wr_peak_id[16];
+    int unsigned rd_full_cycles;
+    int unsigned wr_full_cycles;
 
     function new(virtual mrn_tb_axi_if vif);
       this.vif = vif;
@@ -507,6 +549,17 @@ package mrn_tb_pkg;
       w_ahead = 0;
       rd_outstanding = 0;
       wr_outstanding = 0;
+      foreach (rd_outstanding_id[i]) rd_outstanding_id[i] = 0;
+      foreach (wr_outstanding_id[i]) wr_outstanding_id[i] = 0;
+    endfunction
+
+    function string peak_mix(bit is_read);
+      string text = "";
+      for (int id = 0; id < 16; id++) begin
+        int unsigned count = is_read ? rd_peak_id[id] : wr_peak_id[id];
+        if (count > 0) text = {text, $sformatf(" id%0d:%0d", id, count)};
+      end
+      return text;
     endfunction
 
     function void drive_idle();
@@ -857,12 +910,18 @@ package mrn_tb_pkg;
           check_addr("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
                      vif.arprot);
           rd_outstanding++;
-          if (rd_outstanding > rd_outstanding_max) rd_outstanding_max = rd_outstanding;
+          rd_outstanding_id[vif.arid]++;
+          if (rd_outstanding > rd_outstanding_max) begin
+            rd_outstanding_max = rd_outstanding;
+            rd_peak_id         = rd_outstanding_id;
+          end
           if (rd_outstanding > 16)
             tb_error($sformatf("AXI %0d reads outstanding", rd_outstanding));
         end
-        if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1)
+        if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1) begin
           rd_outstanding--;
+          if (rd_outstanding_id[vif.rid] > 0) rd_outstanding_id[vif.rid]--;
+        end
 
         // write side
         if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
@@ -872,11 +931,20 @@ package mrn_tb_pkg;
             tb_error($sformatf("AXI AW id %0d addr 0x%08h is not 16-byte aligned", vif.awid,
                                vif.awaddr));
           wr_outstanding++;
-          if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
+          wr_outstanding_id[vif.awid]++;
+          if (wr_outstanding > wr_outstanding_max) begin
+            wr_outstanding_max = wr_outstanding;
+            wr_peak_id         = wr_outstanding_id;
+          end
           if (wr_outstanding > 8)
             tb_error($sformatf("AXI %0d writes outstanding", wr_outstanding));
         end
-        if (vif.bvalid === 1'b1 && vif.bready === 1'b1) wr_outstanding--;
+        if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+          wr_outstanding--;
+          if (wr_outstanding_id[vif.bid] > 0) wr_outstanding_id[vif.bid]--;
+        end
+        if (rd_outstanding >= 16) rd_full_cycles++;
+        if (wr_outstanding >= 8) wr_full_cycles++;
       end
     endtask
   endclass
