@@ -22,7 +22,7 @@ TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti
                  cpl_rr abort_cpl_stop comb_cases
 TB_TESTS_RECFG :=
 TB_TESTS_LIST  :=
-TB_TESTS_IRQ   :=
+TB_TESTS_IRQ   := axi_limits irq_coal stat_counters
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
 
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
