@@ -112,6 +112,48 @@ abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queu
 eng_offline      An engine taken offline and back online under traffic
 ================ ==================================================================
 
+4.1 Interrupt, statistics and bus limit tests
+---------------------------------------------
+
+The tests below use a predictor of their own (``mrn_irq_model``) beside the
+scoreboard. It sees only the ports: the write response of every record, the
+APB accesses and the context each job captured, which the scoreboard derives
+from the commit history. From these it computes IRQ_STATUS for every cycle
+with the rules of the interface specification (section 13.1) and compares
+``irq_o`` in every cycle and every IRQ_STATUS read with it. It also counts each
+record for its queue and status in the cycle after its write response, and
+checks every STAT_CPL read against that count, clears included.
+
+============= ==================================================================
+Test          Stimulus and check
+============= ==================================================================
+axi_limits    Descriptor fetch, LLR reads at E = 8,192, encoder payload reads,
+              codeword, payload, combining and record writes on every queue at
+              400 cycles of read and write latency. The memory model's own count
+              must reach exactly 16 reads and 8 writes outstanding and never
+              exceed them, with the bound checkers on.
+irq_coal      Threshold 0 and 1, threshold 8 with a run of 8 records and of 7
+              with the timer, the timer after one record, two groups
+              interleaved under acknowledges, an acknowledge swept across the
+              cycle of a record's count, a commit that moves a queue to another
+              group with records counted and with jobs in flight, and a reset in
+              mid-count followed by an IRQ_STATUS read in the first cycle after
+              it. Every edge of ``irq_o`` is predicted.
+stat_counters A random mix giving every status, with AXI errors on descriptor,
+              LLR and payload reads, on payload and codeword writes and on a
+              record write, STAT_CLEAR under traffic and in runs that meet
+              record counts, single and double context errors, ABORTED records
+              from a paused queue, engine 0 offline under decode traffic, and a
+              reset in mid-traffic with a counter read in the first cycle after
+              it. Every counter is compared with the testbench's own count when
+              the block is idle.
+============= ==================================================================
+
+Engine busy cycles are predicted as the sum of the cycle counts (record word
+2) of the jobs that the engine decoded, each job tied to its engine by the
+write ID of its payload. The AXI error counters are predicted from the error
+responses that the memory model gave, one a burst.
+
 5. Cover points
 ===============
 
@@ -119,6 +161,30 @@ The covergroup ``cg_job`` of the scoreboard samples every completion. Its
 points are the operation, the status, the rate-matching mode, the list size,
 the queue, the BAD_DESC rule and the error kind, with the crosses of operation
 and rate-matching mode and of operation and status.
+
+The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
+case with its group. Its bins are listed below.
+
+===================== ==========================================================
+Bin                   Case
+===================== ==========================================================
+threshold_one         A record signals at a threshold of 0 or 1
+threshold_many        Records reach a threshold of 2 or more
+timer_expiry          The timer signals with no record in its expiry cycle
+timer_with_count      The timer signals together with a record of its cycle
+ack_on_signal         An acknowledge meets a signal of the same group
+ack_on_completion     An acknowledge meets a record count of the same group
+group_move_pending    A queue's record counts for a new group while its old
+                      group holds unsignalled records
+reset_mid_count       A reset while a group holds unsignalled records
+two_groups_one_cycle  Two groups signal in one cycle
+===================== ==========================================================
+
+The covergroup ``cg_stat`` samples each counter class when a check compares it
+with a count above zero. Its bins are the five STAT_CPL statuses (OK,
+CRC_FAIL, ABORTED, BAD_DESC, AXI_ERR), the engine busy count, STAT_AXI_RD,
+STAT_AXI_WR, STAT_AXI_CPL, the corrected and uncorrectable counts of
+ECC_COUNT, and a STAT_CLEAR in the cycle of a record count.
 
 6. Cases waiting for features
 =============================
