@@ -157,6 +157,8 @@ package mrn_tests_irq_pkg;
     int unsigned threshold_signals[4];
     int unsigned timer_signals[4];
     int unsigned rises[4];
+    int unsigned last_rise_cycle[4];
+    int unsigned last_b_cycle;
     int unsigned ack_on_signal;
     int unsigned ack_on_completion;
     int unsigned counted;
@@ -220,6 +222,7 @@ package mrn_tests_irq_pkg;
       if (id != 0 || resp != RESP_OKAY) return;
       q = env.sb.queue_of_cq(addr);
       if (q < 0) return;
+      last_b_cycle = cycle;
       for (int k = 0; k < beats; k++) begin
         completion_t entry;
         bit [31:0]   word0 = env.axi.peek32(addr + 16 * k);
@@ -436,7 +439,10 @@ package mrn_tests_irq_pkg;
           if (line_errors <= 10) tb_error($sformatf("cycle %0d: irq_err_o set with no error", t));
         end
         for (int g = 0; g < IRQ_GROUPS; g++)
-          if (rst_now && rst_prev && !expected_lines[g] && (status[g] & enable[g])) rises[g]++;
+          if (rst_now && rst_prev && !expected_lines[g] && (status[g] & enable[g])) begin
+            rises[g]++;
+            last_rise_cycle[g] = t + 1;
+          end
 
         // state held in cycle t + 1 is known after step t
         status_held[t] = status;
@@ -454,9 +460,11 @@ package mrn_tests_irq_pkg;
   class test_axi_limits extends mrn_test;
     int rep_left[16];
 
-    // Queue roles rotate over four kinds so that every client has work.
+    // Queue roles rotate over four kinds so that every client has work. The
+    // small build has four queues and gives its last one to the encoder, whose
+    // codeword bursts carry most of the write load.
     function int role_of(int q);
-      return q % 4;
+      return (NUM_QUEUES <= 4 && q == 3) ? 0 : q % 4;
     endfunction
 
     function bit [15:0] ctx_of(int q);
@@ -665,8 +673,13 @@ package mrn_tests_irq_pkg;
       run_jobs(0, 2, "threshold 0");
       ack(32'h1);
       set_coal(0, 1, 0);
+      // The predictor is held to the example of a record at threshold 1, whose
+      // line rises three cycles after the write response.
       for (int i = 0; i < 3; i++) begin
         run_jobs(0, 1, "threshold 1");
+        if (model.last_rise_cycle[0] != model.last_b_cycle + 3)
+          tb_error($sformatf("predictor: rise in cycle %0d for a response in cycle %0d",
+                             model.last_rise_cycle[0], model.last_b_cycle));
         read_status();
         ack(32'h1);
         read_status();
