@@ -231,6 +231,7 @@ package mrn_tb_pkg;
     mrn_tb_listener       listener;
     semaphore             bus_lock;
     int unsigned          last_cycle;
+    int unsigned          last_wait_states;
 
     function new(virtual mrn_tb_apb_if vif);
       this.vif = vif;
@@ -270,9 +271,10 @@ package mrn_tb_pkg;
           break;
         end
       end while (!(vif.pready === 1'b1));
-      rdata      = vif.prdata;
-      err        = vif.pslverr;
-      last_cycle = vif.cycle;
+      rdata            = vif.prdata;
+      err              = vif.pslverr;
+      last_cycle       = vif.cycle;
+      last_wait_states = waits - 1;
       vif.psel    <= 1'b0;
       vif.penable <= 1'b0;
       if (write) listener.on_apb_write(addr, wdata, err, last_cycle);

@@ -790,6 +790,13 @@ package mrn_tests_irq_pkg;
       env.setup_queue(3, 5, enc_ctx(0, 0));
     endtask
 
+    // Statistics reads take exactly one wait state.
+    task read_stat(bit [11:0] addr, output bit [31:0] value);
+      env.apb.read(addr, value);
+      if (env.apb.last_wait_states != 1)
+        tb_error($sformatf("read of 0x%03h took %0d wait states", addr, env.apb.last_wait_states));
+    endtask
+
     // Every counter once the block is idle. STAT_CPL is checked by the predictor
     // on each read, the other counters here.
     task check_all(string what);
@@ -797,9 +804,9 @@ package mrn_tests_irq_pkg;
       bit [31:0] high;
       env.clocks(50);
       for (int q = 0; q < NUM_QUEUES + ((NUM_QUEUES < 16) ? 1 : 0); q++)
-        for (int s = 0; s < 6; s++) env.apb.read(REG_STAT_CPL + 32 * q + 4 * s, value);
+        for (int s = 0; s < 6; s++) read_stat(REG_STAT_CPL + 32 * q + 4 * s, value);
       foreach (model.axi_errors[i]) begin
-        env.apb.read(REG_STAT_AXI + 4 * i, value);
+        read_stat(REG_STAT_AXI + 4 * i, value);
         if (model.axi_errors[i] > 0) model.cov.stat(COV_AXI_RD + i);
         if (value != model.axi_errors[i])
           tb_error($sformatf("%s: AXI error counter at 0x%03h is %0d, expected %0d", what,
@@ -807,8 +814,8 @@ package mrn_tests_irq_pkg;
       end
       for (int e = 0; e < 2; e++) begin
         longint unsigned expected = (e < NUM_ENGINES) ? model.busy_sum[e] : 0;
-        env.apb.read(REG_STAT_BUSY + 8 * e, value);
-        env.apb.read(REG_STAT_BUSY + 8 * e + 4, high);
+        read_stat(REG_STAT_BUSY + 8 * e, value);
+        read_stat(REG_STAT_BUSY + 8 * e + 4, high);
         if (expected > 0) model.cov.stat(COV_BUSY);
         if ({high[15:0], value} != expected[47:0] || high[31:16] != 0)
           tb_error($sformatf("%s: engine %0d busy %0d (high word 0x%08h), records give %0d", what,
