@@ -208,10 +208,6 @@ package mrn_tests_irq_pkg;
       return (32'd1 << IRQ_GROUPS) - 1;
     endfunction
 
-    function int unsigned unsignalled(int group);
-      return pending[group];
-    endfunction
-
     // -------------------------------------------------------------------------
     // Records at their write response
     // -------------------------------------------------------------------------
@@ -223,6 +219,8 @@ package mrn_tests_irq_pkg;
       q = env.sb.queue_of_cq(addr);
       if (q < 0) return;
       last_b_cycle = cycle;
+      // The record's status keys its counter. The scoreboard checks that status
+      // against the model at the same response.
       for (int k = 0; k < beats; k++) begin
         completion_t entry;
         bit [31:0]   word0 = env.axi.peek32(addr + 16 * k);
@@ -428,7 +426,7 @@ package mrn_tests_irq_pkg;
         // irq_o in cycle t is the AND held in cycle t - 1
         seen = 32'(env.apb_vif.irq) & group_mask();
         if (!rst_now) expected_lines = '0;
-        if (check_lines && rst_now && seen != (expected_lines & group_mask())) begin
+        if (check_lines && rst_now && seen !== (expected_lines & group_mask())) begin
           line_errors++;
           if (line_errors <= 10)
             tb_error($sformatf("cycle %0d: irq_o 0x%0h, predicted 0x%0h (IRQ_STATUS 0x%05h)", t,
@@ -444,7 +442,7 @@ package mrn_tests_irq_pkg;
             last_rise_cycle[g] = t + 1;
           end
 
-        // state held in cycle t + 1 is known after step t
+        // state held in cycle t
         status_held[t] = status;
         if (status_held.exists(t - 64)) status_held.delete(t - 64);
         check_status_reads(t);
