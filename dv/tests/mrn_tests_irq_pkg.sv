@@ -161,6 +161,7 @@ package mrn_tests_irq_pkg;
     int unsigned last_b_cycle;
     int unsigned ack_on_signal;
     int unsigned ack_on_completion;
+    int unsigned joint_signals;
     int unsigned counted;
     int unsigned status_reads;
 
@@ -377,7 +378,10 @@ package mrn_tests_irq_pkg;
           cov.irq(COV_ACK_ON_COMPLETION, g);
         end
       end
-      if ($countones(signal) > 1) cov.irq(COV_TWO_GROUPS_ONE_CYCLE, 0);
+      if ($countones(signal) > 1) begin
+        joint_signals++;
+        cov.irq(COV_TWO_GROUPS_ONE_CYCLE, 0);
+      end
       status = (status & ~(ack & (group_mask() | IRQ_ERR_BIT))) | signal;
 
       // Register writes take effect in the next cycle.
@@ -658,6 +662,36 @@ package mrn_tests_irq_pkg;
         tb_error("no acknowledge met a completion in the same cycle");
     endtask
 
+    // Holds a group's record until it counts in the expiry cycle of another
+    // group's timer, so that both groups signal in one cycle.
+    task joint_sweep();
+      int unsigned hits = model.joint_signals;
+      set_coal(0, 4, 600);
+      set_coal(group_b, 1, 0);
+      env.axi.set_backpressure(0, 0);
+      env.poll_on = 0;
+      for (int lead = 1; lead <= 6 && model.joint_signals == hits; lead++) begin
+        int unsigned target;
+        int unsigned expiry;
+        run_jobs(0, 1, "timer start");
+        expiry = model.expiry[0];
+        target = model.counted + 1;
+        env.axi.hold_b[0] = 1;
+        env.submit(enc_job(group_b, OP_ENC_DCI, 40, 216));
+        while (env.apb_vif.cycle + lead < expiry) @(posedge env.apb_vif.clk);
+        env.axi.hold_b[0] = 0;
+        wait_counted(target, "joint signal sweep");
+        env.clocks(700);
+        ack(model.group_mask());
+        env.consume(0);
+        env.consume(group_b);
+      end
+      env.poll_on = 1;
+      env.axi.set_backpressure(2, 20);
+      if (group_b != 0 && model.joint_signals == hits)
+        tb_error("no two groups signalled in one cycle");
+    endtask
+
     virtual task body();
       int unsigned th;
       int unsigned tm;
@@ -728,8 +762,9 @@ package mrn_tests_irq_pkg;
       env.clocks(800);
       ack(model.group_mask());
 
-      // acknowledge in the cycle of a completion
+      // acknowledge in the cycle of a completion, two groups in one cycle
       ack_sweep();
+      joint_sweep();
 
       // group change by commit with completions pending
       set_coal(0, 4, 0);
