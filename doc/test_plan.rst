@@ -150,9 +150,11 @@ stat_counters A random mix giving every status, with AXI errors on descriptor,
 ============= ==================================================================
 
 Engine busy cycles are predicted as the sum of the cycle counts (record word
-2) of the jobs that the engine decoded, each job tied to its engine by the
-write ID of its payload. The AXI error counters are predicted from the error
-responses that the memory model gave, one a burst.
+2) of the jobs that the engine reports, each job tied to its engine by the
+write ID of its payload. The tests give no engine a job that it reports
+without a payload write, such as a decode dropped by an abort. The AXI error
+counters are predicted from the error responses that the memory model gave,
+one a burst.
 
 5. Cover points
 ===============

@@ -236,7 +236,7 @@ package mrn_tests_irq_pkg;
         if (env.sb.jobs[q].exists(index)) job = env.sb.jobs[q][index];
         if (job != null && job.fetched) env.sb.captured(q, job.capture_cycle + 2, ctx, gen);
         entry.cycle  = cycle + 1;
-        entry.group  = ctx[10:9];
+        entry.group  = ctx[10:9] % IRQ_GROUPS;
         if (last_group[q] >= 0 && last_group[q] != entry.group && pending[last_group[q]] > 0)
           cov.irq(COV_GROUP_MOVE_PENDING, last_group[q]);
         last_group[q] = entry.group;
@@ -585,8 +585,9 @@ package mrn_tests_irq_pkg;
     task reset_then_access(bit write, bit [11:0] addr, bit [31:0] data,
                            output bit [31:0] rdata);
       bit err;
+      // A consume that the poller has started must end before the reset.
       env.poll_on = 0;
-      @(posedge env.apb_vif.clk);
+      env.clocks(20);
       env.apb_vif.rst_n <= 1'b0;
       env.forget_queues();
       env.clocks(8);
@@ -917,6 +918,36 @@ package mrn_tests_irq_pkg;
       end
     endtask
 
+    // A record's count cycle is stepped against STAT_CLEAR writes.
+    task clear_sweep();
+      int unsigned hits = model.clear_on_count;
+      bit [31:0]   value;
+      env.axi.set_backpressure(0, 0);
+      env.poll_on = 0;
+      for (int delay = 0; delay < 8 && model.clear_on_count == hits; delay++) begin
+        int unsigned target = model.counted + 1;
+        int unsigned waited = 0;
+        env.axi.hold_b[0] = 1;
+        env.submit(mix_job(0));
+        while (!(env.axi.b_q[0].size() > 0 && env.axi.b_q[0][0].ready_cycle < env.apb_vif.cycle)
+               && waited < 20000) begin
+          @(posedge env.apb_vif.clk);
+          waited++;
+        end
+        env.axi.hold_b[0] = 0;
+        env.clocks(delay / 2);
+        repeat (2 + delay % 2) env.apb.write(REG_STAT_CLEAR, 32'h1);
+        wait_counted(target, "clear sweep");
+        env.clocks(10);
+        read_stat(REG_STAT_CPL, value);
+        env.consume(0);
+      end
+      env.poll_on = 1;
+      env.axi.set_backpressure(2, 20);
+      tb_info($sformatf("STAT_CLEAR in a record's count cycle %0d times", model.clear_on_count));
+      if (model.clear_on_count == hits) tb_error("no STAT_CLEAR met a record count in one cycle");
+    endtask
+
     task random_mix(int count);
       traffic_done = 0;
       fork
@@ -945,7 +976,8 @@ package mrn_tests_irq_pkg;
       env.axi.rd_err_resp[0]  = RESP_SLVERR;
       random_mix(40);
       check_all("random mix");
-      if (model.clear_on_count == 0) tb_error("no STAT_CLEAR met a record count in one cycle");
+      clear_sweep();
+      check_all("clear sweep");
 
       // single and double context errors
       env.apb.write(REG_ECC_INJECT, 32'h20);
