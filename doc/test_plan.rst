@@ -135,10 +135,13 @@ axi_limits    Descriptor fetch, LLR reads at E = 8,192, encoder payload reads,
 irq_coal      Threshold 0 and 1, threshold 8 with a run of 8 records and of 7
               with the timer, the timer after one record, two groups
               interleaved under acknowledges, an acknowledge swept across the
-              cycle of a record's count, a commit that moves a queue to another
-              group with records counted and with jobs in flight, and a reset in
-              mid-count followed by an IRQ_STATUS read in the first cycle after
-              it. Every edge of ``irq_o`` is predicted.
+              cycle of a record's count, two groups signalling in one cycle, a
+              commit that moves a queue to another group with records counted
+              and with jobs in flight, a threshold lowered below the count, a
+              timer rewritten while it runs, a masked group, the error
+              interrupt of a refused doorbell, and a reset in mid-count followed
+              by an IRQ_STATUS read in the first cycle after it. Every edge of
+              ``irq_o`` and ``irq_err_o`` is predicted.
 stat_counters A random mix giving every status, with AXI errors on descriptor,
               LLR and payload reads, on payload and codeword writes and on a
               record write, STAT_CLEAR under traffic and in runs that meet

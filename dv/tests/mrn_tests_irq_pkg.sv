@@ -133,6 +133,7 @@ package mrn_tests_irq_pkg;
     completion_t completions[$];
     apb_event_t  writes[$];
     apb_event_t  status_reads_seen[$];
+    int unsigned error_cycles[$];
 
     // coalescing state
     int          pending[4];
@@ -151,7 +152,7 @@ package mrn_tests_irq_pkg;
 
     // checks and what they saw
     bit          check_lines = 1;
-    bit          expect_no_error = 1;
+    bit          check_error_bit = 1;
     int unsigned line_errors;
     int unsigned signals[4];
     int unsigned threshold_signals[4];
@@ -198,6 +199,7 @@ package mrn_tests_irq_pkg;
       foreach (record_next[q]) record_next[q] = 0;
       completions.delete();
       writes.delete();
+      error_cycles.delete();
       stat_events.delete();
       cpl_clear_cycle = cycle;
       foreach (axi_errors[i]) axi_errors[i] = 0;
@@ -207,6 +209,11 @@ package mrn_tests_irq_pkg;
 
     function bit [31:0] group_mask();
       return (32'd1 << IRQ_GROUPS) - 1;
+    endfunction
+
+    // An entry offered to the error log in cycle c sets IRQ_STATUS[16] at its end.
+    function void error_at(int unsigned cycle);
+      error_cycles.push_back(cycle);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -382,6 +389,10 @@ package mrn_tests_irq_pkg;
         joint_signals++;
         cov.irq(COV_TWO_GROUPS_ONE_CYCLE, 0);
       end
+      while (error_cycles.size() > 0 && error_cycles[0] <= c) begin
+        if (error_cycles.pop_front() == c) signal |= IRQ_ERR_BIT;
+        else tb_error("interrupt predictor missed an error cycle");
+      end
       status = (status & ~(ack & (group_mask() | IRQ_ERR_BIT))) | signal;
 
       // Register writes take effect in the next cycle.
@@ -398,7 +409,7 @@ package mrn_tests_irq_pkg;
 
     // A read that completes in cycle r returns the value held in cycle r.
     function void check_status_reads(int unsigned t);
-      bit [31:0] mask = group_mask() | (expect_no_error ? IRQ_ERR_BIT : 32'h0);
+      bit [31:0] mask = group_mask() | (check_error_bit ? IRQ_ERR_BIT : 32'h0);
       while (status_reads_seen.size() > 0 && status_reads_seen[0].cycle < t) begin
         apb_event_t entry = status_reads_seen.pop_front();
         status_reads++;
@@ -436,9 +447,12 @@ package mrn_tests_irq_pkg;
             tb_error($sformatf("cycle %0d: irq_o 0x%0h, predicted 0x%0h (IRQ_STATUS 0x%05h)", t,
                                seen, expected_lines & group_mask(), status_held[t - 1]));
         end
-        if (check_lines && rst_now && expect_no_error && env.apb_vif.irq_err !== 1'b0) begin
+        if (check_lines && check_error_bit && rst_now &&
+            env.apb_vif.irq_err !== expected_lines[16]) begin
           line_errors++;
-          if (line_errors <= 10) tb_error($sformatf("cycle %0d: irq_err_o set with no error", t));
+          if (line_errors <= 10)
+            tb_error($sformatf("cycle %0d: irq_err_o %0b, predicted %0b", t, env.apb_vif.irq_err,
+                               expected_lines[16]));
         end
         for (int g = 0; g < IRQ_GROUPS; g++)
           if (rst_now && rst_prev && !expected_lines[g] && (status[g] & enable[g])) begin
@@ -788,6 +802,51 @@ package mrn_tests_irq_pkg;
       run_jobs(group_b, 1, "other group afterwards");
       ack(model.group_mask());
 
+      // a lowered threshold waits for the next record, a running timer keeps its value
+      set_coal(0, 8, 0);
+      run_jobs(0, 5, "below the threshold");
+      set_coal(0, 2, 0);
+      env.clocks(50);
+      if (model.pending[0] != 5) tb_error("lowering the threshold changed the count");
+      run_jobs(0, 1, "at the lowered threshold");
+      ack(32'h1);
+      set_coal(0, 8, 400);
+      run_jobs(0, 2, "timer running");
+      set_coal(0, 8, 3000);
+      th = model.threshold_signals[0];
+      tm = model.timer_signals[0];
+      env.clocks(500);
+      expect_signals(0, th, tm, 0, 1, "timer rewritten while running");
+      ack(32'h1);
+
+      // the enable masks the line, not IRQ_STATUS
+      env.apb.write(REG_IRQ_ENABLE, 32'h0);
+      set_coal(0, 1, 0);
+      run_jobs(0, 1, "masked");
+      read_status();
+      env.apb.write(REG_IRQ_ENABLE, model.group_mask());
+      env.clocks(5);
+      ack(32'h1);
+
+      // error interrupt of a refused doorbell, offered in the cycle after the write
+      env.apb.write(REG_IRQ_ENABLE, model.group_mask() | IRQ_ERR_BIT);
+      env.poll_on = 0;
+      env.clocks(100);
+      begin
+        bit err;
+        env.apb.write_err(QREG_BASE + Q_SQ_PROD, (env.sq_prod[0] + env.ring_size(0) + 1) % 128, err);
+        model.error_at(env.apb.last_cycle + 1);
+        if (err) tb_error("refused doorbell asserted PSLVERR");
+      end
+      env.clocks(3);
+      read_status();
+      ack(IRQ_ERR_BIT);
+      read_status();
+      env.clear_log();
+      env.apb.qwrite(0, Q_CMD, CMD_CLR_DBREF);
+      env.apb.write(REG_IRQ_ENABLE, model.group_mask());
+      env.poll_on = 1;
+
       // reset in mid-count, then a read in the first cycle after it
       set_coal(0, 8, 0);
       run_jobs(0, 3, "before reset");
@@ -967,7 +1026,7 @@ package mrn_tests_irq_pkg;
       mrn_tb_job job;
       attach();
       model.check_lines     = 0;
-      model.expect_no_error = 0;
+      model.check_error_bit = 0;
       setup_queues();
       env.apb.write(REG_ECC_COUNT, 0);
 
