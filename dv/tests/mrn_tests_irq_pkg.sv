@@ -149,6 +149,7 @@ package mrn_tests_irq_pkg;
 
     // record tracking
     int          record_next[16];
+    bit          stream_stopped[16];
 
     // checks and what they saw
     bit          check_lines = 1;
@@ -197,6 +198,7 @@ package mrn_tests_irq_pkg;
       status = 0;
       enable = 0;
       foreach (record_next[q]) record_next[q] = 0;
+      foreach (stream_stopped[q]) stream_stopped[q] = 0;
       completions.delete();
       writes.delete();
       error_cycles.delete();
@@ -223,10 +225,24 @@ package mrn_tests_irq_pkg;
                                int unsigned cycle);
       int q;
       if (resp != RESP_OKAY) axi_errors[(id == 0) ? STAT_AXI_CPL : STAT_AXI_WR]++;
-      if (id != 0 || resp != RESP_OKAY) return;
+      if (id != 0) return;
       q = env.sb.queue_of_cq(addr);
       if (q < 0) return;
-      last_b_cycle = cycle;
+
+      // After a failed burst only the rewrite of its first record completes, so
+      // bursts of the queue already issued behind it count for nothing.
+      if (resp != RESP_OKAY) begin
+        stream_stopped[q] = 1;
+        return;
+      end
+      if ((addr - env.sb.cq_base[q]) / 16 != record_next[q] % env.ring_size(q)) begin
+        if (!stream_stopped[q])
+          tb_error($sformatf("q%0d record burst at slot %0d, expected index %0d", q,
+                             (addr - env.sb.cq_base[q]) / 16, record_next[q]));
+        return;
+      end
+      stream_stopped[q] = 0;
+      last_b_cycle      = cycle;
       // The record's status keys its counter. The scoreboard checks that status
       // against the model at the same response.
       for (int k = 0; k < beats; k++) begin
