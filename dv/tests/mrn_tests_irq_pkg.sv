@@ -652,6 +652,13 @@ package mrn_tests_irq_pkg;
                            timer_more));
     endfunction
 
+    // One record at threshold 1 leaves the group with nothing unsignalled.
+    task flush_group(int group);
+      set_coal(group, 1, 0);
+      run_jobs(group, 1, "flush");
+      ack(32'h1 << group);
+    endtask
+
     task setup_groups();
       for (int q = 0; q < IRQ_GROUPS; q++) env.setup_queue(q, 5, enc_ctx(0, q));
       env.apb.write(REG_IRQ_ENABLE, model.group_mask());
@@ -798,6 +805,7 @@ package mrn_tests_irq_pkg;
       joint_sweep();
 
       // group change by commit with completions pending
+      flush_group(0);
       set_coal(0, 4, 0);
       set_coal(group_b, 1, 0);
       run_jobs(0, 2, "before the group change");
@@ -819,6 +827,7 @@ package mrn_tests_irq_pkg;
       ack(model.group_mask());
 
       // a lowered threshold waits for the next record, a running timer keeps its value
+      flush_group(0);
       set_coal(0, 8, 0);
       run_jobs(0, 5, "below the threshold");
       set_coal(0, 2, 0);
