@@ -164,6 +164,7 @@ package mrn_tests_irq_pkg;
     int unsigned ack_on_signal;
     int unsigned ack_on_completion;
     int unsigned joint_signals;
+    int unsigned timer_with_count;
     int unsigned counted;
     int unsigned status_reads;
 
@@ -372,6 +373,7 @@ package mrn_tests_irq_pkg;
         int threshold = (coal_count[g] == 0) ? 1 : coal_count[g];
         if (timer_on[g] && expiry[g] == c) begin
           cov.irq(arrived[g] > 0 ? COV_TIMER_WITH_COUNT : COV_TIMER_EXPIRY, g);
+          if (arrived[g] > 0) timer_with_count++;
           signal[g]    = 1;
           pending[g]   = 0;
           timer_on[g]  = 0;
@@ -700,34 +702,38 @@ package mrn_tests_irq_pkg;
         tb_error("no acknowledge met a completion in the same cycle");
     endtask
 
-    // Holds a group's record until it counts in the expiry cycle of another
-    // group's timer, so that both groups signal in one cycle.
-    task joint_sweep();
-      int unsigned hits = model.joint_signals;
+    // Holds a record until it counts in the expiry cycle of group 0's timer.
+    // A record of the other group makes both groups signal in one cycle, and
+    // one of group 0 is signalled with the timer.
+    function int unsigned sweep_hits(int late_queue);
+      return (late_queue == 0) ? model.timer_with_count : model.joint_signals;
+    endfunction
+
+    task expiry_sweep(int late_queue, string what);
+      int unsigned start_hits = sweep_hits(late_queue);
       set_coal(0, 4, 600);
       set_coal(group_b, 1, 0);
       env.axi.set_backpressure(0, 0);
       env.poll_on = 0;
-      for (int lead = 1; lead <= 6 && model.joint_signals == hits; lead++) begin
+      for (int lead = 1; lead <= 6 && sweep_hits(late_queue) == start_hits; lead++) begin
         int unsigned target;
         int unsigned expiry;
         run_jobs(0, 1, "timer start");
         expiry = model.expiry[0];
         target = model.counted + 1;
         env.axi.hold_b[0] = 1;
-        env.submit(enc_job(group_b, OP_ENC_DCI, 40, 216));
+        env.submit(enc_job(late_queue, OP_ENC_DCI, 40, 216));
         while (env.apb_vif.cycle + lead < expiry) @(posedge env.apb_vif.clk);
         env.axi.hold_b[0] = 0;
-        wait_counted(target, "joint signal sweep");
+        wait_counted(target, what);
         env.clocks(700);
         ack(model.group_mask());
         env.consume(0);
-        env.consume(group_b);
+        env.consume(late_queue);
       end
       env.poll_on = 1;
       env.axi.set_backpressure(2, 20);
-      if (group_b != 0 && model.joint_signals == hits)
-        tb_error("no two groups signalled in one cycle");
+      if (sweep_hits(late_queue) == start_hits) tb_error($sformatf("%s never happened", what));
     endtask
 
     virtual task body();
@@ -802,7 +808,8 @@ package mrn_tests_irq_pkg;
 
       // acknowledge in the cycle of a completion, two groups in one cycle
       ack_sweep();
-      joint_sweep();
+      if (group_b != 0) expiry_sweep(group_b, "two groups signalling together");
+      expiry_sweep(0, "a record in its group's expiry cycle");
 
       // group change by commit with completions pending
       flush_group(0);
