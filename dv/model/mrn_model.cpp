@@ -484,10 +484,20 @@ class ListDecoder {
     return paths_;
   }
 
+  const std::vector<int>& fork_metrics() const { return fork_metrics_; }
+  int last_fork() const { return last_fork_; }
+  int forks() const { return forks_; }
+
  private:
   const Code& code_;
   int list_size_;
   std::vector<Path> paths_;
+
+  // list after the latest fork step
+  std::vector<int> fork_metrics_;
+  int last_fork_ = -1;
+  int node_base_ = 0;
+  int forks_ = 0;
 
   // One list step: every path offers bit 0 and bit 1 at the given penalties
   template <typename Penalty, typename Apply>
@@ -514,6 +524,11 @@ class ListDecoder {
       path.metric = candidate.metric;
     }
     paths_.swap(next);
+
+    fork_metrics_.clear();
+    for (const Path& path : paths_) fork_metrics_.push_back(static_cast<int>(path.metric));
+    last_fork_ = node_base_;
+    forks_++;
   }
 
   // Parity register step for u index i of a path
@@ -695,12 +710,14 @@ class ListDecoder {
     int base = (id - (1 << depth)) * size;
 
     if (depth == code_.n_log) {
+      node_base_ = base;
       leaf(base);
       return;
     }
 
     NodeType type = static_cast<NodeType>(code_.node[id]);
     if (type != kOther) {
+      node_base_ = base;
       special(type, depth, base);
       return;
     }
@@ -762,6 +779,9 @@ DecodeResult decode(const Code& code, const std::vector<int>& mother, int rnti) 
     if (pass && (best_pass < 0 || paths[slot].metric < paths[best_pass].metric)) best_pass = slot;
   }
 
+  result.fork_metrics = decoder.fork_metrics();
+  result.last_fork = decoder.last_fork();
+  result.forks = decoder.forks();
   result.winner = best_pass >= 0 ? best_pass : best_any;
   result.status = best_pass >= 0 ? kOk : kCrcFail;
   result.metric = static_cast<int>(paths[result.winner].metric);

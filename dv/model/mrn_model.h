@@ -94,6 +94,9 @@ struct DecodeResult {
   std::vector<uint8_t> u;        // winner's u vector
   std::vector<int> metrics;      // final metric per slot
   std::vector<uint8_t> passes;   // final CRC result per slot
+  std::vector<int> fork_metrics; // metric per slot right after the last fork
+  int last_fork = -1;            // first u index of the node of the last fork
+  int forks = 0;
 };
 
 DecodeResult decode(const Code& code, const std::vector<int>& mother, int rnti);

@@ -143,6 +143,7 @@ std::string run(const std::string& line) {
     out << "status=" << result.status << " metric=" << result.metric << " winner=" << result.winner
         << " payload=" << bits_text(result.payload) << " u=" << bits_text(result.u)
         << " metrics=" << ints_text(result.metrics) << " passes=" << ints_text(result.passes)
+        << " fork_metrics=" << ints_text(result.fork_metrics) << " last_fork=" << result.last_fork
         << " comb=" << ints_text(comb_out);
     return out.str();
   }

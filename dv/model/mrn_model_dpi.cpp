@@ -97,6 +97,37 @@ int mrn_model_decode(int op, int a_len, int e_len, int rnti, int list_log2, int 
   return result.status;
 }
 
+// Survivors of a decode without combining. Slot arrays hold L entries, and
+// last_fork is the first u index of the node of the last fork step (-1 at L = 1).
+int mrn_model_decode_list(int op, int a_len, int e_len, int rnti, int list_log2, int pe_per_path,
+                          int llr_shift, const char* llr, int* slots, int* winner, int* metric,
+                          int* metrics, int* fork_metrics, unsigned char* passes, int* last_fork,
+                          unsigned char* payload) {
+  std::memset(metrics, 0, sizeof(int) * 8);
+  std::memset(fork_metrics, 0, sizeof(int) * 8);
+  std::memset(passes, 0, 8);
+  std::memset(payload, 0, 1024);
+  *slots = 0;
+  *winner = 0;
+  *metric = 0;
+  *last_fork = -1;
+  Code code = construct(op, a_len, e_len, list_log2, pe_per_path);
+  if (!code.valid) return kBadDesc;
+
+  DecodeResult result = decode(code, rate_recover(code, signed_bytes(llr, e_len), llr_shift), rnti);
+  *slots = static_cast<int>(result.metrics.size());
+  *winner = result.winner;
+  *metric = result.metric;
+  *last_fork = result.last_fork;
+  for (int slot = 0; slot < *slots && slot < 8; slot++) {
+    metrics[slot] = result.metrics[slot];
+    passes[slot] = result.passes[slot];
+    if (slot < static_cast<int>(result.fork_metrics.size())) fork_metrics[slot] = result.fork_metrics[slot];
+  }
+  pack_bits(result.payload, payload, 1024);
+  return result.status;
+}
+
 // -----------------------------------------------------------------------------
 // Construction tables and rate recovery
 // -----------------------------------------------------------------------------

@@ -42,6 +42,29 @@ import "DPI-C" function int mrn_model_decode(
   output byte unsigned payload  [0:1023]
 );
 
+// Decode without combining that also reports the survivors: slots in use,
+// winning slot, final metric and CRC result of every slot, every slot's
+// metric right after the last fork step, and the first u index of the node
+// where that step was taken (-1 when no step was taken)
+import "DPI-C" function int mrn_model_decode_list(
+  input  int           op,
+  input  int           a_len,
+  input  int           e_len,
+  input  int           rnti,
+  input  int           list_log2,
+  input  int           pe_per_path,
+  input  int           llr_shift,
+  input  byte          llr          [0:8191],
+  output int           slots,
+  output int           winner,
+  output int           metric,
+  output int           metrics      [0:7],
+  output int           fork_metrics [0:7],
+  output byte unsigned passes       [0:7],
+  output int           last_fork,
+  output byte unsigned payload      [0:1023]
+);
+
 // Construction tables of one job, for unit testbenches. frozen, pc: one byte
 // per u index (0 or 1). node: node_e per heap node id. crc_col: syndrome
 // columns in decoding order, index K the initial syndrome (DCI only).
