@@ -6,8 +6,9 @@
 """Finds the Es/N0 at which the bit-true model reaches a block error rate of
 3e-2 at L = 8 for a spread of (A, E) points, with the testbench's QPSK LLR
 source, and fits the gap to the QPSK Shannon limit as
-c0 + c1 / sqrt(K) + c2 log2(E / N) + c3 K / E, where the log2 term is for
-repetition only.
+c0 + c1 / sqrt(K) + c2 log2(E / N) + c3 log2(N) + c4 R + c5 R^2 + c6 R^3,
+with R = K / E and the log2(E / N) term for repetition only. The points are
+a fixed list and a seeded draw like the tests', spread over every N.
 The random list decoding tests draw their Es/N0 around that fit. Run as a
 script it prints every point and the fitted coefficients."""
 
@@ -22,6 +23,7 @@ import model_cli as cli
 ENCODE_OP = {9: 3, 10: 1}
 TARGET_BLER = 3.0e-2
 BLOCKS = 150
+DRAWN_EACH_N = 5
 STEP_DB = 0.5
 LLR_SCALE = 2.0
 
@@ -33,6 +35,29 @@ POINTS = [
     (10, 12, 108), (10, 40, 216), (10, 60, 432), (10, 100, 300), (10, 140, 864),
     (10, 140, 170), (10, 30, 8192),
 ]
+
+
+def drawn_points(rng):
+    """Random points as the tests draw them, DRAWN_EACH_N at every N."""
+    count = {}
+    points = []
+    while len(points) < 6 * DRAWN_EACH_N:
+        op = 10 if rng.randint(0, 2) == 0 else 9
+        if op == 10:
+            a = rng.randint(12, 140)
+        else:
+            a = rng.choice([rng.randint(12, 19), rng.randint(20, 120), rng.randint(20, 1012)])
+        k = k_of(op, a) + (3 if op == 9 and a <= 19 else 0)
+        e = int(math.exp(rng.uniform(math.log(k), math.log(8192))))
+        reply = cli.run([f"construct {op} {a} {e} 0 1"])[0]
+        if reply == "invalid":
+            continue
+        n = 1 << int(cli.fields(reply)["n_log"])
+        if count.get(n, 0) >= DRAWN_EACH_N:
+            continue
+        count[n] = count.get(n, 0) + 1
+        points.append((op, a, e))
+    return points
 
 
 def k_of(op, a):
@@ -90,9 +115,8 @@ def crossing(op, a, e, rng):
 
 def main():
     rng = np.random.default_rng(5)
-    random.seed(5)
     rows = []
-    for op, a, e in POINTS:
+    for op, a, e in POINTS + drawn_points(random.Random(5)):
         snr = crossing(op, a, e, rng)
         if snr is None:
             print(f"op {op} A {a} E {e}: target not reached")
@@ -100,15 +124,17 @@ def main():
         k = k_of(op, a)
         n = 1 << int(cli.fields(cli.run([f"construct {op} {a} {e} 0 1"])[0])["n_log"])
         gap = snr - shannon_db(k, e)
-        rows.append(([1.0, 1.0 / math.sqrt(k), math.log2(max(e / n, 1.0)), k / e], gap))
+        rate = k / e
+        rows.append(([1.0, 1.0 / math.sqrt(k), math.log2(max(e / n, 1.0)), math.log2(n), rate,
+                      rate ** 2, rate ** 3], gap))
         print(f"op {op:2d} A {a:4d} E {e:4d} K {k:4d} N {n:4d}  Es/N0 {snr:6.2f} dB  gap {gap:5.2f} dB")
     design = np.array([terms for terms, _ in rows])
     gaps = np.array([gap for _, gap in rows])
     coefficients, *_ = np.linalg.lstsq(design, gaps, rcond=None)
     worst = max(abs(float(np.dot(coefficients, terms)) - gap) for terms, gap in rows)
-    c0, c1, c2, c3 = coefficients
-    print(f"gap fit: {c0:.3f} + {c1:.3f} / sqrt(K) + {c2:.3f} log2(E / N) + {c3:.3f} K / E dB, "
-          f"worst residual {worst:.2f} dB")
+    names = ["1", "1 / sqrt(K)", "log2(E / N)", "log2(N)", "R", "R^2", "R^3"]
+    print("gap fit: " + " + ".join(f"{c:.3f} {name}" for c, name in zip(coefficients, names))
+          + f" dB, worst residual {worst:.2f} dB")
 
 
 if __name__ == "__main__":
