@@ -21,7 +21,8 @@ TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
                  cpl_rr abort_cpl_stop comb_cases
 TB_TESTS_RECFG :=
-TB_TESTS_LIST  :=
+TB_TESTS_LIST  := list_rand_short list_rand_mid list_rand_long list_tie list_alt_nl list_rep_sat \
+                  list_commit_fetch
 TB_TESTS_IRQ   :=
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
 
