@@ -55,6 +55,7 @@ include dv/unit/cons/unit.mk
 include dv/unit/rrec/unit.mk
 include dv/unit/engine/unit.mk
 include dv/tb/tb.mk
+include dv/tests/list_sweep.mk
 include dv/model/model.mk
 include dv/mutants/mutants.mk
 include dv/ber/ber.mk
