@@ -30,67 +30,45 @@ package mrn_tests_list_pkg;
   endfunction
 
   // ===========================================================================
-  // Bus watcher ahead of the scoreboard
+  // Descriptor reads seen on the bus
   // ===========================================================================
-  class mrn_list_monitor extends mrn_tb_listener;
-    mrn_tb_listener next;
-    mrn_tb_sb       sb;
+  class mrn_list_monitor;
+    virtual mrn_tb_axi_if vif;
+    mrn_tb_sb             sb;
+    int                   read_queues[$];
 
     // last descriptor beat, with its queue
-    event           desc_done;
-    int             desc_q;
-    int unsigned    desc_cycle;
-    int unsigned    last_beat[16];
-
-    // commit offsets from the last descriptor beat of the same queue
-    int             offsets[int];
-    bit [11:0]      cmd_addr[16];
+    event                 desc_done;
+    int                   desc_q;
+    int unsigned          desc_cycle;
+    int unsigned          last_beat[16];
 
     function new(mrn_tb_env env);
-      next = env.sb;
-      sb   = env.sb;
-      env.axi.listener = this;
-      env.apb.listener = this;
-      for (int q = 0; q < 16; q++) cmd_addr[q] = 12'(QREG_BASE + QREG_STRIDE * q + Q_CMD);
+      vif = env.axi_vif;
+      sb  = env.sb;
     endfunction
 
-    virtual function void on_apb_write(bit [11:0] addr, bit [31:0] data, bit err,
-                                       int unsigned cycle);
-      for (int q = 0; q < NUM_QUEUES; q++)
-        if (addr == cmd_addr[q] && data[0] && last_beat[q] != 0) begin
-          int offset = int'(cycle) - int'(last_beat[q]);
-          if (offset < 8) offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
+    // Reads on ID 0 return in order, so the queue of each is taken from its address.
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          read_queues.delete();
+          continue;
         end
-      next.on_apb_write(addr, data, err, cycle);
-    endfunction
-
-    virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      next.on_ar(id, addr, beats, cycle);
-    endfunction
-
-    virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
-                                    int unsigned cycle);
-      if (id == 0 && sb.desc_fifo.size() > 0 && sb.desc_fifo[0].q >= 0) begin
-        desc_q     = sb.desc_fifo[0].q;
-        desc_cycle = cycle;
-        last_beat[desc_q] = cycle;
-        ->desc_done;
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && vif.arid == 0)
+          read_queues.push_back(sb.queue_of_sq(vif.araddr));
+        if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == 0 &&
+            read_queues.size() > 0) begin
+          desc_q     = read_queues.pop_front();
+          desc_cycle = vif.cycle;
+          if (desc_q >= 0) begin
+            last_beat[desc_q] = desc_cycle;
+            ->desc_done;
+          end
+        end
       end
-      next.on_r_last(id, addr, beats, resp, cycle);
-    endfunction
-
-    virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      next.on_aw(id, addr, beats, cycle);
-    endfunction
-
-    virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
-                               int unsigned cycle);
-      next.on_b(id, addr, beats, resp, cycle);
-    endfunction
-
-    function int hits(int offset);
-      return offsets.exists(offset) ? offsets[offset] : 0;
-    endfunction
+    endtask
   endclass
 
   // ===========================================================================
@@ -400,6 +378,7 @@ package mrn_tests_list_pkg;
       env.setup_queue(0, 5, dec_ctx(0, 0));
       env.setup_queue(1, 5, dec_ctx(0, 0));
       fork
+        monitor.run();
         committer();
       join_none
 
@@ -514,6 +493,11 @@ package mrn_tests_list_pkg;
     bit              stop;
     int              aimed;
     bit              class_flip[16];
+    int              offsets[int];
+
+    function int hits(int offset);
+      return offsets.exists(offset) ? offsets[offset] : 0;
+    endfunction
 
     function bit [15:0] next_ctx(int q);
       bit decode = (q != 2);
@@ -540,10 +524,14 @@ package mrn_tests_list_pkg;
         aimed++;
         fork
           begin
-            automatic int queue = q;
-            automatic bit late  = ($urandom_range(4, 0) == 0);
+            automatic int          queue = q;
+            automatic int unsigned beat  = monitor.desc_cycle;
+            automatic bit          late  = ($urandom_range(4, 0) == 0);
+            int                    offset;
             if (late) @(posedge env.apb_vif.clk);
             env.apb.qwrite(queue, Q_CMD, CMD_COMMIT);
+            offset = int'(env.apb.last_cycle) - int'(beat);
+            offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
             env.apb.qwrite(queue, Q_SHADOW_CTX, next_ctx(queue));
           end
         join_none
@@ -563,6 +551,7 @@ package mrn_tests_list_pkg;
         env.apb.qwrite(q, Q_SHADOW_CTX, next_ctx(q));
       end
       fork
+        monitor.run();
         committer();
       join_none
 
@@ -583,9 +572,9 @@ package mrn_tests_list_pkg;
       env.wait_done(400000);
       stop = 1;
       $display("TB: %0d commits aimed, %0d in the capture cycle, %0d one cycle later, %0d later still",
-               aimed, monitor.hits(2), monitor.hits(3), aimed - monitor.hits(2) - monitor.hits(3));
-      if (monitor.hits(2) < count / 4)
-        tb_error($sformatf("only %0d commits landed in the capture cycle", monitor.hits(2)));
+               aimed, hits(2), hits(3), aimed - hits(2) - hits(3));
+      if (hits(2) < count / 4)
+        tb_error($sformatf("only %0d commits landed in the capture cycle", hits(2)));
       check_cycles();
     endtask
   endclass
