@@ -146,7 +146,7 @@ module mrn_sc_node
 
   logic                              spec_in;
   logic                              e1_valid_q;
-  logic [PE_PER_PATH-1:0][KEY_W-1:0] e1_key_q;
+  logic [PE_PER_PATH-1:0][MAG_W:0]   e1_key_q;
   logic [PE_PER_PATH-1:0]            e1_hd_q;
   logic [           ROUNDS:0]        round_valid;
 
@@ -163,7 +163,7 @@ module mrn_sc_node
       for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
         logic in_node;
         in_node     = (i < (1 << stage_i));
-        e1_key_q[i] <= {!in_node, mag8(llr_i[i]), LOG_P'(i)};
+        e1_key_q[i] <= {!in_node, mag8(llr_i[i])};
         e1_hd_q[i]  <= in_node && llr_i[i][LLR_W-1];
       end
     end
@@ -183,7 +183,9 @@ module mrn_sc_node
 
     if (r == 0) begin : g_lanes
       assign valid_q = e1_valid_q;
-      assign key_q   = e1_key_q;
+      for (genvar i = 0; i < PE_PER_PATH; i++) begin : g_lane
+        assign key_q[i][0] = {e1_key_q[i], LOG_P'(i)};
+      end
       assign hd_q    = e1_hd_q;
       assign odd_q   = ^e1_hd_q;
     end else begin : g_merge
