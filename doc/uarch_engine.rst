@@ -39,20 +39,46 @@ is the older one, and only the older buffer may start.
 The channel LLRs are stored as groups of P = PE_PER_PATH values in two banks.
 Group g sits in bank (parity of g) at address g/2, so the two halves of the
 root, which are N/(2P) groups apart, are always in opposite banks and are read
-in one cycle.
+in one cycle. The DCI syndrome columns and interleaver entries (168 of each) are
+held in segments of 128, 32 and 8 entries, so that each segment's address
+covers exactly its depth and no read can pass the end of an array.
 
 2.2 Start, skip and release
 ---------------------------
 
-The controller takes the older complete buffer when it is idle and
-``eng.offline`` is low. A job with ``code.bad`` or ``llr.err`` is not decoded:
-the controller issues DOP_SKIP and ``mrn_sel`` reports BAD_DESC or AXI_ERR
-(BAD_DESC first) with metric 0. Any other job starts with DOP_START and ends
-with DOP_END. The buffer is released, with a one-cycle ``eng.rel_valid``, in
-the cycle after DOP_END or DOP_SKIP is taken, so the next job's rate recovery
-can overlap the payload write. The next DOP_START is held by ``mrn_sel`` until
-the previous report has been taken. ``eng.busy`` is high from the selection of
-a buffer to the report.
+The controller looks at the older complete buffer when it is idle. A job with
+``code.bad`` or ``llr.err``, or of a queue whose ``ctl.abort_q`` bit is set, is
+not decoded. The controller issues DOP_SKIP, and ``mrn_sel`` reports BAD_DESC,
+AXI_ERR or ABORTED (in that order of precedence) with metric 0 and writes no
+payload. Any other job starts with DOP_START and ends with DOP_END. The buffer
+is released, with a one-cycle ``eng.rel_valid``, in the cycle after DOP_END or
+DOP_SKIP is taken, so the next job's rate recovery can overlap the payload
+write. The next DOP_START is held by ``mrn_sel`` until the previous report has
+been taken. At least one cycle separates two releases.
+
+While ``eng.offline`` is high, a complete buffer that would otherwise start is
+recalled instead. The controller releases it with ``eng.rel_valid`` and
+``eng.rel_recall`` both high and reports nothing for it, and the scheduler
+puts the job back on its waiting list. Failed and aborted jobs are reported as
+above also while the engine is offline, and a decode that has started runs to
+its end.
+
+``eng.busy`` is high from the cycle after a job is taken for decoding to the
+cycle before its ``eng.rel_valid``. A skipped or recalled job, and a job that
+only waits in a buffer, do not raise it.
+
+2.3 Abort
+---------
+
+When the ``ctl.abort_q`` bit of the running job's queue is set, the
+controller stops issuing operations of the job as soon as no operation is
+held (DOP_END excepted), waits until all three units are idle and issues
+DOP_SKIP, which releases the buffer. ``mrn_sel`` then reports ABORTED without
+a payload write. When the bit is set after DOP_END, ``mrn_sel`` still drops
+the job during the final choice or the traceback. A payload request that has
+been presented is completed, because it may not be withdrawn, and the job is
+then reported with its decoded status, which the retire point replaces with
+ABORTED.
 
 3. Operation stream
 ===================
@@ -136,19 +162,37 @@ sum bit that ``mrn_sel`` drives at t+2. A node of 2^s lanes below P enters the
 reduction at level log2(P) - s, so a leaf reports at t+3 and a node of P lanes
 or more at t+3+log2(P). The reduction forms the penalty sums for decision 0
 and 1 and the repetition fold, whose level k+1 pairs lanes i and i + P/2^(k+1),
-the order of the g operations the node replaces. Decision and penalty are
+the order of the g operations the node replaces. Level k holds P/2^k lanes,
+and its penalty sums are 7 + k bits wide. Decision and penalty are
 combinational on the last level, and ``mrn_list`` and ``mrn_sel`` take them in
 that cycle. The penalties of both candidates (``pen_zero``, ``pen_one``) are
 given as well for fork steps.
 
-A RATE1 or SPC node also enters a three-cycle side pipeline in every path.
-The first cycle registers the hard decisions and the key (outside the node,
-magnitude) of each lane. The second ranks every lane against all others by
-(magnitude, lane), the order of section 11.3 of the interface specification.
-The third keeps the positions and magnitudes of ranks 0 to MAX_L - 1 and the
-parity of the hard decisions, and raises ``spec_valid``. The ranking needs
-P(P - 1) eight-bit comparisons a path, which is the largest block of logic the
-list adds.
+A RATE1 or SPC node also enters a side pipeline in every path that finds
+the MAX_L least reliable lanes. The first cycle registers the hard decisions
+and a key of (outside the node, magnitude, lane) for each lane, so that keys
+never tie and their order is the (``|a|``, index) order of section 11.3 of the
+interface specification, with the lanes outside the node last. Each lane is
+then a sorted list of one entry. Each of the following log2(P) cycles merges
+pairs of sorted lists and keeps at most MAX_L of the lowest entries of each
+pair, so the last round holds the positions and magnitudes of ranks 0 to
+MAX_L - 1 and raises ``spec_valid``. The parity of the hard decisions is
+formed in the first round.
+
+A merge compares every entry of one list with every entry of the other, once.
+Because both lists are sorted, each entry's comparison results form a run of
+ones followed by a run of zeros, and the point where the run changes gives
+the entry's place in the merged list. The place therefore needs no adder, and
+each round is one comparison level and one selection. The table below gives
+the size of the search in each build.
+
+======= ===== ===== ================ ===================== =====================
+Build   P     MAX_L Latency, cycles  Comparisons a path    Comparisons of the
+                                                           former rank matrix
+======= ===== ===== ================ ===================== =====================
+large   32    8     6                304                   992
+small   16    4     5                72                    240
+======= ===== ===== ================ ===================== =====================
 
 5. Path metrics, selection and pointers
 =======================================
@@ -194,13 +238,15 @@ the next operation sees the permuted tables.
 5.3 Rate-1 and single-parity-check nodes
 ----------------------------------------
 
-For a RATE1 or SPC node ``mrn_list`` keeps the side pipeline's results for
-the slot each path held when the node started (its origin), and every slot
-keeps its origin and one flip flag per step. A single-parity-check node first
-adds the least reliable magnitude to every path whose hard decisions have odd
-parity. The node then takes its fork steps one after another through the
-pipeline of section 5.2, with the penalties listed below. A survivor takes
-its parent's origin and flags and sets the flag of the step to its bit value.
+For a RATE1 or SPC node every slot of ``mrn_list`` copies its path's least
+reliable positions and magnitudes from the side pipeline, and its node
+decisions (``spec_beta``) start as the hard decisions. A single-parity-check
+node first adds the least reliable magnitude to every path whose hard
+decisions have odd parity, and flips that position in its decisions. The node
+then takes its fork steps one after another through the pipeline of section
+5.2, with the penalties listed below. A survivor copies its parent's
+positions, magnitudes and decisions, and a survivor of bit value 1 flips the
+step's position (for SPC also the least reliable position) in its decisions.
 
 ============ ============= ======================= ===============================
 Node         Steps         Positions               Penalty of bit value 1
@@ -213,11 +259,10 @@ SPC          min(L, S) - 1 ranks 1 upwards         magnitude of the position,
                                                    otherwise
 ============ ============= ======================= ===============================
 
-L is the context's list size and S the node size. The node's decisions of
-every slot (``spec_beta``) are the origin's hard decisions with the flagged
-positions flipped, and for SPC the least reliable position flipped when the
-parity of the origin's hard decisions and the flags is odd. They are
-registered, so ``idle_list`` stays low for one more cycle after the last step.
+L is the context's list size and S the node size. Each slot also keeps
+whether its least reliable position is flipped, which gives the sign in the
+SPC penalty. The decisions are updated with the metrics at each step, so the
+first DOP_UBIT can follow the last step directly.
 
 6. Selection unit
 =================
@@ -225,7 +270,8 @@ registered, so ``idle_list`` stays low for one more cycle after the last step.
 6.1 Per-path state
 ------------------
 
-``mrn_sel`` keeps, for every path, the registers listed below.
+``mrn_sel`` keeps, for every path, the registers listed below. The bit bank is
+held once per engine.
 
 =============== ========== =====================================================
 Register        Bits       Use
@@ -234,7 +280,8 @@ xmem            1,024      left-child partial sums, stage s at bits 2^s upwards
 xcur            512        partial sums of the node just finished
 pc              5          parity register of TS 38.212 clause 5.3.1.2
 crc             24         CRC6 or CRC11 shift register, or DCI syndrome
-bit bank        1,024      decided information bits, write once (RAM wrapper)
+bit bank        1,024      decided information bits, one bank for slot 0 and the
+                           traceback (RAM wrapper)
 =============== ========== =====================================================
 
 At every decision the parity register rotates by 2^s mod 5 for a node of 2^s
@@ -254,9 +301,10 @@ applies u bit j to the parity and CRC registers.
 6.2 Path bits
 -------------
 
-At L = 1 the information bit k is written at bit k of slot 0's bank, or for
-DCI at the source index the interleaver table gives for k, so the first A
-bits of the bank are the payload in original order.
+At L = 1 the information bit k is written at bit k of the bank, or for DCI at
+the source index the interleaver table gives for k, so the first A bits of
+the bank are the payload in original order. The bank is 1,024 bits, below the
+4,096-bit limit of the RAM rule, so the wrapper builds it from flip-flops.
 
 For L > 1 no bank is written while decoding. Each fork step and each
 information DOP_UBIT writes one entry of the fork log (2N entries of
@@ -275,10 +323,10 @@ has bit         1                          clear for the fork steps of RATE1 and
 =============== ========================== ====================================
 
 After the final choice the log is read backwards from the last entry, one
-entry a cycle. The winner's slot selects its bit, which is written into slot
-0's bank at the entry's address when the entry has a bit, and its parent
-becomes the slot for the next entry. The payload is then read from slot 0's
-bank as at L = 1.
+entry a cycle. The winner's slot selects its bit, which is written into the
+bank at the entry's address when the entry has a bit, and its parent becomes
+the slot for the next entry. The payload is then read from the bank as at
+L = 1.
 
 6.3 Final choice and report
 ---------------------------
@@ -312,6 +360,8 @@ mrn_dec_op_if   fork_valid,    mrn_list     one fork step done, parent slot and
                 fork_parent,                bit value of every survivor
                 fork_bit
 mrn_dec_op_if   spec_beta      mrn_list     RATE1 or SPC node decisions per slot
+mrn_dec_op_if   abort_q        mrn_sc       abort broadcast of the scheduler, for
+                                            ``mrn_sel`` after DOP_END
 mrn_dec_llr_if  pen_valid, pen mrn_sc       penalty of each NODE chunk per path
 mrn_dec_llr_if  pen_zero,      mrn_sc       penalties of the two candidates of a
                 pen_one                     fork step
@@ -320,8 +370,8 @@ mrn_dec_llr_if  spec_valid,    mrn_sc       hard decisions, parity, least reliab
 mrn_dec_llr_if  llr_ptr        mrn_list     LLR bank pointer per path and stage
 mrn_dec_bit_if  dec_valid,     mrn_sc       decision of each node per path
                 dec_bit
-mrn_dec_bit_if  psum, pc_bit,  mrn_sel      G partial sums at t+2, next parity-check
-                job_active                  bit, job in progress
+mrn_dec_bit_if  psum, pc_bit   mrn_sel      G partial sums at t+2, next parity-check
+                                            bit
 =============== ============== ============ =========================================
 
 8. Assertions
@@ -329,7 +379,10 @@ mrn_dec_bit_if  psum, pc_bit,  mrn_sel      G partial sums at t+2, next parity-c
 
 The bound checkers cover a held operation staying stable, exactly one
 decision per NODE operation and no operation while one is awaited, no input
-write into the running buffer, one release and one report per job, stable
+write into the running buffer, exactly one release per job taken, a take
+only after the previous release, a recall only with a release, only while
+offline and never of a running decode, ``busy`` only with a job taken, one
+report per job, stable
 write requests, data and reports while held, data beats only inside a request
 with the last flag on the last beat, contiguous strobes, the report after the
 write response, pointers inside the list, slot 0 pointing at its own banks
@@ -344,15 +397,15 @@ The unit testbench measures the cycle count of DEC_UCI with A = 117 and
 E = 1,024 (N = 1,024, K = 128) with the model's construction at every list
 size. The count includes the traceback and the payload write under the
 testbench's random backpressure, so it moves by a few cycles from seed to
-seed and with the channel noise. The ranges below cover seeds 1 to 4 of the
-unit test (seed 3 alone on the small build), against the specification's
-limit of 2,400 cycles at L = 8.
+seed and with the channel noise. The ranges below cover the four runs of
+``make test-unit-engine`` (seeds 1, 2 and 4 on the large build, seed 3 on the
+small one), against the specification's limit of 2,400 cycles at L = 8.
 
 ======= ===== ============= ============= ============= =============
 Build   P     L = 1         L = 2         L = 4         L = 8
 ======= ===== ============= ============= ============= =============
-large   32    1,850-1,863   1,372-1,379   1,524-1,535   1,657-1,677
-small   16    2,045         1,579         1,743-1,757   n/a
+large   32    1,850-1,863   1,403-1,416   1,569-1,575   1,694-1,708
+small   16    2,045         1,597         1,773-1,779   n/a
 ======= ===== ============= ============= ============= =============
 
 A list job takes fewer cycles than L = 1 because its node map also holds
@@ -375,15 +428,70 @@ engine resolves them as stated.
 * The cycle count of a list job includes the final choice, the traceback and
   the payload write, because the engine is not free for the next job before
   they end.
+* A complete buffer of an aborting queue is reported ABORTED, not recalled,
+  also while the engine is offline, because every unit reports the jobs of an
+  aborted queue that it holds.
+* A job that is dropped by an abort reports metric 0 and the cycles counted
+  up to the drop.
 
-11. Limitations
-===============
+11. Timing and area
+===================
 
-The design has not been synthesized, so its timing at 80 MHz is not known.
-The paths most at risk are the lane ranking of the RATE1 and SPC side
-pipeline, the 16-candidate rank and survivor multiplexers, and the u bit of a
-DOP_UBIT, which passes the x G transform and the CRC update in one cycle. The
-fork log takes 2N entries of 43 bits on the large build, which is sized for
-the worst case of one fork step per information bit plus up to L - 1 steps
-per special node. The partial-sum registers are flip-flops outside the RAM
-wrapper because a store writes up to 512 bits at once.
+11.1 Timing
+-----------
+
+The small build was synthesized with ``make synth SYNTH_BUILDS=small
+SYNTH_THREADS=2`` at the slow corner, with slack timed on the netlist by ideal
+clocks and wire loads from the fan-out. The table below compares the engine
+endpoints of two runs. The first run had the merge network of section 4.2 in
+an earlier form (bitonic sorts, several comparison levels a cycle), the
+former ``mrn_list`` that rebuilt the node decisions through each slot's
+origin, and a path bit bank per slot.
+
+=============================================== ============== ==============
+Engine endpoint                                 Earlier run    Final run
+=============================================== ============== ==============
+``u_list.beta_q`` (node decisions)              -1.50 ns       not failing
+``u_sc.u_dp`` ``g_round[*].key_q`` (lane sort)  -1.12 ns       not failing
+``u_sc.u_dp`` LLR half-bank write               -0.22 ns       not failing
+``u_sel.cycles_q``                              -0.01 ns       not failing
+=============================================== ============== ==============
+
+In the final run none of the 1,911 failing endpoints, which is every failing
+endpoint of the run, lies in ``mrn_sc``, ``mrn_list`` or ``mrn_sel``. The
+worst slack of that run, -4.37 ns, is in code construction. The large build,
+whose lists and lanes are twice as wide, was not synthesized after these
+changes.
+
+11.2 Area
+---------
+
+The channel LLRs of one input buffer (1,024 values of 6 bits, 6,144 bits)
+are kept in two flip-flop banks of 3,072 bits, because the root of the tree
+reads one group from each in the same cycle and the macros of the kit give
+one read a cycle. The two forms were measured by the synthesis script of
+``make synth`` on a top level that held only the array, through the RAM
+wrapper and with the large build's width, as listed below.
+
+================================== ========== ========================== ==============
+Form                               Reads a    Cells                      Area, um^2
+                                   cycle
+================================== ========== ========================== ==============
+two banks of 16 x 192, flip-flops  2          30,076 (6,528 flip-flops)  565,915
+one array of 32 x 192, macros      1          six 2P 256x32 macros       577,672
+================================== ========== ========================== ==============
+
+The macro form is larger even with one read a cycle, and it would need a
+second copy for the two reads of the root, so the banks stay in flip-flops.
+The path bit memory is one bank of 1,024 bits per engine (section 6.2), below
+the limit, so it needs no macro.
+
+11.3 Limitations
+----------------
+
+The fork log takes 2N entries of 43 bits on the large build, which is sized
+for the worst case of one fork step per information bit plus up to L - 1
+steps per special node. The partial-sum registers are flip-flops outside the
+RAM wrapper because a store writes up to 512 bits at once. The u bit of a
+DOP_UBIT passes the x G transform and the CRC update in one cycle, which met
+timing on the small build but was not checked on the large one.
