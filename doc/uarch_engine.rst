@@ -99,7 +99,7 @@ DOP_NODE    Rate-0 node, repetition node or leaf, one chunk               sc, li
 DOP_COMBINE parent partial sums from the stored left child and the right  sel, list
 DOP_UBIT    one u bit of a Rate-1 or single-parity-check node             sel
 DOP_END     final choice, traceback, payload write, report                sel
-DOP_SKIP    report without decoding                                       sel
+DOP_SKIP    report without decoding, or end of an aborted decode          sel
 =========== ============================================================= ==============
 
 The first chunk of an operation is issued only when every unit is idle, which
