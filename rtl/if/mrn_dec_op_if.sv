@@ -23,34 +23,34 @@ interface mrn_dec_op_if;
   import mrn_eng_pkg::*;
 
   // controller
-  logic                                                valid;
-  dop_e                                                kind;
-  logic     [STAGE_W-1:0]                              stage;
-  logic     [CHUNK_W-1:0]                              chunk;
-  logic                                                last;
-  nk_e                                                 node_kind;
-  logic                                                store;
-  logic     [  SYN_W-1:0]                              crc_col;
-  logic     [ UIDX_W-1:0]                              bit_addr;
-  logic     [  MAX_L-1:0]                              active;
-  logic                                                fork_step;
-  eng_job_t                                            job;
-  logic     [NUM_QUEUES-1:0]                           abort_q;
+  logic                                                   valid;
+  dop_e                                                   kind;
+  logic     [   STAGE_W-1:0]                              stage;
+  logic     [   CHUNK_W-1:0]                              chunk;
+  logic                                                   last;
+  nk_e                                                    node_kind;
+  logic                                                   store;
+  logic     [     SYN_W-1:0]                              crc_col;
+  logic     [    UIDX_W-1:0]                              bit_addr;
+  logic     [     MAX_L-1:0]                              active;
+  logic                                                   fork_step;
+  eng_job_t                                               job;
+  logic     [NUM_QUEUES-1:0]                              abort_q;
 
   // units that follow the stream
-  logic                                                ready_list;
-  logic                                                ready_sel;
-  logic                                                idle_list;
-  logic                                                idle_sel;
+  logic                                                   ready_list;
+  logic                                                   ready_sel;
+  logic                                                   idle_list;
+  logic                                                   idle_sel;
 
   // mrn_list state shared with mrn_sel
-  logic     [  MAX_L-1:0][ NUM_STAGES-1:0][SLOT_W-1:0] ps_ptr;
-  logic     [  MAX_L-1:0][   METRIC_W-1:0]             metric;
-  logic     [  MAX_L-1:0]                              live;
-  logic                                                fork_valid;
-  logic     [  MAX_L-1:0][     SLOT_W-1:0]             fork_parent;
-  logic     [  MAX_L-1:0]                              fork_bit;
-  logic     [  MAX_L-1:0][PE_PER_PATH-1:0]             spec_beta;
+  logic     [     MAX_L-1:0][ NUM_STAGES-1:0][SLOT_W-1:0] ps_ptr;
+  logic     [     MAX_L-1:0][   METRIC_W-1:0]             metric;
+  logic     [     MAX_L-1:0]                              live;
+  logic                                                   fork_valid;
+  logic     [     MAX_L-1:0][     SLOT_W-1:0]             fork_parent;
+  logic     [     MAX_L-1:0]                              fork_bit;
+  logic     [     MAX_L-1:0][PE_PER_PATH-1:0]             spec_beta;
 
   modport ctl(
       output valid, kind, stage, chunk, last, node_kind, store, crc_col, bit_addr, active, fork_step, job,

@@ -125,7 +125,7 @@ module mrn_list
       step_q <= spc_q ? (SLOT_W + 1)'(1) : '0;
       for (int unsigned l = 0; l < MAX_L; l++) begin
         logic [PE_PER_PATH-1:0] weakest_mask;
-        weakest_mask  = PE_PER_PATH'(1) << lane.spec_pos[l][0];
+        weakest_mask = PE_PER_PATH'(1) << lane.spec_pos[l][0];
         slot_pos_q[l] <= lane.spec_pos[l];
         slot_mag_q[l] <= lane.spec_mag[l];
         weak_q[l]     <= lane.spec_odd[l];

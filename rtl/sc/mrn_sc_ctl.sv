@@ -102,8 +102,8 @@ module mrn_sc_ctl
   // while the engine is offline. The cycle after a release is skipped so that
   // two releases never follow each other directly.
   assign cand_skip = cand_code_i.bad || cand_llr_err_i || abort_q_i[cand_job_i.queue];
-  assign take    = (state_q == S_IDLE) && cand_valid_i && !rel_q && (cand_skip || !offline_i);
-  assign recall_o  = (state_q == S_IDLE) && cand_valid_i && !rel_q && !cand_skip && offline_i;
+  assign take = (state_q == S_IDLE) && cand_valid_i && !rel_q && (cand_skip || !offline_i);
+  assign recall_o = (state_q == S_IDLE) && cand_valid_i && !rel_q && !cand_skip && offline_i;
 
   assign decoding = !((state_q == S_IDLE) || (state_q == S_SKIP) || (state_q == S_ABORT));
 

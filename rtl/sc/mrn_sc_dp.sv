@@ -163,7 +163,7 @@ module mrn_sc_dp
     s2_chunk_q <= s1_chunk_q;
     s2_last_q  <= s1_last_q;
     for (int unsigned k = 0; k < LOG_P; k++) s2_shift_q[k] <= (s1_stage_q == STAGE_W'(k + 2));
-    s2_nk_q    <= s1_nk_q;
+    s2_nk_q <= s1_nk_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -292,7 +292,7 @@ module mrn_sc_dp
     word_t word_a;
     word_t word_b;
     word_t node_word;
-    logic  [SLOT_W-1:0] read_ptr;
+    logic [SLOT_W-1:0] read_ptr;
 
     // The root stage has no pointer and reads the channel buffer instead.
     always_comb begin

@@ -107,7 +107,7 @@ module mrn_sc_node
                 + {g_level[k-1].fold_q[i+LANES][LLR_W-1], g_level[k-1].fold_q[i+LANES]}
             );
             zero_q[i] <= SUM_W'(g_level[k-1].zero_q[i]) + SUM_W'(g_level[k-1].zero_q[i+LANES]);
-            one_q[i]  <= SUM_W'(g_level[k-1].one_q[i]) + SUM_W'(g_level[k-1].one_q[i+LANES]);
+            one_q[i] <= SUM_W'(g_level[k-1].one_q[i]) + SUM_W'(g_level[k-1].one_q[i+LANES]);
           end
         end
       end
@@ -144,11 +144,11 @@ module mrn_sc_node
   localparam int unsigned ROUNDS = LOG_P;
   localparam int unsigned KEY_W = 1 + MAG_W + LOG_P;
 
-  logic                              spec_in;
-  logic                              e1_valid_q;
-  logic [PE_PER_PATH-1:0][MAG_W:0]   e1_key_q;
-  logic [PE_PER_PATH-1:0]            e1_hd_q;
-  logic [           ROUNDS:0]        round_valid;
+  logic                            spec_in;
+  logic                            e1_valid_q;
+  logic [PE_PER_PATH-1:0][MAG_W:0] e1_key_q;
+  logic [PE_PER_PATH-1:0]          e1_hd_q;
+  logic [       ROUNDS:0]          round_valid;
 
   assign spec_in = valid_i && ((kind_i == NK_RATE1) || (kind_i == NK_SPC));
 
@@ -162,7 +162,7 @@ module mrn_sc_node
     if (spec_in) begin
       for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
         logic in_node;
-        in_node     = (i < (1 << stage_i));
+        in_node = (i < (1 << stage_i));
         e1_key_q[i] <= {!in_node, mag8(llr_i[i])};
         e1_hd_q[i]  <= in_node && llr_i[i][LLR_W-1];
       end
@@ -174,10 +174,10 @@ module mrn_sc_node
     localparam int unsigned LISTS = PE_PER_PATH >> r;
     localparam int unsigned SIZE = ((1 << r) < GROUP) ? (1 << r) : GROUP;
 
-    logic                                  valid_q;
-    logic [LISTS-1:0][ SIZE-1:0][KEY_W-1:0] key_q;
-    logic [PE_PER_PATH-1:0]                hd_q;
-    logic                                  odd_q;
+    logic                                        valid_q;
+    logic [      LISTS-1:0][SIZE-1:0][KEY_W-1:0] key_q;
+    logic [PE_PER_PATH-1:0]                      hd_q;
+    logic                                        odd_q;
 
     assign round_valid[r] = valid_q;
 
@@ -186,8 +186,8 @@ module mrn_sc_node
       for (genvar i = 0; i < PE_PER_PATH; i++) begin : g_lane
         assign key_q[i][0] = {e1_key_q[i], LOG_P'(i)};
       end
-      assign hd_q    = e1_hd_q;
-      assign odd_q   = ^e1_hd_q;
+      assign hd_q  = e1_hd_q;
+      assign odd_q = ^e1_hd_q;
     end else begin : g_merge
       localparam int unsigned HALF = ((1 << (r - 1)) < GROUP) ? (1 << (r - 1)) : GROUP;
 
@@ -195,11 +195,11 @@ module mrn_sc_node
 
       always_comb begin
         for (int unsigned m = 0; m < LISTS; m++) begin
-          logic [HALF-1:0][     KEY_W-1:0] first;
-          logic [HALF-1:0][     KEY_W-1:0] second;
-          logic [HALF-1:0][      HALF-1:0] lower;
-          logic [HALF-1:0][2*HALF:0]       first_at;
-          logic [HALF-1:0][2*HALF:0]       second_at;
+          logic [HALF-1:0][KEY_W-1:0] first;
+          logic [HALF-1:0][KEY_W-1:0] second;
+          logic [HALF-1:0][ HALF-1:0] lower;
+          logic [HALF-1:0][ 2*HALF:0] first_at;
+          logic [HALF-1:0][ 2*HALF:0] second_at;
           first  = g_round[r-1].key_q[2*m];
           second = g_round[r-1].key_q[2*m+1];
           for (int unsigned i = 0; i < HALF; i++) begin
@@ -220,8 +220,8 @@ module mrn_sc_node
             column[0]      = 1'b0;
             column[HALF+1] = 1'b1;
             for (int unsigned i = 0; i < HALF; i++) column[i+1] = lower[i][j];
-            place          = ~column[HALF:0] & column[HALF+1:1];
-            second_at[j]   = (2 * HALF + 1)'(place) << j;
+            place        = ~column[HALF:0] & column[HALF+1:1];
+            second_at[j] = (2 * HALF + 1)'(place) << j;
           end
 
           for (int unsigned k = 0; k < SIZE; k++) begin

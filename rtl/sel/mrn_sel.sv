@@ -148,8 +148,8 @@ module mrn_sel
     logic [PE_PER_PATH-1:0]             u_bits;
     logic                               u_bit;
 
-    assign u_bits    = transform(op.spec_beta[l]);
-    assign u_bit     = u_bits[op.chunk[LOG_P-1:0]];
+    assign u_bits = transform(op.spec_beta[l]);
+    assign u_bit  = u_bits[op.chunk[LOG_P-1:0]];
 
     // Stage fields are picked by comparison, because the stage code can name
     // stages beyond the last one.
@@ -318,12 +318,13 @@ module mrn_sel
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < MAX_L; l++) begin
-      ps_words_t             words;
-      logic [ PS_WORD_W-1:0] word_idx;
+      ps_words_t                 words;
+      logic      [PS_WORD_W-1:0] word_idx;
       words    = ps_words_t'(g1_xmem_q[l]);
       word_idx = PS_WORD_W'(g1_chunk_q);
       for (int unsigned s = LOG_P; s < NUM_STAGES; s++) begin
-        if (g1_stage_q == STAGE_W'(s)) word_idx = PS_WORD_W'(1 << (s - LOG_P)) + PS_WORD_W'(g1_chunk_q);
+        if (g1_stage_q == STAGE_W'(s))
+          word_idx = PS_WORD_W'(1 << (s - LOG_P)) + PS_WORD_W'(g1_chunk_q);
       end
       if (g1_stage_q < STAGE_W'(LOG_P)) psum_q[l] <= words[0] >> (1 << g1_stage_q);
       else psum_q[l] <= words[word_idx];
@@ -611,21 +612,21 @@ module mrn_sel
     end
   end
 
-  assign wr.req_valid    = (state_q == S_REQ);
-  assign wr.req_addr     = job_q.out_addr;
-  assign wr.req_beats    = 11'(beats_last) + 11'd1;
-  assign wr.dat_valid    = (state_q == S_DATA);
-  assign wr.dat_data     = beat_bits;
-  assign wr.dat_strb     = beat_strb;
-  assign wr.dat_last     = (beat_q == beats_last);
+  assign wr.req_valid = (state_q == S_REQ);
+  assign wr.req_addr  = job_q.out_addr;
+  assign wr.req_beats = 11'(beats_last) + 11'd1;
+  assign wr.dat_valid = (state_q == S_DATA);
+  assign wr.dat_data  = beat_bits;
+  assign wr.dat_strb  = beat_strb;
+  assign wr.dat_last  = (beat_q == beats_last);
 
-  assign rpt.valid       = (state_q == S_RPT);
-  assign rpt.job_id      = job_q.job_id;
-  assign rpt.status      = status_q;
-  assign rpt.metric      = metric_q;
-  assign rpt.cycles      = cycles_q;
+  assign rpt.valid    = (state_q == S_RPT);
+  assign rpt.job_id   = job_q.job_id;
+  assign rpt.status   = status_q;
+  assign rpt.metric   = metric_q;
+  assign rpt.cycles   = cycles_q;
 
-  assign op.ready_sel    = rst_ni && ((state_q == S_IDLE) || (state_q == S_RUN));
-  assign op.idle_sel     = !node_pend_q && !g1_valid_q && !g2_valid_q;
+  assign op.ready_sel = rst_ni && ((state_q == S_IDLE) || (state_q == S_RUN));
+  assign op.idle_sel  = !node_pend_q && !g1_valid_q && !g2_valid_q;
 
 endmodule
