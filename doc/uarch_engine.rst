@@ -399,7 +399,9 @@ size. The count includes the traceback and the payload write under the
 testbench's random backpressure, so it moves by a few cycles from seed to
 seed and with the channel noise. The ranges below cover the four runs of
 ``make test-unit-engine`` (seeds 1, 2 and 4 on the large build, seed 3 on the
-small one), against the specification's limit of 2,400 cycles at L = 8.
+small one), against the specification's limit of 2,400 cycles at L = 8. The
+top-level test ``occupancy`` (seed 1, simulator) measured at most 1,707 cycles
+at L = 8 on the large build and 1,771 at L = 4 on the small one.
 
 ======= ===== ============= ============= ============= =============
 Build   P     L = 1         L = 2         L = 4         L = 8
