@@ -397,16 +397,16 @@ The unit testbench measures the cycle count of DEC_UCI with A = 117 and
 E = 1,024 (N = 1,024, K = 128) with the model's construction at every list
 size. The count includes the traceback and the payload write under the
 testbench's random backpressure, so it moves by a few cycles from seed to
-seed and with the channel noise. The ranges below cover the four runs of
-``make test-unit-engine`` (seeds 1, 2 and 4 on the large build, seed 3 on the
-small one), against the specification's limit of 2,400 cycles at L = 8. The
+seed and with the channel noise. The ranges below cover the five runs of
+``make test-unit-engine`` (seeds 1, 2 and 4 and the Verilator run with seed 5
+on the large build, seed 3 on the small one), against the specification's limit of 2,400 cycles at L = 8. The
 top-level test ``occupancy`` (seed 1, simulator) measured at most 1,707 cycles
 at L = 8 on the large build and 1,771 at L = 4 on the small one.
 
 ======= ===== ============= ============= ============= =============
 Build   P     L = 1         L = 2         L = 4         L = 8
 ======= ===== ============= ============= ============= =============
-large   32    1,850-1,863   1,403-1,416   1,569-1,575   1,694-1,708
+large   32    1,850-1,866   1,403-1,416   1,569-1,575   1,694-1,708
 small   16    2,045         1,597         1,773-1,779   n/a
 ======= ===== ============= ============= ============= =============
 
