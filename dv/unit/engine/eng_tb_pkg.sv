@@ -699,6 +699,18 @@ package eng_tb_pkg;
         ctl.abort_q = '0;
       end
       while (pending.size() != 0) @(negedge tb.clk_i);
+
+      // after DOP_END, during the final choice and the traceback
+      job         = coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "aborted in final choice", 20, 10,
+                          0);
+      job.queue   = 1;
+      job.aborted = 1'b1;
+      submit(job);
+      while (!eng.busy) @(negedge tb.clk_i);
+      while (!eng.rel_valid) @(negedge tb.clk_i);
+      ctl.abort_q = NUM_QUEUES'(2);
+      while (pending.size() != 0) @(negedge tb.clk_i);
+      ctl.abort_q = '0;
     endtask
 
     // Reset during a decode drops the job; a table write in the first cycle
