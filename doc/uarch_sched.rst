@@ -75,10 +75,11 @@ encode       jobs < 2
 
 The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
 kept for the count until the job leaves the waiting list, even when the
-captured context names the other class. A job that fails its checks leaves
-the counts one cycle after its capture, and the lock wait of a queue reaches
-the fetch one cycle after it arises. Both keep the entry states and the
-descriptor checks off the path into the arbiter. The late lock wait can let
+captured context names the other class. A dispatched job leaves the counts
+when it is presented, one cycle after its choice, a job that fails its
+checks one cycle after its capture, and the lock wait of a queue reaches the
+fetch one cycle after it arises. These delays keep the entry states, the
+dispatch choice and the descriptor checks off the path into the arbiter. The late lock wait can let
 one more descriptor of that queue in, within its two-job limit.
 
 An aborting queue whose completion stream is not stopped is eligible while

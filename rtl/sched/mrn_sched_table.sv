@@ -140,6 +140,8 @@ module mrn_sched_table
   logic [JE-1:0]       sent_q;
 
   logic [1:0]          resv_q      [NE];
+  logic                job_new_q;
+  logic [JW-1:0]       job_entry_q;
   logic                job_valid_q;
   logic [EW-1:0]       job_engine_q;
   logic                job_ibuf_q;
@@ -477,6 +479,18 @@ module mrn_sched_table
 
   assign job_valid_o = job_valid_q;
 
+  // A dispatched job leaves the waiting counts when it is presented, one
+  // cycle after its choice, to keep the choice off the counters.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      job_new_q   <= 1'b0;
+      job_entry_q <= '0;
+    end else begin
+      job_new_q   <= disp_fire;
+      job_entry_q <= disp_entry;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       job_valid_q  <= 1'b0;
@@ -722,20 +736,20 @@ module mrn_sched_table
       for (int unsigned q = 0; q < NQ; q++) begin
         q_pend_q[q] <= q_pend_q[q]
                      + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
-                     - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
+                     - PEND_W'(job_new_q && (queue_q[job_entry_q] == QW'(q)))
                      - PEND_W'(bad_cap_q && (queue_q[bad_entry_q] == QW'(q)))
                      - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
                      + recall_queue_count[q];
       end
       dec_pend_q <= dec_pend_q
                   + PEND_W'(alloc_i && alloc_dec_i)
-                  - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
+                  - PEND_W'(job_new_q && cnt_dec_q[job_entry_q])
                   - PEND_W'(bad_cap_q && cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
                   + recall_dec_count;
       enc_pend_q <= enc_pend_q
                   + PEND_W'(alloc_i && !alloc_dec_i)
-                  - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
+                  - PEND_W'(job_new_q && !cnt_dec_q[job_entry_q])
                   - PEND_W'(bad_cap_q && !cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
                   + recall_enc_count;

@@ -606,14 +606,14 @@ package sched_tb_pkg;
       end
     endfunction
 
-    // a job leaves the waiting count when it is presented, and its engine was
-    // chosen one cycle before
+    // A job leaves the waiting count at the edge that ends the cycle it is
+    // presented in, and its engine was chosen one cycle before.
     function void sample_present(bit job_hs);
       if (s_job_valid && job_taken) begin
         sel_offline = prev_offline;
         if (items[s_job.queue][s_job.ring_idx] != null) begin
           items[s_job.queue][s_job.ring_idx].presented = 1'b1;
-          leave(items[s_job.queue][s_job.ring_idx]);
+          leave_list.push_back(items[s_job.queue][s_job.ring_idx]);
         end
       end
       job_taken    = !s_job_valid || job_hs;
