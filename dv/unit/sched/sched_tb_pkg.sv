@@ -1439,8 +1439,9 @@ package sched_tb_pkg;
       abort_start   = cycle;
       dut_paused[q] = 1'b1;
       fw_paused[q]  = 1'b1;
-      resume_at[q]  = cycle + 1000000;
       hold_check[q] = 1'b0;
+      // a stopped completion stream still needs the resume that restarts it
+      resume_at[q]  = cpl_stop[q] ? cycle + urand(20, 300) : cycle + 1000000;
       for (int k = 0; k < 128; k++) begin
         job_item it;
         it = items[q][(retire_next[q] + k) % 128];
