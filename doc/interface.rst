@@ -626,15 +626,17 @@ Bit    Name         Set while
 [e]    DECODING     Engine e decodes a job, from the start of the decode until the
                     release of its input buffer. A job that only waits in the
                     input buffer does not set it.
-[8+e]  OFFLINE_IDLE ENG_CTRL[e] is set, DECODING is clear, and no job dispatched to
-                    engine e is in construction, in rate recovery or in its input
-                    buffer.
+[8+e]  OFFLINE_IDLE ENG_CTRL[e] is set, DECODING is clear, and every job dispatched
+                    to engine e has been recalled or has ended there, payload
+                    write included. No such job is in construction, in rate
+                    recovery, in the input buffer or writing its payload.
 ====== ============ ==============================================================
 
 A read returns both bits as they are in the cycle in which the APB access
 completes. After ENG_CTRL[e] is set, OFFLINE_IDLE rises once the running
-decode has finished and every job dispatched to the engine has been recalled
-or has ended, and it stays set until ENG_CTRL[e] is cleared.
+decode has finished with its payload write and every job dispatched to the
+engine has been recalled or has ended, and it stays set until ENG_CTRL[e] is
+cleared. While it is set, engine e makes no AXI access.
 
 18. Requests that meet
 ======================

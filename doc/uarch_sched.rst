@@ -370,15 +370,18 @@ q_idle         No job of the queue in the table
 q_paused       Paused and no job of the queue in the table
 q_cpl_stopped  A record write failed and no resume has followed
 q_aborting     Abort in progress (5.5)
-eng_idle[e]    Engine not busy and neither of its buffers reserved
+eng_idle[e]    Engine not busy, neither of its buffers reserved and no engine
+               report owed
 eng_busy[e]    ``eng[e].busy``, the engine decodes
 eng[e].offline ``qctl.eng_offline[e]``
 ============== ============================================================
 
 ENG_STATUS reads ``eng_busy`` as DECODING and ``eng_offline`` and
 ``eng_idle`` as OFFLINE_IDLE. The reservations cover a job from its dispatch
-to its buffer release or recall, so ``eng_idle`` is clear while a job
-dispatched to the engine is in construction, rate recovery or the buffer.
+to its buffer release or recall, and the owed report covers it until the
+engine reports it after its payload write. ``eng_idle`` is therefore clear
+while a job dispatched to the engine is in construction, rate recovery, the
+buffer or its payload write.
 
 A pause is set by CMD pause, CMD abort, a capture with a context double error
 and the first failed record write, and cleared by a resume outside an abort. A pause and a resume of one

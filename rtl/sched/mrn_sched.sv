@@ -49,6 +49,7 @@ module mrn_sched
   logic [METRIC_W-1:0] eng_rpt_metric [NE];
   logic [CYCLE_W-1:0]  eng_rpt_cycles [NE];
   logic [1:0]          resv           [NE];
+  logic [NE-1:0]       eng_owed;
 
   for (genvar e = 0; e < NE; e++) begin : g_eng
     assign eng[e].offline     = qctl.eng_offline[e];
@@ -62,7 +63,7 @@ module mrn_sched
     assign eng_rpt_status[e]  = rpt_eng[e].status;
     assign eng_rpt_metric[e]  = rpt_eng[e].metric;
     assign eng_rpt_cycles[e]  = rpt_eng[e].cycles;
-    assign qctl.eng_idle[e]   = !eng_busy[e] && (resv[e] == 2'b00);
+    assign qctl.eng_idle[e]   = !eng_busy[e] && (resv[e] == 2'b00) && !eng_owed[e];
     assign qctl.eng_busy[e]   = eng_busy[e];
   end
 
@@ -272,6 +273,7 @@ module mrn_sched
     .rel_buf_i         (rel_buf),
     .rel_recall_i      (rel_recall),
     .resv_o            (resv),
+    .eng_owed_o        (eng_owed),
     .acq_valid_o       (lock.acq_valid),
     .acq_job_id_o      (lock.acq_job_id),
     .acq_buf_o         (lock.acq_buf),

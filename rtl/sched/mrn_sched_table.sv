@@ -43,6 +43,7 @@ module mrn_sched_table
   input  logic [NE-1:0]       rel_buf_i,
   input  logic [NE-1:0]       rel_recall_i,
   output logic [1:0]          resv_o [NE],
+  output logic [NE-1:0]       eng_owed_o,
 
   // combining locks
   output logic                acq_valid_o,
@@ -117,6 +118,7 @@ module mrn_sched_table
   ent_state_e          state_q     [JE];
   logic [QW-1:0]       queue_q     [JE];
   logic [JW-1:0]       buf_entry_q [NE][2];
+  logic [EW-1:0]       eng_of_q    [JE];
   logic [RIDX_W-1:0]   ring_idx_q  [JE];
   logic [TAG_W-1:0]    tag_q       [JE];
   logic [GEN_W-1:0]    gen_q       [JE];
@@ -559,6 +561,17 @@ module mrn_sched_table
       if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e)) begin
         buf_entry_q[e][pick_ibuf] <= disp_entry;
       end
+    end
+    if (disp_fire) eng_of_q[disp_entry] <= pick_engine;
+  end
+
+  // An engine owes a report for every decode dispatched to it until the
+  // report or a recall, which covers the payload write after the buffer
+  // release.
+  always_comb begin
+    eng_owed_o = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if ((state_q[i] == E_RUN) && need_main_q[i] && op_dec_q[i]) eng_owed_o[eng_of_q[i]] = 1'b1;
     end
   end
 
