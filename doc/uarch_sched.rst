@@ -75,10 +75,11 @@ encode       jobs < 2
 
 The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
 kept for the count until the job leaves the waiting list, even when the
-captured context names the other class. A job that fails its checks leaves
-the counts one cycle after its capture, and the lock wait of a queue reaches
-the fetch one cycle after it arises. Both keep the entry states and the
-descriptor checks off the path into the arbiter. The late lock wait can let
+captured context names the other class. A dispatched job leaves the counts
+when it is presented, one cycle after its choice, a job that fails its
+checks one cycle after its capture, and the lock wait of a queue reaches the
+fetch one cycle after it arises. These delays keep the entry states, the
+dispatch choice and the descriptor checks off the path into the arbiter. The late lock wait can let
 one more descriptor of that queue in, within its two-job limit.
 
 An aborting queue whose completion stream is not stopped is eligible while
@@ -369,15 +370,18 @@ q_idle         No job of the queue in the table
 q_paused       Paused and no job of the queue in the table
 q_cpl_stopped  A record write failed and no resume has followed
 q_aborting     Abort in progress (5.5)
-eng_idle[e]    Engine not busy and neither of its buffers reserved
+eng_idle[e]    Engine not busy, neither of its buffers reserved and no engine
+               report owed
 eng_busy[e]    ``eng[e].busy``, the engine decodes
 eng[e].offline ``qctl.eng_offline[e]``
 ============== ============================================================
 
 ENG_STATUS reads ``eng_busy`` as DECODING and ``eng_offline`` and
 ``eng_idle`` as OFFLINE_IDLE. The reservations cover a job from its dispatch
-to its buffer release or recall, so ``eng_idle`` is clear while a job
-dispatched to the engine is in construction, rate recovery or the buffer.
+to its buffer release or recall, and the owed report covers it until the
+engine reports it after its payload write. ``eng_idle`` is therefore clear
+while a job dispatched to the engine is in construction, rate recovery, the
+buffer or its payload write.
 
 A pause is set by CMD pause, CMD abort, a capture with a context double error
 and the first failed record write, and cleared by a resume outside an abort. A pause and a resume of one

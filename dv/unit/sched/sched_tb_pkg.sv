@@ -606,14 +606,14 @@ package sched_tb_pkg;
       end
     endfunction
 
-    // a job leaves the waiting count when it is presented, and its engine was
-    // chosen one cycle before
+    // A job leaves the waiting count at the edge that ends the cycle it is
+    // presented in, and its engine was chosen one cycle before.
     function void sample_present(bit job_hs);
       if (s_job_valid && job_taken) begin
         sel_offline = prev_offline;
         if (items[s_job.queue][s_job.ring_idx] != null) begin
           items[s_job.queue][s_job.ring_idx].presented = 1'b1;
-          leave(items[s_job.queue][s_job.ring_idx]);
+          leave_list.push_back(items[s_job.queue][s_job.ring_idx]);
         end
       end
       job_taken    = !s_job_valid || job_hs;
@@ -1439,8 +1439,9 @@ package sched_tb_pkg;
       abort_start   = cycle;
       dut_paused[q] = 1'b1;
       fw_paused[q]  = 1'b1;
-      resume_at[q]  = cycle + 1000000;
       hold_check[q] = 1'b0;
+      // a stopped completion stream still needs the resume that restarts it
+      resume_at[q]  = cpl_stop[q] ? cycle + urand(20, 300) : cycle + 1000000;
       for (int k = 0; k < 128; k++) begin
         job_item it;
         it = items[q][(retire_next[q] + k) % 128];
