@@ -105,6 +105,13 @@ package mrn_tb_env_pkg;
   } fetch_t;
 
   typedef struct {
+    int q;
+    int first;
+    int beats;
+    bit stale;
+  } record_burst_t;
+
+  typedef struct {
     bit        valid;
     int        slot;
     int        op;
@@ -125,13 +132,25 @@ package mrn_tb_env_pkg;
     int          fetch_next[16];
     int          cpl_next[16];
     int unsigned cpl_b_cycle[16][$];
-    bit          record_open[16];
+    int          aw_next[16];
+    record_burst_t bursts[16][$];
     bit [15:0]   shadow[16];
     commit_t     commits[16][$];
     fetch_t      desc_fifo[$];
     mrn_tb_job   all_jobs[$];
     bit [31:0]   comb_base;
     comb_state_t comb[64];
+
+    // bus activity for tests that act on a transaction
+    int unsigned ar_count[16];
+    int unsigned ar_cycle[16];
+    bit [31:0]   ar_addr[16];
+    int unsigned r_last_cycle[16];
+    int unsigned aw_count[16];
+    int unsigned aw_cycle[16];
+    bit [31:0]   aw_addr[16];
+    int unsigned reads_at[bit [31:0]];
+    int          payload_engine[bit [31:0]];
 
     // counters
     int unsigned records;
@@ -159,11 +178,14 @@ package mrn_tb_env_pkg;
         fetch_next[q] = 0;
         cpl_next[q]  = 0;
         cpl_b_cycle[q].delete();
-        record_open[q] = 0;
+        aw_next[q]   = 0;
+        bursts[q].delete();
         shadow[q]    = '0;
         commits[q].delete();
       end
       desc_fifo.delete();
+      reads_at.delete();
+      payload_engine.delete();
       comb_base = '0;
       foreach (comb[b]) comb[b].valid = 0;
     endfunction
@@ -174,6 +196,8 @@ package mrn_tb_env_pkg;
       ring_log2[q] = log2_size;
       fetch_next[q] = 0;
       cpl_next[q]   = 0;
+      aw_next[q]    = 0;
+      bursts[q].delete();
     endfunction
 
     function void add_job(mrn_tb_job job);
@@ -231,6 +255,10 @@ package mrn_tb_env_pkg;
     virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
       fetch_t fetch;
       int     slot;
+      ar_count[id]++;
+      ar_cycle[id] = cycle;
+      ar_addr[id]  = addr;
+      reads_at[addr] = reads_at.exists(addr) ? reads_at[addr] + 1 : 1;
       if (id != 0) return;
       fetch.q = queue_of_sq(addr);
       if (fetch.q < 0) begin
@@ -258,6 +286,7 @@ package mrn_tb_env_pkg;
                                     int unsigned cycle);
       fetch_t    fetch;
       mrn_tb_job job;
+      r_last_cycle[id] = cycle;
       if (id != 0) return;
       if (desc_fifo.size() == 0) begin
         tb_error("descriptor read data without a request");
@@ -272,7 +301,7 @@ package mrn_tb_env_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Record ordering against data writes
+    // Record bursts and their order against data writes
     // -------------------------------------------------------------------------
     function int queue_of_cq(bit [31:0] addr);
       for (int q = 0; q < NUM_QUEUES; q++)
@@ -282,49 +311,86 @@ package mrn_tb_env_pkg;
     endfunction
 
     virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      int        q;
-      int        slot;
-      mrn_tb_job job;
+      int            q;
+      int            slot;
+      int            size;
+      record_burst_t burst;
+      aw_count[id]++;
+      aw_cycle[id] = cycle;
+      aw_addr[id]  = addr;
+      if (id >= 3) payload_engine[addr] = id - 3;
       if (id != 0) return;
       q = queue_of_cq(addr);
       if (q < 0) begin
         tb_error($sformatf("record write at 0x%08h is in no completion ring", addr));
         return;
       end
+      size = 1 << ring_log2[q];
       slot = (addr - cq_base[q]) / 16;
-      if (!jobs[q].exists(cpl_next[q]) || slot != cpl_next[q] % (1 << ring_log2[q])) begin
-        tb_error($sformatf("q%0d record written to slot %0d, expected index %0d", q, slot,
-                           cpl_next[q]));
+      if (slot != aw_next[q] % size) begin
+        tb_error($sformatf("q%0d record burst starts at slot %0d, expected index %0d", q, slot,
+                           aw_next[q]));
         return;
       end
-      if (record_open[q]) tb_error($sformatf("q%0d second record write before the first's response", q));
-      record_open[q] = 1;
-      job = jobs[q][cpl_next[q]];
-      foreach (memory.wr_open[i]) begin
-        bit [31:0] lo = memory.wr_open[i].addr;
-        bit [31:0] hi = lo + 16 * memory.wr_open[i].beats - 1;
-        if (memory.wr_open[i].id != 0 && lo <= job.out_addr + job.out_bytes() - 1 &&
-            hi >= job.out_addr)
-          tb_error($sformatf("%s: record written before its data write has its response",
-                             job.name()));
+      if (slot + beats > size)
+        tb_error($sformatf("q%0d record burst of %0d from slot %0d passes the ring end", q, beats,
+                           slot));
+      burst.q     = q;
+      burst.first = aw_next[q];
+      burst.beats = beats;
+      burst.stale = 0;
+      bursts[q].push_back(burst);
+      for (int k = 0; k < beats; k++) begin
+        int        idx = (aw_next[q] + k) % 128;
+        mrn_tb_job job;
+        if (!jobs[q].exists(idx)) begin
+          tb_error($sformatf("q%0d record burst covers index %0d that was never submitted", q,
+                             idx));
+          continue;
+        end
+        job = jobs[q][idx];
+        foreach (memory.wr_open[i]) begin
+          bit [31:0] lo = memory.wr_open[i].addr;
+          bit [31:0] hi = lo + 16 * memory.wr_open[i].beats - 1;
+          if (memory.wr_open[i].id != 0 && lo <= job.out_addr + job.out_bytes() - 1 &&
+              hi >= job.out_addr)
+            tb_error($sformatf("%s: record written before its data write has its response",
+                               job.name()));
+        end
       end
+      aw_next[q] = (aw_next[q] + beats) % 128;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Record check at its write response
+    // Record check at the burst's write response
     // -------------------------------------------------------------------------
+    // A failed burst stops the queue's stream at its first record, so bursts of
+    // that queue already issued behind it count for nothing, and the next burst
+    // starts again at the failed record.
     virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                int unsigned cycle);
-      int        q;
-      mrn_tb_job job;
+      int            q;
+      record_burst_t burst;
       if (id != 0) return;
       q = queue_of_cq(addr);
-      if (q >= 0) record_open[q] = 0;
-      if (resp != RESP_OKAY || q < 0 || !jobs[q].exists(cpl_next[q])) return;
-      job = jobs[q][cpl_next[q]];
-      check_record(job, addr);
-      cpl_next[q] = (cpl_next[q] + 1) % 128;
-      cpl_b_cycle[q].push_back(cycle);
+      if (q < 0) return;
+      if (bursts[q].size() == 0) begin
+        tb_error($sformatf("q%0d record write response without a burst", q));
+        return;
+      end
+      burst = bursts[q].pop_front();
+      if (burst.stale) return;
+      if (resp != RESP_OKAY) begin
+        foreach (bursts[q][i]) bursts[q][i].stale = 1;
+        aw_next[q] = cpl_next[q];
+        return;
+      end
+      for (int k = 0; k < burst.beats; k++) begin
+        if (!jobs[q].exists(cpl_next[q])) break;
+        check_record(jobs[q][cpl_next[q]], addr + 16 * k);
+        cpl_next[q] = (cpl_next[q] + 1) % 128;
+        cpl_b_cycle[q].push_back(cycle);
+      end
     endfunction
 
     function bit [15:0] list_ok(bit [15:0] ctx);
@@ -373,6 +439,7 @@ package mrn_tb_env_pkg;
       byte          comb_in[0:1023];
       byte          comb_out[0:1023];
       int           comb_mode = 0;
+      bit           comb_job;
       int           list_log2;
 
       // A commit up to two cycles after the capture cycle is known only now.
@@ -421,6 +488,8 @@ package mrn_tb_env_pkg;
       if (exp_status == ST_ABORTED && !op_decode(job.op)) exp_metric = 0;
 
       // combining state and write-back
+      comb_job = op_decode(job.op) && job.fetched && !job.desc_err && job.cap_ctx[6] &&
+                 job.comb_buf < NUM_COMB_BUFS;
       if (comb_mode != 0 && exp_status inside {ST_OK, ST_CRC_FAIL}) begin
         int n_len = 1 << n_log_of(job.op, job.a_len, job.e_len);
         int slot  = comb[job.comb_buf].slot;
@@ -436,9 +505,16 @@ package mrn_tb_env_pkg;
         comb[job.comb_buf].a_len = job.a_len;
         comb[job.comb_buf].e_len = job.e_len;
         comb[job.comb_buf].data  = comb_out;
-      end else if (comb_mode != 0 && job.comb_first) begin
+      end else if (comb_job && job.comb_first && exp_status inside {ST_ABORTED, ST_AXI_ERR}) begin
         comb[job.comb_buf].valid = 0;
       end
+
+      // COMB_VALID is the buffer's contents-valid bit after the job. A BAD_DESC job other
+      // than rule 8 is left out, because it may never have looked at its buffer.
+      if (comb_job && status == exp_status &&
+          (exp_status != ST_BAD_DESC || rule == 8) && word[0][19] != comb[job.comb_buf].valid)
+        tb_error($sformatf("%s: COMB_VALID %0d, buffer %0d contents-valid is %0d", job.name(),
+                           word[0][19], job.comb_buf, comb[job.comb_buf].valid));
 
       // fields
       if (status != exp_status)
@@ -492,6 +568,14 @@ package mrn_tb_env_pkg;
       for (int q = 0; q < 16; q++)
         while (cpl_b_cycle[q].size() > 0 && cpl_b_cycle[q][0] + 8 < cycle)
           void'(cpl_b_cycle[q].pop_front());
+    endfunction
+
+    function int engine_of(mrn_tb_job job);
+      return payload_engine.exists(job.out_addr) ? payload_engine[job.out_addr] : -1;
+    endfunction
+
+    function int reads_of(bit [31:0] addr);
+      return reads_at.exists(addr) ? reads_at[addr] : 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -701,6 +785,52 @@ package mrn_tb_env_pkg;
         tb_error($sformatf("%0d jobs still without a record after %0d cycles", sb.pending(),
                            max_cycles));
       clocks(4 * poll_gap + 100);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Engines and bus events
+    // -------------------------------------------------------------------------
+    task engines_offline(int mask);
+      apb.write(REG_ENG_CTRL, mask);
+    endtask
+
+    function int all_engines();
+      return (1 << NUM_ENGINES) - 1;
+    endfunction
+
+    // Waits for a read on the ID whose address lies in [lo, hi], counted from now.
+    task wait_ar(int id, bit [31:0] lo, bit [31:0] hi, int unsigned max_cycles, output bit seen);
+      int unsigned count = sb.ar_count[id];
+      int unsigned waited = 0;
+      seen = 0;
+      while (waited < max_cycles) begin
+        @(posedge apb_vif.clk);
+        waited++;
+        if (sb.ar_count[id] != count) begin
+          count = sb.ar_count[id];
+          if (sb.ar_addr[id] >= lo && sb.ar_addr[id] <= hi) begin
+            seen = 1;
+            return;
+          end
+        end
+      end
+    endtask
+
+    task wait_aw(int id, bit [31:0] lo, bit [31:0] hi, int unsigned max_cycles, output bit seen);
+      int unsigned count = sb.aw_count[id];
+      int unsigned waited = 0;
+      seen = 0;
+      while (waited < max_cycles) begin
+        @(posedge apb_vif.clk);
+        waited++;
+        if (sb.aw_count[id] != count) begin
+          count = sb.aw_count[id];
+          if (sb.aw_addr[id] >= lo && sb.aw_addr[id] <= hi) begin
+            seen = 1;
+            return;
+          end
+        end
+      end
     endtask
 
     // -------------------------------------------------------------------------
