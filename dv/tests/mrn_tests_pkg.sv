@@ -826,56 +826,274 @@ package mrn_tests_pkg;
   endclass
 
   class test_abort extends mrn_test;
+    localparam int LIMIT = 3000;
+
+    bit stop_feed;
+    bit feed_idle;
+
+    // Keeps the 64-entry ring full of decodes at the build's largest L.
+    task feeder();
+      feed_idle = 0;
+      while (!stop_feed) begin
+        if ((env.sq_prod[0] - env.cq_cons[0] + 128) % 128 < 64) begin
+          mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 4.0);
+          job.abort_ok = 1;
+          env.submit(job);
+        end else env.clocks(10);
+      end
+      feed_idle = 1;
+    endtask
+
+    function int pending_of(int q);
+      int count = 0;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].done_count == 0) count++;
+      return count;
+    endfunction
+
     virtual task body();
       bit [31:0]   value;
+      bit          seen;
       int unsigned start;
-      env.setup_queue(0, 6, dec_ctx(0, 0));
+      int unsigned settle = 0;
+      int          unfinished = 0;
+      int          after = 0;
+      int          desc_reads = 0;
+      int          llr_reads = 0;
+      mrn_tb_job   last_job;
+
+      env.axi.latency   = 100;
+      env.axi.b_latency = 100;
+      env.axi.set_backpressure(3, 20);
+      env.poll_gap = 20;
+      env.setup_queue(0, 6, dec_ctx(MAX_LIST_LOG2, 0));
       env.setup_queue(1, 4, enc_ctx());
-      for (int i = 0; i < 40; i++) begin
-        mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 4.0);
-        job.abort_ok = 1;
-        env.queue_job(job);
-      end
-      env.doorbell(0);
+      fork
+        feeder();
+      join_none
       repeat (6) env.submit(enc_job(1, OP_ENC_DCI, 40, 216));
-      env.clocks(4000);
+
+      // In steady state a dispatch is followed by the job's first LLR read and by the
+      // next descriptor read, so an LLR read while a descriptor read is open finds
+      // jobs in fetch, construction, rate recovery, input buffers and decodes.
+      while (env.sb.first_record_cycle[0] == 0 && env.apb_vif.cycle < 40000) env.clocks(50);
+      env.clocks(3000);
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        env.wait_ar(1, 32'h0, 32'hFFFF_FFFF, 20000, seen);
+        if (!seen || env.axi.rd_q[0].size() > 0) break;
+      end
+      stop_feed = 1;
+      wait (feed_idle);
+      desc_reads = env.axi.rd_q[0].size();
+      llr_reads  = env.axi.rd_q[1].size();
+      if (!seen || desc_reads == 0) tb_error("no descriptor read open to start the abort on");
       env.apb.qwrite(0, Q_CMD, CMD_ABORT);
       start = env.apb.last_cycle;
       foreach (env.sb.all_jobs[i])
-        if (env.sb.all_jobs[i].q == 0 && !env.sb.all_jobs[i].fetched)
-          env.sb.all_jobs[i].must_abort = 1;
-      while (env.sb.pending() > 0 && env.apb_vif.cycle < start + 20000) env.clocks(10);
-      if (env.sb.pending() > 0)
-        tb_info($sformatf("abort not settled after %0d cycles", env.apb_vif.cycle - start));
-      else tb_info($sformatf("abort settled after %0d cycles", env.apb_vif.cycle - start));
-      if (env.apb_vif.cycle - start > 3000 + 100) tb_error("abort took more than 3000 cycles");
-      // PAUSED follows the last record's write response by a few cycles
+        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count == 0) begin
+          unfinished++;
+          if (!env.sb.all_jobs[i].fetched) env.sb.all_jobs[i].must_abort = 1;
+        end
+      tb_info($sformatf("abort at cycle %0d: %0d jobs of q0 without a record, %0d descriptor and %0d LLR reads open",
+                        start, unfinished, desc_reads, llr_reads));
+      if (unfinished < 60) tb_error($sformatf("only %0d jobs in flight at the abort", unfinished));
+
+      // settle time to the write response of the last record
+      while (pending_of(0) > 0 && env.apb_vif.cycle < start + 40000) env.clocks(10);
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count > 0 &&
+            env.sb.all_jobs[i].done_cycle > start &&
+            env.sb.all_jobs[i].done_cycle - start > settle) begin
+          settle   = env.sb.all_jobs[i].done_cycle - start;
+          last_job = env.sb.all_jobs[i];
+        end
+      if (pending_of(0) > 0)
+        tb_error($sformatf("%0d jobs of q0 without a record 40000 cycles after the abort",
+                           pending_of(0)));
+      else if (last_job != null && last_job.status_seen != ST_ABORTED)
+        tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count > 0 &&
+            env.sb.all_jobs[i].done_cycle > start) after++;
+      if (after > 1)
+        tb_info($sformatf("%0d records after the abort, one every %0d cycles on average", after,
+                          settle / after));
+      $display("TB: abort settle: %0d cycles (limit %0d)", settle, LIMIT);
+      if (settle > LIMIT) tb_error($sformatf("abort settled in %0d cycles, limit %0d", settle, LIMIT));
+
+      // PAUSED and the end of ABORTING may follow the last record by a few cycles.
       for (int poll = 0; poll < 4; poll++) begin
         env.apb.qread(0, Q_STATUS, value);
-        if (value[0]) break;
+        if (value[0] && !value[2]) break;
         env.clocks(2);
       end
       if (!value[0]) tb_error("queue not paused after the abort");
+      if (value[2]) tb_error("ABORTING still set after the last record");
+      if (value[15:8] != 0) tb_error($sformatf("%0d jobs in flight after the abort", value[15:8]));
       env.apb.qread(0, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
+      env.apb.qread(0, Q_CQ_PROD, value);
+      if (value[6:0] != env.sq_prod[0][6:0]) tb_error("CQ_PROD differs from SQ_PROD after abort");
+
+      // the queue runs again after resume
+      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      env.submit(enc_job(1, OP_ENC_DCI, 40, 216));
     endtask
   endclass
 
   class test_eng_offline extends mrn_test;
-    virtual task body();
-      bit [31:0] value;
-      int        engine = NUM_ENGINES - 1;
-      env.setup_queue(0, 6, dec_ctx(0, 0));
-      for (int i = 0; i < 24; i++) env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
-      env.doorbell(0);
-      env.clocks(3000);
-      env.apb.write(REG_ENG_CTRL, 1 << engine);
-      env.clocks(6000);
+    int engine = NUM_ENGINES - 1;
+    bit stop_feed;
+    int feeders;
+
+    task feed_plain(int q);
+      feeders++;
+      while (!stop_feed) begin
+        int        op = ($urandom_range(1, 0) == 0) ? OP_DEC_UCI : OP_DEC_DCI;
+        mrn_tb_job job = env.gen.random_op(op, 1024);
+        job.q = q;
+        env.make_llrs(job, $urandom_range(6, 1), 20);
+        env.submit(job);
+        env.clocks($urandom_range(300, 50));
+      end
+      feeders--;
+    endtask
+
+    // Chains of three or four repetitions on one buffer, the last one ending it.
+    task feed_chain(int q, int buffer);
+      feeders++;
+      while (!stop_feed) begin
+        int a_len = $urandom_range(120, 20);
+        int e_len = env.gen.pick_e(OP_DEC_UCI, a_len, 200, 1100);
+        int reps  = $urandom_range(4, 3);
+        for (int rep = 0; rep < reps; rep++) begin
+          mrn_tb_job job = env.gen.make(OP_DEC_UCI, a_len, e_len);
+          job.q          = q;
+          job.comb_buf   = buffer;
+          job.comb_first = (rep == 0);
+          job.comb_last  = (rep == reps - 1);
+          env.make_llrs(job, -2.0, 20);
+          env.submit(job);
+        end
+        env.clocks($urandom_range(400, 100));
+      end
+      feeders--;
+    endtask
+
+    task feed_enc(int q);
+      feeders++;
+      while (!stop_feed) begin
+        env.submit(enc_job(q, OP_ENC_DCI, $urandom_range(140, 12), $urandom_range(600, 150)));
+        env.clocks($urandom_range(400, 100));
+      end
+      feeders--;
+    endtask
+
+    // Decoding bit of a job whose LLRs are still being read, and of its decode
+    task decoding_bit();
+      bit [31:0]   value;
+      int unsigned first_set = 0;
+      int          engine_set = -1;
+      mrn_tb_job   job;
+      env.axi.latency = 600;
+      job = dec_job(0, OP_DEC_UCI, 117, 1024, 3.0);
+      env.submit(job);
+      while (job.done_count == 0 && env.apb_vif.cycle < 200000) begin
+        env.apb.read(REG_ENG_STATUS, value);
+        if (value[NUM_ENGINES - 1:0] != 0 && first_set == 0) begin
+          first_set = env.apb.last_cycle;
+          for (int e = NUM_ENGINES - 1; e >= 0; e--) if (value[e]) engine_set = e;
+        end
+      end
+      env.axi.latency = 20;
+      if (first_set == 0) tb_error("no engine shown decoding during a decode");
+      else if (first_set <= env.sb.r_last_cycle[1])
+        tb_error($sformatf("engine %0d shown decoding at cycle %0d, its LLRs were read until %0d",
+                           engine_set, first_set, env.sb.r_last_cycle[1]));
+      else if (engine_set != env.sb.engine_of(job))
+        tb_error($sformatf("engine %0d shown decoding, payload written by engine %0d", engine_set,
+                           env.sb.engine_of(job)));
+      env.clocks(20);
       env.apb.read(REG_ENG_STATUS, value);
-      if (NUM_ENGINES > 1 && !value[8 + engine]) tb_error("engine not reported offline and idle");
-      if (NUM_ENGINES > 1) env.wait_done(200000);
-      env.apb.write(REG_ENG_CTRL, 0);
-      repeat (4) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+      if (value[NUM_ENGINES - 1:0] != 0)
+        tb_error($sformatf("ENG_STATUS 0x%03h with no job in the block", value[11:0]));
+    endtask
+
+    // Takes the engine offline and polls ENG_STATUS until it is offline and idle.
+    task offline_polled(int e, int mask, output int unsigned idle_cycle);
+      bit [31:0]   value;
+      int unsigned start;
+      env.engines_offline(mask);
+      start      = env.apb.last_cycle;
+      idle_cycle = 0;
+      while (env.apb_vif.cycle < start + 10000) begin
+        env.apb.read(REG_ENG_STATUS, value);
+        if (value[e] && value[8 + e])
+          tb_error($sformatf("ENG_STATUS 0x%03h: engine %0d decoding and offline", value[11:0], e));
+        if (value[8 + e]) begin
+          idle_cycle = env.apb.last_cycle;
+          break;
+        end
+        env.clocks(4);
+      end
+      if (idle_cycle == 0) tb_error($sformatf("engine %0d not offline and idle 10000 cycles after ENG_CTRL", e));
+      else tb_info($sformatf("engine %0d offline and idle %0d cycles after ENG_CTRL", e, idle_cycle - start));
+    endtask
+
+    task online_checked(int e, int mask, int unsigned payloads);
+      bit [31:0] value;
+      if (env.sb.aw_count[3 + e] != payloads)
+        tb_error($sformatf("engine %0d wrote %0d payloads while offline and idle", e,
+                           env.sb.aw_count[3 + e] - payloads));
+      env.apb.read(REG_ENG_STATUS, value);
+      if (!value[8 + e] || value[e])
+        tb_error($sformatf("ENG_STATUS 0x%03h while engine %0d is offline", value[11:0], e));
+      env.engines_offline(mask);
+      env.clocks(4);
+      env.apb.read(REG_ENG_STATUS, value);
+      if (value[8 + e]) tb_error($sformatf("engine %0d still offline after ENG_CTRL cleared it", e));
+    endtask
+
+    virtual task body();
+      int unsigned idle_cycle;
+      int unsigned payloads;
+      int unsigned decodes;
+      env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0, 0, 1));
+      env.setup_queue(1, 5, dec_ctx(1, 1, 1'b1));
+      env.setup_queue(2, 4, enc_ctx());
+      if (NUM_QUEUES > 3) env.setup_queue(3, 5, dec_ctx(2, 0, 1'b1, 2));
+      decoding_bit();
+
+      fork
+        feed_plain(0);
+        feed_chain(1, 3);
+        feed_enc(2);
+      join_none
+      if (NUM_QUEUES > 3) fork
+        feed_chain(3, 9);
+      join_none
+      env.clocks(4000);
+
+      // offline in mid traffic, and back online
+      offline_polled(engine, 1 << engine, idle_cycle);
+      payloads = env.sb.aw_count[3 + engine];
+      decodes  = env.sb.decodes_ok;
+      env.clocks(5000);
+      if (NUM_ENGINES > 1 && env.sb.decodes_ok == decodes)
+        tb_error("no decode completed on the online engine");
+      online_checked(engine, 0, payloads);
+      env.clocks(3000);
+
+      // a commit on a queue while its jobs may be recalled
+      env.commit(0, dec_ctx($urandom_range(MAX_LIST_LOG2, 0), 0, 0, 1));
+      offline_polled(0, 1, idle_cycle);
+      payloads = env.sb.aw_count[3];
+      env.commit(1, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+      env.clocks(4000);
+      online_checked(0, 0, payloads);
+      stop_feed = 1;
+      wait (feeders == 0);
     endtask
   endclass
 
