@@ -106,11 +106,48 @@ comb_chain       A combining sequence with write-back and a final repetition, ru
 comb_cases       A sequence started without COMB_FIRST, a failed COMB_FIRST job,
                  COMB_INV, a write-back held behind another ID, and a write-back
                  SLVERR followed by more decodes
-abort            Abort with jobs in every unit
+abort            Abort of a full 64-entry ring of decodes at the build's largest L
+                 on a descriptor read in steady state, with 100-cycle memory latency
+                 and backpressure; the settle time to the last record's write
+                 response is compared with 3,000 cycles
 abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queues
                  running, then recovery
-eng_offline      An engine taken offline and back online under traffic
+eng_offline      An engine, then the other, taken offline and back online under
+                 random decodes, combining chains, encodes and commits, with
+                 ENG_STATUS polled (decoding bit 0 while the LLRs are still read)
 ================ ==================================================================
+
+The reconfiguration tests below run in the same target. Every record and output
+buffer in them is checked by the scoreboard against the model, and every job
+must post exactly one record under the generation it captured.
+
+==================== ==============================================================
+Test                 Stimulus and check
+==================== ==============================================================
+eng_offline_dispatch ENG_CTRL written at every cycle from two before the
+                     descriptor's last R beat to three after the job's first LLR
+                     read, so one write meets the dispatch; the job waits while every
+                     engine is offline and is decoded by the online one
+eng_offline_lock     A repetition holding its combining lock is recalled from an
+                     engine taken offline while the waiting list is full and a later
+                     repetition waits for the lock
+eng_offline_all      Every engine offline: decodes wait and no payload is written,
+                     encodes complete; one engine back online decodes them all
+eng_offline_toggle   ENG_CTRL changed every 150 to 600 cycles for 120 steps under
+                     decodes, combining chains, encodes and commits
+abort_offline        Abort of a combining queue followed at once by an engine
+                     offline, as firmware calls them, then the buffers reused
+abort_comb_first     Abort of a COMB_FIRST job holding its lock and of one still in
+                     the ring, each followed by a repetition of the old sizes without
+                     COMB_FIRST, which must find the buffer invalid
+abort_comb_wb        Abort while a repetition's write-back is issued and its
+                     responses held; the next repetition must combine with the
+                     contents from before the aborted one
+pause_commit         Pause, commit of a smaller L and resume on a combining queue in
+                     traffic, run twice from one seed with and without the commit;
+                     other queues' jobs are compared up to the first capture of the
+                     new generation and may be at most 16 cycles later
+==================== ==============================================================
 
 5. Cover points
 ===============
@@ -123,13 +160,9 @@ and rate-matching mode and of operation and status.
 6. Cases waiting for features
 =============================
 
-The cases below are part of the plan and have no test yet, because the
-feature they need is not built.
-
-* An abort of a COMB_FIRST job, in the ring and holding its lock, followed by a
-  repetition without COMB_FIRST, checking COMB_VALID.
-* An engine taken offline while its recalled job holds a lock and the waiting
-  list is full of jobs waiting for it.
+The cases of the plan that had no test have one now (abort_comb_first and
+eng_offline_lock). A test whose feature is not complete is listed in
+``dv/tests/known_issues.txt``.
 
 7. Mutants
 ==========

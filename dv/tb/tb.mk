@@ -20,7 +20,8 @@ TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti
                  unaligned outstanding reset_mid random_mix rand_init throughput occupancy \
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
                  cpl_rr abort_cpl_stop comb_cases
-TB_TESTS_RECFG :=
+TB_TESTS_RECFG := eng_offline_dispatch eng_offline_lock eng_offline_all eng_offline_toggle \
+                  abort_offline abort_comb_first abort_comb_wb pause_commit
 TB_TESTS_LIST  :=
 TB_TESTS_IRQ   :=
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
