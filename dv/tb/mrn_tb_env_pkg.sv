@@ -102,6 +102,7 @@ package mrn_tb_env_pkg;
   typedef struct {
     int q;
     int idx;
+    int count;
   } fetch_t;
 
   typedef struct {
@@ -135,6 +136,7 @@ package mrn_tb_env_pkg;
     int          aw_next[16];
     record_burst_t bursts[16][$];
     bit [15:0]   shadow[16];
+    bit          aborting[16];
     commit_t     commits[16][$];
     fetch_t      desc_fifo[$];
     mrn_tb_job   all_jobs[$];
@@ -181,6 +183,7 @@ package mrn_tb_env_pkg;
         aw_next[q]   = 0;
         bursts[q].delete();
         shadow[q]    = '0;
+        aborting[q]  = 0;
         commits[q].delete();
       end
       desc_fifo.delete();
@@ -218,6 +221,8 @@ package mrn_tb_env_pkg;
       offset = (addr - QREG_BASE) % QREG_STRIDE;
       if (q >= NUM_QUEUES) return;
       if (offset == Q_SHADOW_CTX) shadow[q] = data[15:0];
+      if (offset == Q_CMD && data[3]) aborting[q] = 1;
+      if (offset == Q_CMD && data[2] && !has_pending(q)) aborting[q] = 0;
       if (offset == Q_CMD && data[0]) begin
         commit_t entry;
         entry.cycle = cycle;
@@ -225,6 +230,14 @@ package mrn_tb_env_pkg;
         entry.gen   = (commits[q].size() > 0) ? commits[q][$].gen + 16'd1 : 16'd1;
         commits[q].push_back(entry);
       end
+    endfunction
+
+    // A resume during an abort restarts a stopped completion stream, and the abort goes on.
+    function bit has_pending(int q);
+      for (int idx = 0; idx < 128; idx++)
+        if (jobs[q].exists(idx) && jobs[q][idx].done_count == 0 && !jobs[q][idx].no_record)
+          return 1;
+      return 0;
     endfunction
 
     function void captured(int q, int unsigned cycle, output bit [15:0] ctx,
@@ -252,52 +265,68 @@ package mrn_tb_env_pkg;
       return -1;
     endfunction
 
+    // An abort reads up to four descriptors at once for their tags.
     virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
       fetch_t fetch;
       int     slot;
+      int     count;
       ar_count[id]++;
       ar_cycle[id] = cycle;
       ar_addr[id]  = addr;
       reads_at[addr] = reads_at.exists(addr) ? reads_at[addr] + 1 : 1;
       if (id != 0) return;
-      fetch.q = queue_of_sq(addr);
+      fetch.q     = queue_of_sq(addr);
+      fetch.count = 1;
       if (fetch.q < 0) begin
         tb_error($sformatf("descriptor read at 0x%08h is in no submission ring", addr));
         fetch.idx = -1;
         desc_fifo.push_back(fetch);
         return;
       end
-      slot = (addr - sq_base[fetch.q]) / 32;
-      if (addr[4:0] != 0 || beats != 2)
-        tb_error($sformatf("descriptor read 0x%08h of %0d beats is not one descriptor", addr,
-                           beats));
+      slot  = (addr - sq_base[fetch.q]) / 32;
+      count = beats / 2;
+      if (addr[4:0] != 0 || beats % 2 != 0 || count > (aborting[fetch.q] ? 4 : 1))
+        tb_error($sformatf("q%0d descriptor read 0x%08h of %0d beats", fetch.q, addr, beats));
+      if (count < 1) count = 1;
+      if (slot + count > (1 << ring_log2[fetch.q]))
+        tb_error($sformatf("q%0d descriptor read of %0d from slot %0d passes the ring end",
+                           fetch.q, count, slot));
       if (slot != fetch_next[fetch.q] % (1 << ring_log2[fetch.q]))
         tb_error($sformatf("q%0d fetched slot %0d, expected index %0d", fetch.q, slot,
                            fetch_next[fetch.q]));
-      fetch.idx = fetch_next[fetch.q];
-      if (!jobs[fetch.q].exists(fetch.idx))
-        tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
-                           fetch.idx));
-      fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
-      desc_fifo.push_back(fetch);
+      fetch.count = count;
+      for (int k = 0; k < count; k++) begin
+        fetch.idx = fetch_next[fetch.q];
+        if (!jobs[fetch.q].exists(fetch.idx))
+          tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
+                             fetch.idx));
+        fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
+        desc_fifo.push_back(fetch);
+      end
     endfunction
 
+    // Jobs of a tag read all take its last beat as capture cycle. Their generation
+    // is not checked, because an ABORTED record's generation is left unchecked.
     virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                     int unsigned cycle);
       fetch_t    fetch;
       mrn_tb_job job;
+      int        count;
       r_last_cycle[id] = cycle;
       if (id != 0) return;
       if (desc_fifo.size() == 0) begin
         tb_error("descriptor read data without a request");
         return;
       end
-      fetch = desc_fifo.pop_front();
-      if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) return;
-      job = jobs[fetch.q][fetch.idx];
-      job.fetched       = 1;
-      job.capture_cycle = cycle;
-      job.desc_err      = (resp != RESP_OKAY);
+      count = desc_fifo[0].count;
+      for (int k = 0; k < count && desc_fifo.size() > 0; k++) begin
+        fetch = desc_fifo.pop_front();
+        if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
+        job = jobs[fetch.q][fetch.idx];
+        job.fetched       = 1;
+        job.capture_cycle = cycle;
+        job.desc_err      = (resp != RESP_OKAY);
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -381,7 +410,7 @@ package mrn_tb_env_pkg;
       burst = bursts[q].pop_front();
       if (burst.stale) return;
       if (resp != RESP_OKAY) begin
-        foreach (bursts[q][i]) bursts[q][i].stale = 1;
+        for (int i = 0; i < bursts[q].size(); i++) bursts[q][i].stale = 1;
         aw_next[q] = cpl_next[q];
         return;
       end
@@ -410,6 +439,20 @@ package mrn_tb_env_pkg;
           (comb[job.comb_buf].op != job.op || comb[job.comb_buf].a_len != job.a_len ||
            comb[job.comb_buf].e_len != job.e_len))
         return 8;
+      return 0;
+    endfunction
+
+    // An aborted COMB_FIRST job of the same buffer later in the queue clears the
+    // buffer at the release of the job that owned it at the abort.
+    function bit aborted_first_behind(mrn_tb_job job);
+      for (int idx = 0; idx < 128; idx++) begin
+        mrn_tb_job later;
+        if (!jobs[job.q].exists(idx)) continue;
+        later = jobs[job.q][idx];
+        if (later != job && later.done_count == 0 && !later.no_record && later.comb_first &&
+            later.comb_buf == job.comb_buf && (later.must_abort || later.abort_ok))
+          return 1;
+      end
       return 0;
     endfunction
 
@@ -463,6 +506,7 @@ package mrn_tb_env_pkg;
       // expected status
       list_log2 = job.cap_ctx[2:1];
       rule      = job.desc_err ? 0 : bad_rule(job);
+      if (job.desc_err) exp_tag = '0;
       if (job.must_abort || (job.abort_ok && status == ST_ABORTED)) exp_status = ST_ABORTED;
       else if (job.desc_err) begin
         exp_status = ST_AXI_ERR;
@@ -508,6 +552,8 @@ package mrn_tb_env_pkg;
       end else if (comb_job && job.comb_first && exp_status inside {ST_ABORTED, ST_AXI_ERR}) begin
         comb[job.comb_buf].valid = 0;
       end
+      if (comb_job && exp_status == ST_ABORTED && aborted_first_behind(job))
+        comb[job.comb_buf].valid = 0;
 
       // COMB_VALID is the buffer's contents-valid bit after the job. A BAD_DESC job other
       // than rule 8 is left out, because it may never have looked at its buffer.

@@ -1041,6 +1041,8 @@ package mrn_tests_pkg;
       else tb_info($sformatf("engine %0d offline and idle %0d cycles after ENG_CTRL", e, idle_cycle - start));
     endtask
 
+    // The payload count is taken a while after OFFLINE_IDLE, because the last
+    // decode may write its payload after its input buffer is released.
     task online_checked(int e, int mask, int unsigned payloads);
       bit [31:0] value;
       if (env.sb.aw_count[3 + e] != payloads)
@@ -1077,9 +1079,10 @@ package mrn_tests_pkg;
 
       // offline in mid traffic, and back online
       offline_polled(engine, 1 << engine, idle_cycle);
+      decodes = env.sb.decodes_ok;
+      env.clocks(600);
       payloads = env.sb.aw_count[3 + engine];
-      decodes  = env.sb.decodes_ok;
-      env.clocks(5000);
+      env.clocks(4400);
       if (NUM_ENGINES > 1 && env.sb.decodes_ok == decodes)
         tb_error("no decode completed on the online engine");
       online_checked(engine, 0, payloads);
@@ -1088,9 +1091,10 @@ package mrn_tests_pkg;
       // a commit on a queue while its jobs may be recalled
       env.commit(0, dec_ctx($urandom_range(MAX_LIST_LOG2, 0), 0, 0, 1));
       offline_polled(0, 1, idle_cycle);
-      payloads = env.sb.aw_count[3];
       env.commit(1, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
-      env.clocks(4000);
+      env.clocks(600);
+      payloads = env.sb.aw_count[3];
+      env.clocks(3400);
       online_checked(0, 0, payloads);
       stop_feed = 1;
       wait (feeders == 0);

@@ -102,6 +102,23 @@ package mrn_tests_recfg_pkg;
       if (!idle)
         tb_error($sformatf("engine %0d not offline and idle after %0d cycles", e, max_cycles));
     endtask
+
+    // While an engine stays offline, OFFLINE_IDLE stays set and DECODING clear.
+    task watch_offline(int mask, int unsigned cycles);
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      bit          reported = 0;
+      while (env.apb_vif.cycle < start + cycles) begin
+        env.apb.read(REG_ENG_STATUS, value);
+        for (int e = 0; e < NUM_ENGINES; e++)
+          if (mask[e] && (value[e] || !value[8 + e]) && !reported) begin
+            tb_error($sformatf("ENG_STATUS 0x%03h at cycle %0d while engine %0d stays offline",
+                               value[11:0], env.apb.last_cycle, e));
+            reported = 1;
+          end
+        env.clocks(16);
+      end
+    endtask
   endclass
 
   // ===========================================================================
@@ -253,8 +270,10 @@ package mrn_tests_recfg_pkg;
       env.engines_offline(1 << first);
       wait_offline_idle(first, 10000, idle);
       if (NUM_ENGINES == 1) begin
-        int unsigned payloads = env.sb.aw_count[3];
-        env.clocks(4000);
+        int unsigned payloads;
+        env.clocks(600);
+        payloads = env.sb.aw_count[3];
+        watch_offline(1, 3400);
         if (env.sb.aw_count[3] != payloads) tb_error("payload written with no engine online");
         env.engines_offline(0);
       end
@@ -289,6 +308,9 @@ package mrn_tests_recfg_pkg;
       // every engine offline while decodes run
       env.engines_offline(env.all_engines());
       for (int e = 0; e < NUM_ENGINES; e++) wait_offline_idle(e, 10000, idle);
+
+      // The last decode may write its payload after its input buffer is released.
+      env.clocks(600);
       for (int e = 0; e < NUM_ENGINES; e++) payloads[e] = env.sb.aw_count[3 + e];
       for (int i = 0; i < 6; i++) begin
         mrn_tb_job job = dec_job((i % 2) ? 2 : 0, OP_DEC_UCI, 60, 512, 2.0);
@@ -300,7 +322,7 @@ package mrn_tests_recfg_pkg;
         encodes.push_back(job);
         env.submit(job);
       end
-      env.clocks(8000);
+      watch_offline(env.all_engines(), 8000);
       foreach (encodes[i])
         if (encodes[i].done_count != 1)
           tb_error($sformatf("%s: encode without a record while the engines are offline",
@@ -426,14 +448,8 @@ package mrn_tests_recfg_pkg;
       env.clocks(3500);
 
       // the two calls with nothing between them
-      env.apb.qwrite(abort_q, Q_CMD, CMD_ABORT);
-      abort_cycle = env.apb.last_cycle;
+      abort_queue(abort_q, abort_cycle);
       env.engines_offline(1 << engine);
-      foreach (env.sb.all_jobs[i])
-        if (env.sb.all_jobs[i].q == abort_q && env.sb.all_jobs[i].done_count == 0) begin
-          if (!env.sb.all_jobs[i].fetched) env.sb.all_jobs[i].must_abort = 1;
-          else env.sb.all_jobs[i].abort_ok = 1;
-        end
       tb_info($sformatf("abort at cycle %0d, offline at %0d", abort_cycle, env.apb.last_cycle));
       for (int i = 0; i < 4; i++) env.submit(dec_job(0, OP_DEC_UCI, 60, 512, 2.0));
       if (NUM_ENGINES > 1) wait_queue(abort_q, 20000);
