@@ -665,6 +665,7 @@ package mrn_tb_env_pkg;
     bit        queue_on[16];
     bit        poll_on;
     int        poll_gap = 40;
+    int unsigned resets;
 
     function new(virtual mrn_tb_apb_if apb_vif, virtual mrn_tb_axi_if axi_vif);
       this.apb_vif = apb_vif;
@@ -691,6 +692,7 @@ package mrn_tb_env_pkg;
     endtask
 
     function void forget_queues();
+      resets++;
       foreach (queue_on[q]) begin
         queue_on[q] = 0;
         sq_prod[q]  = 0;
@@ -799,12 +801,16 @@ package mrn_tb_env_pkg;
     // -------------------------------------------------------------------------
     // Completion consumer
     // -------------------------------------------------------------------------
+    // A reset during the CQ_PROD read drops the access, because the value and the
+    // scoreboard's ring state no longer belong together.
     task consume(int q);
       bit [31:0] value;
       int unsigned cycle;
+      int unsigned resets_before = resets;
       apb.qread(q, Q_CQ_PROD, value);
       cycle = apb.last_cycle;
       clocks(1);
+      if (!poll_on || resets != resets_before || apb_vif.rst_n !== 1'b1) return;
       sb.check_cq_prod(q, value[6:0], cq_cons[q][6:0], cycle);
       if (value[6:0] != cq_cons[q][6:0]) begin
         apb.qwrite(q, Q_CQ_CONS, value[6:0]);
