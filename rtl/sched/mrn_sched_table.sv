@@ -43,6 +43,7 @@ module mrn_sched_table
   input  logic [NE-1:0]       rel_buf_i,
   input  logic [NE-1:0]       rel_recall_i,
   output logic [1:0]          resv_o [NE],
+  output logic [NE-1:0]       eng_owed_o,
 
   // combining locks
   output logic                acq_valid_o,
@@ -117,6 +118,7 @@ module mrn_sched_table
   ent_state_e          state_q     [JE];
   logic [QW-1:0]       queue_q     [JE];
   logic [JW-1:0]       buf_entry_q [NE][2];
+  logic [EW-1:0]       eng_of_q    [JE];
   logic [RIDX_W-1:0]   ring_idx_q  [JE];
   logic [TAG_W-1:0]    tag_q       [JE];
   logic [GEN_W-1:0]    gen_q       [JE];
@@ -140,6 +142,8 @@ module mrn_sched_table
   logic [JE-1:0]       sent_q;
 
   logic [1:0]          resv_q      [NE];
+  logic                job_new_q;
+  logic [JW-1:0]       job_entry_q;
   logic                job_valid_q;
   logic [EW-1:0]       job_engine_q;
   logic                job_ibuf_q;
@@ -260,6 +264,21 @@ module mrn_sched_table
   assign disp_fire = take && (cand != '0);
   assign bad_cap   = cap_fire_i && (cap_status_i != ST_OK);
 
+  // A job that fails its checks leaves the waiting count one cycle after its
+  // capture, to keep the checks off the path into the fetch arbiter.
+  logic          bad_cap_q;
+  logic [JW-1:0] bad_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bad_cap_q   <= 1'b0;
+      bad_entry_q <= '0;
+    end else begin
+      bad_cap_q   <= bad_cap;
+      bad_entry_q <= cap_entry_i;
+    end
+  end
+
   // ===========================================================================
   // Lock acquire
   // ===========================================================================
@@ -284,6 +303,8 @@ module mrn_sched_table
   logic          acq_busy;
   logic          lock_grant;
   logic          lock_bad;
+  logic [NQ-1:0] lock_wait;
+  logic [NQ-1:0] lock_wait_q;
 
   always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
@@ -293,11 +314,20 @@ module mrn_sched_table
     for (int unsigned i = 0; i < JE; i++) begin
       if (want_lock[i] && ((want_lock & older_q[i]) == '0)) acq_pick = JW'(i);
     end
-    lock_wait_o = '0;
+    lock_wait = '0;
     for (int unsigned i = 0; i < JE; i++) begin
-      if (want_lock[i]) lock_wait_o[queue_q[i]] = 1'b1;
+      if (want_lock[i]) lock_wait[queue_q[i]] = 1'b1;
     end
   end
+
+  // The fetch sees the lock wait of a queue one cycle late, which lets at
+  // most one more descriptor of that queue in, within its two-job limit.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) lock_wait_q <= '0;
+    else lock_wait_q <= lock_wait;
+  end
+
+  assign lock_wait_o = lock_wait_q;
 
   assign acq_busy   = acq_read_q || acq_req_q || acq_wait_q;
   assign acq_start  = !acq_busy && (want_lock != '0);
@@ -451,6 +481,18 @@ module mrn_sched_table
 
   assign job_valid_o = job_valid_q;
 
+  // A dispatched job leaves the waiting counts when it is presented, one
+  // cycle after its choice, to keep the choice off the counters.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      job_new_q   <= 1'b0;
+      job_entry_q <= '0;
+    end else begin
+      job_new_q   <= disp_fire;
+      job_entry_q <= disp_entry;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       job_valid_q  <= 1'b0;
@@ -519,6 +561,17 @@ module mrn_sched_table
       if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e)) begin
         buf_entry_q[e][pick_ibuf] <= disp_entry;
       end
+    end
+    if (disp_fire) eng_of_q[disp_entry] <= pick_engine;
+  end
+
+  // An engine owes a report for every decode dispatched to it until the
+  // report or a recall, which covers the payload write after the buffer
+  // release.
+  always_comb begin
+    eng_owed_o = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if ((state_q[i] == E_RUN) && need_main_q[i] && op_dec_q[i]) eng_owed_o[eng_of_q[i]] = 1'b1;
     end
   end
 
@@ -696,21 +749,21 @@ module mrn_sched_table
       for (int unsigned q = 0; q < NQ; q++) begin
         q_pend_q[q] <= q_pend_q[q]
                      + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
-                     - PEND_W'(disp_fire && (queue_q[disp_entry] == QW'(q)))
-                     - PEND_W'(bad_cap && (queue_q[cap_entry_i] == QW'(q)))
+                     - PEND_W'(job_new_q && (queue_q[job_entry_q] == QW'(q)))
+                     - PEND_W'(bad_cap_q && (queue_q[bad_entry_q] == QW'(q)))
                      - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
                      + recall_queue_count[q];
       end
       dec_pend_q <= dec_pend_q
                   + PEND_W'(alloc_i && alloc_dec_i)
-                  - PEND_W'(disp_fire && cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && cnt_dec_q[cap_entry_i])
+                  - PEND_W'(job_new_q && cnt_dec_q[job_entry_q])
+                  - PEND_W'(bad_cap_q && cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
                   + recall_dec_count;
       enc_pend_q <= enc_pend_q
                   + PEND_W'(alloc_i && !alloc_dec_i)
-                  - PEND_W'(disp_fire && !cnt_dec_q[disp_entry])
-                  - PEND_W'(bad_cap && !cnt_dec_q[cap_entry_i])
+                  - PEND_W'(job_new_q && !cnt_dec_q[job_entry_q])
+                  - PEND_W'(bad_cap_q && !cnt_dec_q[bad_entry_q])
                   - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
                   + recall_enc_count;
     end
