@@ -102,7 +102,15 @@ package mrn_tb_env_pkg;
   typedef struct {
     int q;
     int idx;
+    int count;
   } fetch_t;
+
+  typedef struct {
+    int q;
+    int first;
+    int beats;
+    bit stale;
+  } record_burst_t;
 
   typedef struct {
     bit        valid;
@@ -125,13 +133,26 @@ package mrn_tb_env_pkg;
     int          fetch_next[16];
     int          cpl_next[16];
     int unsigned cpl_b_cycle[16][$];
-    bit          record_open[16];
+    int          aw_next[16];
+    record_burst_t bursts[16][$];
     bit [15:0]   shadow[16];
+    bit          aborting[16];
     commit_t     commits[16][$];
     fetch_t      desc_fifo[$];
     mrn_tb_job   all_jobs[$];
     bit [31:0]   comb_base;
     comb_state_t comb[64];
+
+    // bus activity for tests that act on a transaction
+    int unsigned ar_count[16];
+    int unsigned ar_cycle[16];
+    bit [31:0]   ar_addr[16];
+    int unsigned r_last_cycle[16];
+    int unsigned aw_count[16];
+    int unsigned aw_cycle[16];
+    bit [31:0]   aw_addr[16];
+    int unsigned reads_at[bit [31:0]];
+    int          payload_engine[bit [31:0]];
 
     // counters
     int unsigned records;
@@ -159,11 +180,15 @@ package mrn_tb_env_pkg;
         fetch_next[q] = 0;
         cpl_next[q]  = 0;
         cpl_b_cycle[q].delete();
-        record_open[q] = 0;
+        aw_next[q]   = 0;
+        bursts[q].delete();
         shadow[q]    = '0;
+        aborting[q]  = 0;
         commits[q].delete();
       end
       desc_fifo.delete();
+      reads_at.delete();
+      payload_engine.delete();
       comb_base = '0;
       foreach (comb[b]) comb[b].valid = 0;
     endfunction
@@ -174,6 +199,8 @@ package mrn_tb_env_pkg;
       ring_log2[q] = log2_size;
       fetch_next[q] = 0;
       cpl_next[q]   = 0;
+      aw_next[q]    = 0;
+      bursts[q].delete();
     endfunction
 
     function void add_job(mrn_tb_job job);
@@ -194,6 +221,8 @@ package mrn_tb_env_pkg;
       offset = (addr - QREG_BASE) % QREG_STRIDE;
       if (q >= NUM_QUEUES) return;
       if (offset == Q_SHADOW_CTX) shadow[q] = data[15:0];
+      if (offset == Q_CMD && data[3]) aborting[q] = 1;
+      if (offset == Q_CMD && data[2] && !has_pending(q)) aborting[q] = 0;
       if (offset == Q_CMD && data[0]) begin
         commit_t entry;
         entry.cycle = cycle;
@@ -201,6 +230,14 @@ package mrn_tb_env_pkg;
         entry.gen   = (commits[q].size() > 0) ? commits[q][$].gen + 16'd1 : 16'd1;
         commits[q].push_back(entry);
       end
+    endfunction
+
+    // A resume during an abort restarts a stopped completion stream, and the abort goes on.
+    function bit has_pending(int q);
+      for (int idx = 0; idx < 128; idx++)
+        if (jobs[q].exists(idx) && jobs[q][idx].done_count == 0 && !jobs[q][idx].no_record)
+          return 1;
+      return 0;
     endfunction
 
     function void captured(int q, int unsigned cycle, output bit [15:0] ctx,
@@ -228,51 +265,72 @@ package mrn_tb_env_pkg;
       return -1;
     endfunction
 
+    // An abort reads up to four descriptors at once for their tags.
     virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
       fetch_t fetch;
       int     slot;
+      int     count;
+      ar_count[id]++;
+      ar_cycle[id] = cycle;
+      ar_addr[id]  = addr;
+      reads_at[addr] = reads_at.exists(addr) ? reads_at[addr] + 1 : 1;
       if (id != 0) return;
-      fetch.q = queue_of_sq(addr);
+      fetch.q     = queue_of_sq(addr);
+      fetch.count = 1;
       if (fetch.q < 0) begin
         tb_error($sformatf("descriptor read at 0x%08h is in no submission ring", addr));
         fetch.idx = -1;
         desc_fifo.push_back(fetch);
         return;
       end
-      slot = (addr - sq_base[fetch.q]) / 32;
-      if (addr[4:0] != 0 || beats != 2)
-        tb_error($sformatf("descriptor read 0x%08h of %0d beats is not one descriptor", addr,
-                           beats));
+      slot  = (addr - sq_base[fetch.q]) / 32;
+      count = beats / 2;
+      if (addr[4:0] != 0 || beats % 2 != 0 || count > (aborting[fetch.q] ? 4 : 1))
+        tb_error($sformatf("q%0d descriptor read 0x%08h of %0d beats", fetch.q, addr, beats));
+      if (count < 1) count = 1;
+      if (slot + count > (1 << ring_log2[fetch.q]))
+        tb_error($sformatf("q%0d descriptor read of %0d from slot %0d passes the ring end",
+                           fetch.q, count, slot));
       if (slot != fetch_next[fetch.q] % (1 << ring_log2[fetch.q]))
         tb_error($sformatf("q%0d fetched slot %0d, expected index %0d", fetch.q, slot,
                            fetch_next[fetch.q]));
-      fetch.idx = fetch_next[fetch.q];
-      if (!jobs[fetch.q].exists(fetch.idx))
-        tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
-                           fetch.idx));
-      fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
-      desc_fifo.push_back(fetch);
+      fetch.count = count;
+      for (int k = 0; k < count; k++) begin
+        fetch.idx = fetch_next[fetch.q];
+        if (!jobs[fetch.q].exists(fetch.idx))
+          tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
+                             fetch.idx));
+        fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
+        desc_fifo.push_back(fetch);
+      end
     endfunction
 
+    // Jobs of a tag read all take its last beat as capture cycle. Their generation
+    // is not checked, because an ABORTED record's generation is left unchecked.
     virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                     int unsigned cycle);
       fetch_t    fetch;
       mrn_tb_job job;
+      int        count;
+      r_last_cycle[id] = cycle;
       if (id != 0) return;
       if (desc_fifo.size() == 0) begin
         tb_error("descriptor read data without a request");
         return;
       end
-      fetch = desc_fifo.pop_front();
-      if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) return;
-      job = jobs[fetch.q][fetch.idx];
-      job.fetched       = 1;
-      job.capture_cycle = cycle;
-      job.desc_err      = (resp != RESP_OKAY);
+      count = desc_fifo[0].count;
+      for (int k = 0; k < count && desc_fifo.size() > 0; k++) begin
+        fetch = desc_fifo.pop_front();
+        if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
+        job = jobs[fetch.q][fetch.idx];
+        job.fetched       = 1;
+        job.capture_cycle = cycle;
+        job.desc_err      = (resp != RESP_OKAY);
+      end
     endfunction
 
     // -------------------------------------------------------------------------
-    // Record ordering against data writes
+    // Record bursts and their order against data writes
     // -------------------------------------------------------------------------
     function int queue_of_cq(bit [31:0] addr);
       for (int q = 0; q < NUM_QUEUES; q++)
@@ -282,49 +340,86 @@ package mrn_tb_env_pkg;
     endfunction
 
     virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      int        q;
-      int        slot;
-      mrn_tb_job job;
+      int            q;
+      int            slot;
+      int            size;
+      record_burst_t burst;
+      aw_count[id]++;
+      aw_cycle[id] = cycle;
+      aw_addr[id]  = addr;
+      if (id >= 3) payload_engine[addr] = id - 3;
       if (id != 0) return;
       q = queue_of_cq(addr);
       if (q < 0) begin
         tb_error($sformatf("record write at 0x%08h is in no completion ring", addr));
         return;
       end
+      size = 1 << ring_log2[q];
       slot = (addr - cq_base[q]) / 16;
-      if (!jobs[q].exists(cpl_next[q]) || slot != cpl_next[q] % (1 << ring_log2[q])) begin
-        tb_error($sformatf("q%0d record written to slot %0d, expected index %0d", q, slot,
-                           cpl_next[q]));
+      if (slot != aw_next[q] % size) begin
+        tb_error($sformatf("q%0d record burst starts at slot %0d, expected index %0d", q, slot,
+                           aw_next[q]));
         return;
       end
-      if (record_open[q]) tb_error($sformatf("q%0d second record write before the first's response", q));
-      record_open[q] = 1;
-      job = jobs[q][cpl_next[q]];
-      foreach (memory.wr_open[i]) begin
-        bit [31:0] lo = memory.wr_open[i].addr;
-        bit [31:0] hi = lo + 16 * memory.wr_open[i].beats - 1;
-        if (memory.wr_open[i].id != 0 && lo <= job.out_addr + job.out_bytes() - 1 &&
-            hi >= job.out_addr)
-          tb_error($sformatf("%s: record written before its data write has its response",
-                             job.name()));
+      if (slot + beats > size)
+        tb_error($sformatf("q%0d record burst of %0d from slot %0d passes the ring end", q, beats,
+                           slot));
+      burst.q     = q;
+      burst.first = aw_next[q];
+      burst.beats = beats;
+      burst.stale = 0;
+      bursts[q].push_back(burst);
+      for (int k = 0; k < beats; k++) begin
+        int        idx = (aw_next[q] + k) % 128;
+        mrn_tb_job job;
+        if (!jobs[q].exists(idx)) begin
+          tb_error($sformatf("q%0d record burst covers index %0d that was never submitted", q,
+                             idx));
+          continue;
+        end
+        job = jobs[q][idx];
+        foreach (memory.wr_open[i]) begin
+          bit [31:0] lo = memory.wr_open[i].addr;
+          bit [31:0] hi = lo + 16 * memory.wr_open[i].beats - 1;
+          if (memory.wr_open[i].id != 0 && lo <= job.out_addr + job.out_bytes() - 1 &&
+              hi >= job.out_addr)
+            tb_error($sformatf("%s: record written before its data write has its response",
+                               job.name()));
+        end
       end
+      aw_next[q] = (aw_next[q] + beats) % 128;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Record check at its write response
+    // Record check at the burst's write response
     // -------------------------------------------------------------------------
+    // A failed burst stops the queue's stream at its first record, so bursts of
+    // that queue already issued behind it count for nothing, and the next burst
+    // starts again at the failed record.
     virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                int unsigned cycle);
-      int        q;
-      mrn_tb_job job;
+      int            q;
+      record_burst_t burst;
       if (id != 0) return;
       q = queue_of_cq(addr);
-      if (q >= 0) record_open[q] = 0;
-      if (resp != RESP_OKAY || q < 0 || !jobs[q].exists(cpl_next[q])) return;
-      job = jobs[q][cpl_next[q]];
-      check_record(job, addr);
-      cpl_next[q] = (cpl_next[q] + 1) % 128;
-      cpl_b_cycle[q].push_back(cycle);
+      if (q < 0) return;
+      if (bursts[q].size() == 0) begin
+        tb_error($sformatf("q%0d record write response without a burst", q));
+        return;
+      end
+      burst = bursts[q].pop_front();
+      if (burst.stale) return;
+      if (resp != RESP_OKAY) begin
+        for (int i = 0; i < bursts[q].size(); i++) bursts[q][i].stale = 1;
+        aw_next[q] = cpl_next[q];
+        return;
+      end
+      for (int k = 0; k < burst.beats; k++) begin
+        if (!jobs[q].exists(cpl_next[q])) break;
+        check_record(jobs[q][cpl_next[q]], addr + 16 * k);
+        cpl_next[q] = (cpl_next[q] + 1) % 128;
+        cpl_b_cycle[q].push_back(cycle);
+      end
     endfunction
 
     function bit [15:0] list_ok(bit [15:0] ctx);
@@ -344,6 +439,20 @@ package mrn_tb_env_pkg;
           (comb[job.comb_buf].op != job.op || comb[job.comb_buf].a_len != job.a_len ||
            comb[job.comb_buf].e_len != job.e_len))
         return 8;
+      return 0;
+    endfunction
+
+    // An aborted COMB_FIRST job of the same buffer later in the queue clears the
+    // buffer at the release of the job that owned it at the abort.
+    function bit aborted_first_behind(mrn_tb_job job);
+      for (int idx = 0; idx < 128; idx++) begin
+        mrn_tb_job later;
+        if (!jobs[job.q].exists(idx)) continue;
+        later = jobs[job.q][idx];
+        if (later != job && later.done_count == 0 && !later.no_record && later.comb_first &&
+            later.comb_buf == job.comb_buf && (later.must_abort || later.abort_ok))
+          return 1;
+      end
       return 0;
     endfunction
 
@@ -373,6 +482,7 @@ package mrn_tb_env_pkg;
       byte          comb_in[0:1023];
       byte          comb_out[0:1023];
       int           comb_mode = 0;
+      bit           comb_job;
       int           list_log2;
 
       // A commit up to two cycles after the capture cycle is known only now.
@@ -396,6 +506,7 @@ package mrn_tb_env_pkg;
       // expected status
       list_log2 = job.cap_ctx[2:1];
       rule      = job.desc_err ? 0 : bad_rule(job);
+      if (job.desc_err) exp_tag = '0;
       if (job.must_abort || (job.abort_ok && status == ST_ABORTED)) exp_status = ST_ABORTED;
       else if (job.desc_err) begin
         exp_status = ST_AXI_ERR;
@@ -421,6 +532,8 @@ package mrn_tb_env_pkg;
       if (exp_status == ST_ABORTED && !op_decode(job.op)) exp_metric = 0;
 
       // combining state and write-back
+      comb_job = op_decode(job.op) && job.fetched && !job.desc_err && job.cap_ctx[6] &&
+                 job.comb_buf < NUM_COMB_BUFS;
       if (comb_mode != 0 && exp_status inside {ST_OK, ST_CRC_FAIL}) begin
         int n_len = 1 << n_log_of(job.op, job.a_len, job.e_len);
         int slot  = comb[job.comb_buf].slot;
@@ -436,9 +549,18 @@ package mrn_tb_env_pkg;
         comb[job.comb_buf].a_len = job.a_len;
         comb[job.comb_buf].e_len = job.e_len;
         comb[job.comb_buf].data  = comb_out;
-      end else if (comb_mode != 0 && job.comb_first) begin
+      end else if (comb_job && job.comb_first && exp_status inside {ST_ABORTED, ST_AXI_ERR}) begin
         comb[job.comb_buf].valid = 0;
       end
+      if (comb_job && exp_status == ST_ABORTED && aborted_first_behind(job))
+        comb[job.comb_buf].valid = 0;
+
+      // COMB_VALID is the buffer's contents-valid bit after the job. A BAD_DESC job other
+      // than rule 8 is left out, because it may never have looked at its buffer.
+      if (comb_job && status == exp_status &&
+          (exp_status != ST_BAD_DESC || rule == 8) && word[0][19] != comb[job.comb_buf].valid)
+        tb_error($sformatf("%s: COMB_VALID %0d, buffer %0d contents-valid is %0d", job.name(),
+                           word[0][19], job.comb_buf, comb[job.comb_buf].valid));
 
       // fields
       if (status != exp_status)
@@ -494,6 +616,14 @@ package mrn_tb_env_pkg;
           void'(cpl_b_cycle[q].pop_front());
     endfunction
 
+    function int engine_of(mrn_tb_job job);
+      return payload_engine.exists(job.out_addr) ? payload_engine[job.out_addr] : -1;
+    endfunction
+
+    function int reads_of(bit [31:0] addr);
+      return reads_at.exists(addr) ? reads_at[addr] : 0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // End of test
     // -------------------------------------------------------------------------
@@ -535,6 +665,7 @@ package mrn_tb_env_pkg;
     bit        queue_on[16];
     bit        poll_on;
     int        poll_gap = 40;
+    int unsigned resets;
 
     function new(virtual mrn_tb_apb_if apb_vif, virtual mrn_tb_axi_if axi_vif);
       this.apb_vif = apb_vif;
@@ -561,6 +692,7 @@ package mrn_tb_env_pkg;
     endtask
 
     function void forget_queues();
+      resets++;
       foreach (queue_on[q]) begin
         queue_on[q] = 0;
         sq_prod[q]  = 0;
@@ -669,12 +801,16 @@ package mrn_tb_env_pkg;
     // -------------------------------------------------------------------------
     // Completion consumer
     // -------------------------------------------------------------------------
+    // A reset during the CQ_PROD read drops the access, because the value and the
+    // scoreboard's ring state no longer belong together.
     task consume(int q);
       bit [31:0] value;
       int unsigned cycle;
+      int unsigned resets_before = resets;
       apb.qread(q, Q_CQ_PROD, value);
       cycle = apb.last_cycle;
       clocks(1);
+      if (!poll_on || resets != resets_before || apb_vif.rst_n !== 1'b1) return;
       sb.check_cq_prod(q, value[6:0], cq_cons[q][6:0], cycle);
       if (value[6:0] != cq_cons[q][6:0]) begin
         apb.qwrite(q, Q_CQ_CONS, value[6:0]);
@@ -701,6 +837,52 @@ package mrn_tb_env_pkg;
         tb_error($sformatf("%0d jobs still without a record after %0d cycles", sb.pending(),
                            max_cycles));
       clocks(4 * poll_gap + 100);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Engines and bus events
+    // -------------------------------------------------------------------------
+    task engines_offline(int mask);
+      apb.write(REG_ENG_CTRL, mask);
+    endtask
+
+    function int all_engines();
+      return (1 << NUM_ENGINES) - 1;
+    endfunction
+
+    // Waits for a read on the ID whose address lies in [lo, hi], counted from now.
+    task wait_ar(int id, bit [31:0] lo, bit [31:0] hi, int unsigned max_cycles, output bit seen);
+      int unsigned count = sb.ar_count[id];
+      int unsigned waited = 0;
+      seen = 0;
+      while (waited < max_cycles) begin
+        @(posedge apb_vif.clk);
+        waited++;
+        if (sb.ar_count[id] != count) begin
+          count = sb.ar_count[id];
+          if (sb.ar_addr[id] >= lo && sb.ar_addr[id] <= hi) begin
+            seen = 1;
+            return;
+          end
+        end
+      end
+    endtask
+
+    task wait_aw(int id, bit [31:0] lo, bit [31:0] hi, int unsigned max_cycles, output bit seen);
+      int unsigned count = sb.aw_count[id];
+      int unsigned waited = 0;
+      seen = 0;
+      while (waited < max_cycles) begin
+        @(posedge apb_vif.clk);
+        waited++;
+        if (sb.aw_count[id] != count) begin
+          count = sb.aw_count[id];
+          if (sb.aw_addr[id] >= lo && sb.aw_addr[id] <= hi) begin
+            seen = 1;
+            return;
+          end
+        end
+      end
     endtask
 
     // -------------------------------------------------------------------------
