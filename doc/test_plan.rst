@@ -130,10 +130,7 @@ with the rules of the interface specification (section 13.1) and compares
 record for its queue and status in the cycle after its write response, and
 checks every STAT_CPL read against that count, clears included.
 
-============= ===========================================================
-4.2 Reconfiguration tests
--------------------------
-
+============= ==================================================================
 Test          Stimulus and check
 ============= ==================================================================
 axi_limits    Descriptor fetch, LLR reads at E = 8,192, encoder payload reads,
@@ -167,7 +164,10 @@ write ID of its payload. The tests give no engine a job that it reports
 without a payload write, such as a decode dropped by an abort. The AXI error
 counters are predicted from the error responses that the memory model gave,
 one a burst.
-=======
+
+4.2 Reconfiguration tests
+-------------------------
+
 The reconfiguration tests below run in the same target. Every record and output
 buffer in them is checked by the scoreboard against the model, and every job
 must post exactly one record under the generation it captured.
