@@ -24,6 +24,8 @@ bind mrn_rrec_lock mrn_rrec_lock_prop u_prop (
   .rel_valid_after (lock.rel_valid_after),
   .inv_valid       (comb.inv_valid),
   .inv_buf         (comb.inv_buf),
+  .abort_inv_valid (lock.inv_valid),
+  .abort_inv_buf   (lock.inv_buf),
   .look_buf        (look_buf_i),
   .look_slot       (look_slot_o),
   .look_valid      (look_valid_o)

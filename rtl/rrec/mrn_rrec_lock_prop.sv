@@ -33,6 +33,8 @@ module mrn_rrec_lock_prop
 
   input logic                inv_valid,
   input logic [CBUF_W-1:0]   inv_buf,
+  input logic                abort_inv_valid,
+  input logic [CBUF_W-1:0]   abort_inv_buf,
 
   input logic [CBUF_W-1:0]   look_buf,
   input logic                look_slot,
@@ -49,6 +51,7 @@ module mrn_rrec_lock_prop
   logic [NB-1:0]             ref_owned_q;
   logic [NB-1:0]             ref_slot_q;
   logic [NB-1:0]             ref_valid_q;
+  logic [NB-1:0]             ref_pend_q;
   logic [SEQ_W-1:0]          ref_seq_q   [NB];
   logic [JOB_ID_W-1:0]       ref_owner_q [NB];
 
@@ -63,6 +66,9 @@ module mrn_rrec_lock_prop
   logic                      inv_range;
   logic [IDX_W-1:0]          inv_idx;
   logic                      look_range;
+  logic                      abort_range;
+  logic [IDX_W-1:0]          abort_idx;
+  logic                      abort_owned;
   logic [IDX_W-1:0]          look_idx;
 
   assign acq_range  = 32'(acq_buf) < NB;
@@ -74,11 +80,17 @@ module mrn_rrec_lock_prop
 
   assign rel_range  = 32'(rel_buf) < NB;
   assign rel_idx    = rel_buf[IDX_W-1:0];
-  assign exp_after  = rel_flip ? !rel_last : (rel_first ? 1'b0 : ref_valid_q[rel_idx]);
+  assign exp_after  = ref_pend_q[rel_idx] ? 1'b0 :
+                      (rel_flip ? !rel_last : (rel_first ? 1'b0 : ref_valid_q[rel_idx]));
 
   assign inv_range  = 32'(inv_buf) < NB;
   assign inv_idx    = inv_buf[IDX_W-1:0];
   assign look_range = 32'(look_buf) < NB;
+
+  // An abort invalidate of an owned buffer waits for the owner's release.
+  assign abort_range = abort_inv_valid && (32'(abort_inv_buf) < NB);
+  assign abort_idx   = abort_inv_buf[IDX_W-1:0];
+  assign abort_owned = ref_owned_q[abort_idx] || (acq_valid && exp_grant && (acq_idx == abort_idx));
   assign look_idx   = look_buf[IDX_W-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -86,6 +98,7 @@ module mrn_rrec_lock_prop
       ref_owned_q <= '0;
       ref_slot_q  <= '0;
       ref_valid_q <= '0;
+      ref_pend_q  <= '0;
     end else begin
       if (inv_valid && inv_range && !ref_owned_q[inv_idx]
           && !(acq_valid && exp_grant && (acq_idx == inv_idx))) begin
@@ -95,7 +108,13 @@ module mrn_rrec_lock_prop
       if (rel_valid && rel_range) begin
         ref_owned_q[rel_idx] <= 1'b0;
         ref_valid_q[rel_idx] <= exp_after;
+        ref_pend_q[rel_idx]  <= 1'b0;
         if (rel_flip) ref_slot_q[rel_idx] <= !ref_slot_q[rel_idx];
+      end
+
+      if (abort_range) begin
+        if (abort_owned) ref_pend_q[abort_idx] <= 1'b1;
+        else ref_valid_q[abort_idx] <= 1'b0;
       end
 
       if (acq_valid && exp_grant) ref_owned_q[acq_idx] <= 1'b1;

@@ -24,6 +24,8 @@ module mrn_lock_fv
   input logic                rel_first,
   input logic                inv_valid,
   input logic [CBUF_W-1:0]   inv_buf,
+  input logic                abort_inv_valid,
+  input logic [CBUF_W-1:0]   abort_inv_buf,
   input logic [CBUF_W-1:0]   look_buf
 );
 
@@ -45,6 +47,8 @@ module mrn_lock_fv
   assign lock.rel_flip   = rel_flip;
   assign lock.rel_last   = rel_last;
   assign lock.rel_first  = rel_first;
+  assign lock.inv_valid  = abort_inv_valid;
+  assign lock.inv_buf    = abort_inv_buf;
   assign comb.base       = '0;
   assign comb.inv_valid  = inv_valid;
   assign comb.inv_buf    = inv_buf;
