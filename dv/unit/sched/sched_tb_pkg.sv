@@ -1067,7 +1067,10 @@ package sched_tb_pkg;
       for (int q = 0; q < NQ; q++) begin
         if (cmd_resume[q] && !stop_now[q]) cpl_stop[q] = 1'b0;
         stop_now[q] = 1'b0;
-        ready_age[q] = record_ready(q) ? ready_age[q] + 1 : 0;
+        // A record waiting in the record register is already chosen, and the
+        // next record of its queue counts only from the hand-over on.
+        if (s_cpl_valid && int'(s_cpl_rec.queue) == q) ready_age[q] = 0;
+        else ready_age[q] = record_ready(q) ? ready_age[q] + 1 : 0;
       end
     endfunction
 
