@@ -8,8 +8,13 @@ maroon-scl design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and the findings below changed it. A later
 reading of the plan against the requirements produced the cases S1 to S5.
-The table gives each failing case, its severity, the fix and the test or run
-that covers it. A covering test that does not exist yet is named as missing.
+The changes that added engine recall, the abort drop in every unit, record
+bursts, interrupt coalescing and the statistics counters were reviewed in the
+same way from the requirements, the architecture and the interface
+specification, which gave the cases V1 to V8. The table gives each failing
+case, its severity, the fix and the test or run that covers it. A covering
+test that does not exist yet is named as missing, and a fix not yet built is
+named as open.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -44,12 +49,12 @@ that covers it. A covering test that does not exist yet is named as missing.
      - DEC_UCI with A = 15, E = 40 and L = 8: a trailing Rate-0 node adds 9 to slot 0 after the last fork, and choosing the lowest passing slot returns the worse path.
      - medium
      - The winner is the passing path with the smallest metric, the lowest slot on a tie, and its metric is reported.
-     - ``list_ref.py`` checks the model's final choice over 500 list decodes (12 with several passing paths, 2 of them tied). Top-level ``dec_list`` runs this case (A = 15, E = 40) at L = 2, 4 and 8 against the model, and ``test-unit-engine`` compares every list decode's status, metric and payload with the model.
+     - ``list_ref.py`` checks the model's final choice over 500 list decodes (12 with several passing paths, 2 of them tied). Top-level ``list_tie`` decodes 27 blocks a build, generated from the model, with tied passing survivors at every list size and with penalties after the last fork that reorder the passing survivors (A = 15 and E = 40 at L = 4 and 8 among them), and checks the winner and its metric. ``dec_list`` runs the A = 15, E = 40 case at L = 2, 4 and 8, and ``test-unit-engine`` compares every list decode with the model.
    * - R6
      - An engine goes offline while its recalled job holds a lock and the ready pool is full of jobs waiting for that lock, so the recalled job has nowhere to go and nothing completes.
      - high
      - Waiting jobs are an ordered list of job-table entries, so a recalled job keeps its entry.
-     - The ordered list is built. Recall is not, and top-level ``eng_offline`` fails as a known issue.
+     - Recall is built. Top-level ``eng_offline_lock`` recalls a repetition that holds its lock while the waiting list is full and a later repetition waits for that lock, and ``eng_offline``, ``eng_offline_all`` and ``eng_offline_toggle`` take engines offline under combining chains, checking one record for every job.
    * - R7
      - A combining job on N = 32 retires on its payload write while its write-back is still held behind encoder bursts on another ID, the slot flips, and the next repetition reads stale data. An error on that write-back would be hidden.
      - high
@@ -74,12 +79,12 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Copying 8 rows of 1,024 path bits on every fork costs 15 to 31 cycles a fork, 2,605 to 4,253 cycles in all against 2,400.
      - high
      - No row copy. Each slot writes its bits once into its own bank, each fork step logs parent slots, and the winner is traced back at the end.
-     - Top-level ``occupancy`` and ``test-unit-engine`` measure the occupancy at N = 1,024, K = 128 and L = 8 with the fork log and traceback.
+     - Top-level ``occupancy`` and ``test-unit-engine`` measure the occupancy at N = 1,024, K = 128 and L = 8 with the fork log and traceback. Top-level ``list_rand_long`` and ``list_alt_nl`` decode N = 1,024 at every list size back to back, every payload checked bit for bit against the model.
    * - R12
      - The LLR memory needs a read and a write a cycle, so as two-port macros it would take 128 macros an engine and about 13.5 mm2.
      - medium
      - Two half-banks of 4,096 bits a path in flip-flops, and a state budget of about 300 kbit.
-     - The half-banks are built in flip-flops. Synthesis of the full design with its memory report has not been run.
+     - The half-banks are built in flip-flops, and ``make synth`` reports the memory mapping and the area of each unit (``syn/README.rst``).
    * - R13
      - Comparing runs with and without commits fails by construction, because a commit that changes L, priority or combining legitimately changes its own queue's load by 135 to 1,100 cycles.
      - high
@@ -89,7 +94,7 @@ that covers it. A covering test that does not exist yet is named as missing.
      - Buffer 17 was left invalid by COMB_LAST of a sequence with A = 117 and E = 1,024, and a new sequence with A = 40 and E = 512 starts without COMB_FIRST. Its parameters were not stored, so its second repetition got BAD_DESC and a job with the old sizes was combined with a different code.
      - high
      - At lock acquisition the parameters are stored when COMB_FIRST is set or contents-valid is clear.
-     - ``test-unit-rrec`` (lock table against a reference with this rule) and top-level ``comb_cases``, whose start without COMB_FIRST combines correctly but fails on the record of the following rule-8 job (COMB_VALID 0, no log entry), a listed known issue.
+     - ``test-unit-rrec`` (lock table against a reference with this rule), the lock table properties of ``mrn_rrec_lock_prop``, proved by ``make formal`` and bound in every simulation, and top-level ``comb_cases``, whose start without COMB_FIRST combines correctly and whose following rule-8 job shows COMB_VALID 1 with a BAD_DESC log entry.
    * - S2
      - A combining job's write-back fails while the engine decodes from its input buffer, and rate recovery frees that buffer, so the next job is dispatched into it and later overwritten.
      - high
@@ -104,9 +109,49 @@ that covers it. A covering test that does not exist yet is named as missing.
      - A COMB_FIRST job of an aborted queue may have held its lock (contents-valid cleared) or still been in the ring (old sequence valid), and both records say ABORTED, so firmware cannot tell the buffer's state.
      - medium
      - Each record carries COMB_VALID, and an abort invalidates the buffer of every COMB_FIRST descriptor it returns once the buffer has no owner.
-     - Records carry COMB_VALID, checked by ``test-unit-sched``. The invalidation of a COMB_FIRST buffer by an abort that reads its descriptor from the ring is not built, and the case is in the test plan without a test.
+     - Records carry COMB_VALID, checked by ``test-unit-sched``. Top-level ``abort_comb_first`` aborts a COMB_FIRST job that holds its lock and one still in the ring, each followed by a repetition of the old sizes without COMB_FIRST that must find the buffer invalid, and ``abort_comb_wb`` aborts a repetition whose write-back is half issued and checks that the next repetition combines with the earlier contents.
    * - S5
      - A one-cycle context RAM conflict delays job Y's capture by one cycle, so an older job X takes the only free engine buffer and Y waits a whole decode, far beyond 16 cycles.
      - medium
      - Active contexts are held in flip-flops with a capture port apart from the write port and a same-cycle bypass, so a commit never delays a capture.
      - Top-level ``gen_capture`` commits at t + 1, t + 2 and t + 3 around a capture and checks each generation, and the commit-stall assertion in ``mrn_sched_chk`` runs in every top-level test.
+   * - V1
+     - Small build: queue 0 (priority 0, decode, full 64-entry ring) is aborted while queue 1 (priority 3, ENC_DCI, full ring) keeps running. The aborting queue competes by priority for job-table entries, queue 1 holds at least 3 of the 8, so at least 56 tag reads take about 12 rounds of 250 cycles, and the abort settles after about 3,500 cycles.
+     - high
+     - Open. Proposed: an aborting queue takes every freed job-table entry ahead of other queues while it has descriptors left, or its tag reads keep their tags outside the job table.
+     - Missing: an abort of a full ring on the small build with a higher-priority encode queue running throughout. Top-level ``abort`` measures the settle time with the aborting queue alone.
+   * - V2
+     - The retire point offers a queue's next record two cycles after the last, and the completion writer closed a run in any cycle without a new record, so every record of an abort left as a one-beat burst.
+     - medium
+     - Partly built: a record run now stays open while an earlier burst still waits for its write request, so records with gaps still form bursts while the write channel is busy. Records offered on back-to-back cycles are not built.
+     - ``test-unit-csr`` drives records with gaps. No test checks the burst length of an abort's records.
+   * - V3
+     - A combining job dispatched to engine 1 gets SLVERR on its write-back, rate recovery reports AXI_ERR, and engine 1 goes offline and recalls the job. The scheduler discards the rate-recovery report of a recalled job, so the rerun on engine 0 posts OK, while the specification asks for AXI_ERR.
+     - medium
+     - Open. Proposed: a recalled job whose rate-recovery report is not OK retires with that status and releases its lock without a flip.
+     - Missing: SLVERR on the write-back of a job whose engine goes offline after dispatch.
+   * - V4
+     - Small build (16 buffers): an aborting queue's remaining COMB_FIRST descriptor names buffer 20. Tag reads are not checked against rule 6, so the abort invalidate aliases buffer 4 and clears another sequence's contents.
+     - medium
+     - Open. Proposed: an abort invalidate only for a decode whose COMB_BUF is below the build's buffer count.
+     - Missing: a small-build abort with such a descriptor while buffer 4 holds a valid sequence.
+   * - V5
+     - The busy counter adds a job's cycle count at its report, but the specification's example says a busy counter cleared in a busy cycle reads 1.
+     - low
+     - Open, a wording fault of the specification's example.
+     - ``stat_counters`` checks the counters against the sum of the reported cycle counts.
+   * - V6
+     - Engine 1 is decoding when it goes offline, and a second job's buffer completes. The recall waits for the running decode to end, and the specification does not say what happens when ENG_CTRL is cleared during that wait.
+     - low
+     - Open. Proposed: state that the recall happens when the running decode ends, with ENG_CTRL as it is then.
+     - ``eng_offline_toggle`` toggles ENG_CTRL under traffic and checks one record for every job. Missing: a directed case of this order.
+   * - V7
+     - The abort of queue 5 and the recall of its job J fall in one cycle. The abort marks J ABORTED while the recall resets its status, and the order of the two writes is not fixed in the plan.
+     - low
+     - Open. Proposed: the abort mark wins, with an assertion.
+     - Missing: an abort timed to a recall in the scheduler unit test.
+   * - V8
+     - A tag read of four descriptors gets SLVERR on one beat only. The specification's TAG 0 rule reads as applying to all four records, the plan gives TAG 0 to the failed descriptor only.
+     - low
+     - Open, a wording fault of the specification.
+     - Missing: an abort with an error on one beat of a grouped tag read.

@@ -70,6 +70,7 @@ $(TB_BUILD)/$(1)/sim/%.res: tb-force
 	@echo "$(1) sim $$*: $$$$(cat $$@)"
 
 # A failed Verilator build leaves no binary, so every run of that build fails.
+# Verilator runs go on past a failed assertion, so its message fails the run.
 $(TB_BUILD)/$(1)/vlt/Vtb_top: $(TB_SOURCES) $(TB_FILES) $(TB_MODEL)
 	@mkdir -p $(TB_BUILD)/$(1)/vlt
 	@rm -f $$@
@@ -83,7 +84,8 @@ $(TB_BUILD)/$(1)/vlt/%.res: $(TB_BUILD)/$(1)/vlt/Vtb_top tb-force
 	    timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/vlt/Vtb_top +SEED=$(TB_SEED) +TEST=$$* \
 	    +verilator+seed+$(TB_SEED) +verilator+error+limit+1000 $$(if $$(filter rand_init,$$*),+verilator+rand+reset+2) \
 	    $(if $(TB_VLT_COV),+verilator+coverage+file+$$(@D)/$$*.dat) \
-	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log; \
+	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log && \
+	    ! grep -q "%Error" $$(@D)/$$*.log; \
 	 then echo PASS > $$@; else echo FAIL > $$@; fi
 	@echo "$(1) vlt $$*: $$$$(cat $$@)"
 endef
