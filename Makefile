@@ -17,6 +17,8 @@ ci:
 	$(MAKE) elab
 	$(MAKE) -j $(JOBS) test
 	$(MAKE) mutants
+	$(MAKE) formal
+	$(MAKE) coverage
 
 # ------------------------------------------------------------------------------
 # Lint
