@@ -64,17 +64,19 @@ module mrn_cpl_stat
 
     for (genvar s = 0; s < STATUSES; s++) begin : g_status
       logic [CNT_W-1:0] count_q;
-      logic [CNT_W-1:0] base;
+      logic [CNT_W-1:0] kept;
+      logic [CNT_W-1:0] fresh;
 
-      assign base = clear_i[CLR_CPL] ? '0 : count_q;
+      // The clear arrives late from the APB decode, so it only selects
+      // between sums formed without it.
+      assign kept  = hit ? sat_add(count_q, cpl_count_i[s]) : count_q;
+      assign fresh = hit ? CNT_W'(cpl_count_i[s]) : '0;
 
       always_ff @(posedge clk_i) begin
         if (!rst_ni) begin
           count_q <= '0;
-        end else if (hit) begin
-          count_q <= sat_add(base, cpl_count_i[s]);
-        end else if (clear_i[CLR_CPL]) begin
-          count_q <= '0;
+        end else begin
+          count_q <= clear_i[CLR_CPL] ? fresh : kept;
         end
       end
 
@@ -91,17 +93,19 @@ module mrn_cpl_stat
   logic [BUSY_HI_W-1:0] busy_hi_q[NUM_ENGINES];
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    logic [BUSY_W-1:0] base;
+    logic [BUSY_W-1:0] step;
     logic [  BUSY_W:0] sum;
+    logic [BUSY_W-1:0] kept;
 
-    assign base = clear_i[CLR_BUSY] ? '0 : busy_q[e];
-    assign sum  = {1'b0, base} + (BUSY_W + 1)'(eng_report_i[e] ? eng_cycles_i[e] : '0);
+    assign step = eng_report_i[e] ? BUSY_W'(eng_cycles_i[e]) : '0;
+    assign sum  = {1'b0, busy_q[e]} + {1'b0, step};
+    assign kept = sum[BUSY_W] ? '1 : sum[BUSY_W-1:0];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         busy_q[e] <= '0;
       end else begin
-        busy_q[e] <= sum[BUSY_W] ? '1 : sum[BUSY_W-1:0];
+        busy_q[e] <= clear_i[CLR_BUSY] ? step : kept;
       end
     end
 
@@ -124,13 +128,13 @@ module mrn_cpl_stat
   assign axi_event = {axi_cpl_err_i, axi_wr_err_i, axi_rd_err_i};
 
   for (genvar c = 0; c < AXI_CLASSES; c++) begin : g_axi
-    logic [CNT_W-1:0] base;
+    logic [CNT_W-1:0] kept;
 
-    assign base = clear_i[CLR_AXI] ? '0 : axi_q[c];
+    assign kept = sat_add(axi_q[c], BURST_W'(axi_event[c]));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) axi_q[c] <= '0;
-      else axi_q[c] <= sat_add(base, BURST_W'(axi_event[c]));
+      else axi_q[c] <= clear_i[CLR_AXI] ? CNT_W'(axi_event[c]) : kept;
     end
   end
 
