@@ -1,1 +1,3 @@
 rtl/sched/mrn_sched_chk.sv
+rtl/sched/mrn_sched_prop.sv
+rtl/sched/mrn_sched_prop_bind.sv

@@ -1,0 +1,326 @@
+// =============================================================================
+// mrn_sched_prop.sv
+// Scheduler ownership, order and lock properties
+// =============================================================================
+
+// Every property is one clocked expression, so the proof and simulation read
+// the same text. Array reads go through wires first because the proof front
+// end takes no memory read inside a property.
+module mrn_sched_prop
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+(
+  input logic                   clk_i,
+  input logic                   rst_ni,
+
+  // allocation and capture
+  input logic                   pick,
+  input logic [QID_W-1:0]       pick_queue,
+  input logic [JOB_ID_W-1:0]    pick_entry,
+  input logic [RIDX_W-1:0]      sq_cons     [NUM_QUEUES],
+  input logic [NUM_QUEUES-1:0]  ring_clear,
+  input logic                   cap_fire,
+  input logic [JOB_ID_W-1:0]    cap_entry,
+
+  // dispatch and engines
+  input logic                   job_valid,
+  input logic                   job_ready,
+  input job_t                   job,
+  input logic [NUM_ENGINES-1:0] rel_valid,
+  input logic [NUM_ENGINES-1:0] rel_buf,
+
+  // reports
+  input logic                   enc_valid,
+  input logic [JOB_ID_W-1:0]    enc_id,
+  input logic                   rrec_valid,
+  input logic [JOB_ID_W-1:0]    rrec_id,
+  input logic [NUM_ENGINES-1:0] eng_valid,
+  input logic [JOB_ID_W-1:0]    eng_id      [NUM_ENGINES],
+
+  // completion hand-off
+  input logic                   send,
+  input logic [JOB_ID_W-1:0]    send_entry,
+  input logic                   cpl_valid,
+  input logic                   cpl_ready,
+  input logic [JOB_ID_W-1:0]    cpl_job_id,
+  input cpl_rec_t               cpl_rec,
+  input logic                   cpl_done,
+  input logic [JOB_ID_W-1:0]    cpl_done_id,
+  input logic                   cpl_done_err,
+
+  // combining locks
+  input logic                   acq_valid,
+  input logic [JOB_ID_W-1:0]    acq_job_id,
+  input logic [CBUF_W-1:0]      acq_buf,
+  input logic                   acq_done,
+  input logic                   acq_granted,
+  input logic                   lock_rel,
+  input logic [CBUF_W-1:0]      lock_rel_buf
+);
+
+  localparam int unsigned NQ = NUM_QUEUES;
+  localparam int unsigned NE = NUM_ENGINES;
+  localparam int unsigned JE = JOB_ENTRIES;
+  localparam int unsigned JW = JOB_ID_W;
+  localparam int unsigned QW = QID_W;
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  logic [JE-1:0]     in_use;
+  logic [QW-1:0]     entry_queue  [JE];
+  logic [RIDX_W-1:0] entry_idx    [JE];
+  logic [JE-1:0]     sent;
+  logic [JE-1:0]     holds;
+  logic [CBUF_W-1:0] hold_buf     [JE];
+  logic [JW-1:0]     buf_job      [NE][2];
+  logic [NQ-1:0]     failed;
+  logic [NQ-1:0]     late;
+  logic [RIDX_W-1:0] late_next    [NQ];
+  logic [RIDX_W-1:0] send_next    [NQ];
+  logic [RIDX_W-1:0] retire_next  [NQ];
+  logic [RIDX_W-1:0] accept_next  [NQ];
+  logic              acq_wait;
+  logic [JW-1:0]     acq_id_q;
+  logic [CBUF_W-1:0] acq_buf_q;
+  logic              cpl_hold;
+  logic [JW-1:0]     cpl_id_q;
+  cpl_rec_t          cpl_rec_q;
+  logic              job_hold;
+  job_t              job_q;
+
+  logic              job_fire;
+  logic              cpl_fire;
+  logic              done_ok;
+  logic [QW-1:0]     rec_queue;
+  logic [QW-1:0]     done_queue;
+
+  assign job_fire   = job_valid && job_ready;
+  assign cpl_fire   = cpl_valid && cpl_ready;
+  assign done_ok    = cpl_done && !cpl_done_err;
+  assign rec_queue  = cpl_rec.queue[QW-1:0];
+  assign done_queue = entry_queue[cpl_done_id];
+
+  // ===========================================================================
+  // Array reads
+  // ===========================================================================
+  logic              pick_busy;
+  logic              cap_owned;
+  logic              job_owned;
+  logic [QW-1:0]     job_entry_queue;
+  logic [RIDX_W-1:0] job_entry_idx;
+  logic              job_holds;
+  logic [CBUF_W-1:0] job_hold_buf;
+  logic              enc_owned;
+  logic              rrec_owned;
+  logic              cpl_owned;
+  logic              cpl_sent;
+  logic              cpl_holds;
+  logic [QW-1:0]     cpl_entry_queue;
+  logic [RIDX_W-1:0] cpl_entry_idx;
+  logic [RIDX_W-1:0] rec_send_next;
+  logic              rec_late;
+  logic [RIDX_W-1:0] rec_late_next;
+  logic              done_send_late;
+  logic              done_offer_late;
+  logic [RIDX_W-1:0] rec_retire_next;
+  logic [RIDX_W-1:0] rec_accept_next;
+  logic [RIDX_W-1:0] rec_dist;
+  logic [RIDX_W-1:0] rec_span;
+  logic              done_sent;
+  logic [RIDX_W-1:0] done_idx;
+  logic [RIDX_W-1:0] done_retire_next;
+  logic              acq_owned;
+  logic              acq_holds;
+  logic              rel_holds;
+  logic [CBUF_W-1:0] rel_hold_buf;
+  logic              comb_dispatch;
+
+  assign pick_busy        = in_use[pick_entry];
+  assign cap_owned        = in_use[cap_entry];
+  assign job_owned        = in_use[job.job_id];
+  assign job_entry_queue  = entry_queue[job.job_id];
+  assign job_entry_idx    = entry_idx[job.job_id];
+  assign job_holds        = holds[job.job_id];
+  assign job_hold_buf     = hold_buf[job.job_id];
+  assign enc_owned        = in_use[enc_id];
+  assign rrec_owned       = in_use[rrec_id];
+  assign cpl_owned        = in_use[cpl_job_id];
+  assign cpl_sent         = sent[cpl_job_id];
+  assign cpl_holds        = holds[cpl_job_id];
+  assign cpl_entry_queue  = entry_queue[cpl_job_id];
+  assign cpl_entry_idx    = entry_idx[cpl_job_id];
+  assign rec_send_next    = send_next[rec_queue];
+  assign rec_late         = late[rec_queue];
+  assign rec_late_next    = late_next[rec_queue];
+  assign rec_retire_next  = retire_next[rec_queue];
+  assign done_send_late   = send && (entry_queue[send_entry] == done_queue);
+  assign done_offer_late  = cpl_valid && !cpl_ready && (rec_queue == done_queue);
+  assign rec_accept_next  = accept_next[rec_queue];
+  assign rec_dist         = cpl_rec.ring_idx - rec_retire_next;
+  assign rec_span         = rec_accept_next - rec_retire_next;
+  assign done_sent        = sent[cpl_done_id];
+  assign done_idx         = entry_idx[cpl_done_id];
+  assign done_retire_next = retire_next[done_queue];
+  assign acq_owned        = in_use[acq_job_id];
+  assign acq_holds        = holds[acq_job_id];
+  assign rel_holds        = holds[send_entry];
+  assign rel_hold_buf     = hold_buf[send_entry];
+  assign comb_dispatch    = job_fire && op_is_decode(job.op) && job.ctx.comb_en;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_use   <= '0;
+      sent     <= '0;
+      holds    <= '0;
+      failed   <= '0;
+      late     <= '0;
+      acq_wait <= 1'b0;
+      cpl_hold <= 1'b0;
+      job_hold <= 1'b0;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        send_next[q]   <= '0;
+        retire_next[q] <= '0;
+        accept_next[q] <= '0;
+      end
+    end else begin
+      acq_wait <= acq_valid;
+      cpl_hold <= cpl_valid && !cpl_ready;
+      job_hold <= job_valid && !job_ready;
+
+      // acceptance
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (ring_clear[q]) begin
+          send_next[q]   <= '0;
+          retire_next[q] <= '0;
+          accept_next[q] <= '0;
+        end
+      end
+      if (pick) begin
+        in_use[pick_entry]      <= 1'b1;
+        accept_next[pick_queue] <= accept_next[pick_queue] + 1'b1;
+      end
+
+      // locks
+      if (acq_wait && acq_done && acq_granted) holds[acq_id_q] <= 1'b1;
+      if (lock_rel) holds[send_entry] <= 1'b0;
+
+      // records
+      // A stale record leaves the send pointer at the failed record.
+      if (cpl_fire) begin
+        sent[cpl_job_id]     <= 1'b1;
+        late[rec_queue]      <= 1'b0;
+        late_next[rec_queue] <= cpl_rec.ring_idx + 1'b1;
+        if (!failed[rec_queue] || (cpl_rec.ring_idx == rec_send_next)) begin
+          send_next[rec_queue] <= cpl_rec.ring_idx + 1'b1;
+          failed[rec_queue]    <= 1'b0;
+        end
+      end
+      if (cpl_done) begin
+        sent[cpl_done_id] <= 1'b0;
+        if (cpl_done_err && !failed[done_queue]) begin
+          failed[done_queue]    <= 1'b1;
+          send_next[done_queue] <= entry_idx[cpl_done_id];
+          late[done_queue]      <= done_send_late || done_offer_late;
+        end
+        if (!cpl_done_err) begin
+          in_use[cpl_done_id]     <= 1'b0;
+          retire_next[done_queue] <= retire_next[done_queue] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      entry_queue[pick_entry] <= pick_queue;
+      entry_idx[pick_entry]   <= sq_cons[pick_queue];
+    end
+    if (job_fire && op_is_decode(job.op)) buf_job[job.engine][job.ibuf] <= job.job_id;
+    if (acq_valid) begin
+      acq_id_q  <= acq_job_id;
+      acq_buf_q <= acq_buf;
+    end
+    if (acq_wait && acq_done && acq_granted) hold_buf[acq_id_q] <= acq_buf_q;
+    cpl_id_q  <= cpl_job_id;
+    cpl_rec_q <= cpl_rec;
+    job_q     <= job;
+  end
+
+  // ===========================================================================
+  // Exclusive ownership of job ids
+  // ===========================================================================
+  a_own_alloc : assert property (@(posedge clk_i) !rst_ni || !pick || !pick_busy);
+
+  a_own_capture : assert property (@(posedge clk_i) !rst_ni || !cap_fire || cap_owned);
+
+  a_own_dispatch : assert property (@(posedge clk_i)
+    !rst_ni || !job_fire ||
+    (job_owned && (job_entry_queue == job.queue) && (job_entry_idx == job.ring_idx)));
+
+  a_own_enc_report : assert property (@(posedge clk_i) !rst_ni || !enc_valid || enc_owned);
+
+  a_own_rrec_report : assert property (@(posedge clk_i) !rst_ni || !rrec_valid || rrec_owned);
+
+  for (genvar e = 0; e < NE; e++) begin : g_eng
+    logic          report_owned;
+    logic [JW-1:0] rel_job;
+    logic          rel_owned;
+
+    assign report_owned = in_use[eng_id[e]];
+    assign rel_job      = buf_job[e][rel_buf[e]];
+    assign rel_owned    = in_use[rel_job];
+
+    a_own_eng_report : assert property (@(posedge clk_i) !rst_ni || !eng_valid[e] || report_owned);
+
+    a_own_eng_release : assert property (@(posedge clk_i) !rst_ni || !rel_valid[e] || rel_owned);
+  end
+
+  a_own_record : assert property (@(posedge clk_i) !rst_ni || !cpl_valid || cpl_owned);
+
+  a_own_done : assert property (@(posedge clk_i) !rst_ni || !cpl_done || done_sent);
+
+  // ===========================================================================
+  // Records, once and in index order per queue
+  // ===========================================================================
+  a_rec_job : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_fire ||
+    ((cpl_entry_queue == rec_queue) && (cpl_entry_idx == cpl_rec.ring_idx)));
+
+  a_rec_window : assert property (@(posedge clk_i) !rst_ni || !cpl_fire || (rec_dist < rec_span));
+
+  // A failed write rewinds the queue, so the same index is sent again. A
+  // record already chosen when the failure arrives may still leave first.
+  a_rec_order : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_fire || (cpl_rec.ring_idx == rec_send_next) ||
+    (rec_late && (cpl_rec.ring_idx == rec_late_next)));
+
+  a_rec_once : assert property (@(posedge clk_i) !rst_ni || !cpl_fire || !cpl_sent);
+
+  a_rec_retire_order : assert property (@(posedge clk_i)
+    !rst_ni || !done_ok || (done_idx == done_retire_next));
+
+  // ===========================================================================
+  // Combining locks
+  // ===========================================================================
+  a_lock_acq_once : assert property (@(posedge clk_i)
+    !rst_ni || !acq_valid || (acq_owned && !acq_holds));
+
+  a_lock_dispatch : assert property (@(posedge clk_i)
+    !rst_ni || !comb_dispatch || (job_holds && (job_hold_buf == job.comb_buf)));
+
+  a_lock_release : assert property (@(posedge clk_i)
+    !rst_ni || !lock_rel || (send && rel_holds && (rel_hold_buf == lock_rel_buf)));
+
+  a_lock_released : assert property (@(posedge clk_i) !rst_ni || !cpl_valid || !cpl_holds);
+
+  // ===========================================================================
+  // Offers are held
+  // ===========================================================================
+  a_hold_record : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_hold || (cpl_valid && (cpl_job_id == cpl_id_q) && (cpl_rec == cpl_rec_q)));
+
+  a_hold_job : assert property (@(posedge clk_i)
+    !rst_ni || !job_hold || (job_valid && (job == job_q)));
+
+endmodule
