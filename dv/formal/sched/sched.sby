@@ -1,11 +1,11 @@
 # ==============================================================================
 # sched.sby
-# Scheduler proof at two queues and two engines, bounded at 15 cycles
+# Scheduler proof at two queues and two engines, bounded at 16 cycles
 # ==============================================================================
 
 [options]
 mode bmc
-depth 15
+depth 16
 
 [engines]
 abc bmc3
