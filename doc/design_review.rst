@@ -64,7 +64,7 @@ named as open.
      - A double error turns queue 5's stored generation from 6 to 5; a commit writes 6 with fresh check bits, and new jobs at L = 4 report the same generation as old ones at L = 8.
      - high
      - Generations are registers outside the SECDED context store, and a commit is a plain write.
-     - ``test-unit-csr`` injects single and double errors, commits again and checks GEN, the counters and the capture port. Top-level ``ecc_inject`` does the same through APB with jobs running, and checks BAD_DESC, the error log, the pause and GEN after every commit.
+     - ``test-unit-csr`` injects single and double errors, commits again and checks GEN, the counters and the capture port. Top-level ``ecc_inject`` does the same through APB with jobs running, and checks BAD_DESC, the error log, the pause and GEN after every commit. The context properties of ``mrn_csr_ctx_prop`` compare every capture and GEN read with reference registers in every simulation, and ``make formal`` proves them at two queues to 16 cycles, without error injection.
    * - R9
      - A reset of the block in mid-traffic with the memory side not reset: an open write burst is finished by the next record's beats, and a new descriptor read returns pre-reset data.
      - high

@@ -232,12 +232,42 @@ CRC_FAIL, ABORTED, BAD_DESC, AXI_ERR), the engine busy count, STAT_AXI_RD,
 STAT_AXI_WR, STAT_AXI_CPL, the corrected and uncorrectable counts of
 ECC_COUNT, and a STAT_CLEAR in the cycle of a record count.
 
-6. Cases waiting for features
-=============================
+6. Proofs and coverage
+======================
 
-The cases of the plan that had no test have one now (abort_comb_first and
-eng_offline_lock). A test whose feature is not complete is listed in
-``dv/tests/known_issues.txt``.
+The proofs below run in ``make formal`` at the formal configuration (two
+queues, two engines, four job-table entries, two combining buffers). Their
+properties are written once, as clocked expressions in checker modules that
+are also bound into every simulation. Each harness states its environment as
+assumptions.
+
+============== ================================================ ==============
+Proof          Properties                                       Depth
+============== ================================================ ==============
+lock           Every lock answer, release and lookup of the     unbounded
+               lock table against a reference table, the abort
+               invalidate included, and release only by the
+               owner
+ctx            Capture of context and GEN with a commit in the  16 cycles
+               same cycle, GEN reads, the commit pulse, and the
+               stored state; error injection is left to
+               simulation
+sched          Job-table ownership, records per queue in index  16 cycles
+               order and once each with resend after a failed
+               write, and combining lock use; the harness
+               keeps engines online and rings unchanged
+sched_cover    Reachability of a retired record, a resend, a    15 cycles
+               lock release, an ABORTED record and both
+               engines reserved
+============== ================================================ ==============
+
+``make coverage`` builds the top-level testbench of the large build under
+Verilator with line coverage and the covergroups, runs every top-level test
+and compares the line and branch figures of the RTL with 90 %. Simulation
+models of the macros and the checkers are excluded, and so are cover bins
+that no job can reach on the large build, each with its reason in
+``dv/coverage/exclusions.txt``. A missed figure is a failure unless
+``dv/coverage/known_misses.txt`` lists it with its reason.
 
 7. Mutants
 ==========
