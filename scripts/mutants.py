@@ -93,7 +93,7 @@ def candidates(unit):
     found = []
     unit_dir = os.path.join(ROOT, "rtl", unit)
     for name in sorted(os.listdir(unit_dir)):
-        if not name.endswith(".sv") or name.endswith("_chk.sv"):
+        if not name.endswith(".sv") or name.endswith(("_chk.sv", "_prop.sv", "_bind.sv")):
             continue
         path = os.path.join("rtl", unit, name)
         with open(os.path.join(ROOT, path)) as handle:
