@@ -88,6 +88,11 @@ module mrn_dma_chk
     !rst_ni |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o
                 && !m_axi_rready_o && !m_axi_bready_o);
 
+  // WLAST is driven only with a beat, so a monitor that samples it outside a
+  // handshake reads 0.
+  a_wlast_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !m_axi_wvalid_o |-> !m_axi_wlast_o);
+
   // ===========================================================================
   // Handshake stability
   // ===========================================================================
