@@ -278,7 +278,10 @@ units (half in lines the script classes as control), are listed in
 the tree and never to the product. ``make mutants`` runs each against the unit
 run named in its row, and a row counts as killed only when that run fails,
 including by the cycle watchdog. A build failure or a wall-clock time-out is
-not a kill.
+not a kill. Rows whose lines are gone leave the table, and later draws only
+add rows, so the table holds 30 rows after rows 4, 5, 11, 12, 21 and 23 left
+and rows 31 to 36 were drawn. Rows 14 and 35 survive their tests and are the
+two listed in ``dv/mutants/survivors.txt`` with their reasons.
 
 8. List decoding under load
 ===========================
