@@ -1040,6 +1040,25 @@ package mrn_tb_pkg;
     int unsigned metric_seen;
     int unsigned done_cycle;
 
+    // A new job with the same descriptor fields and data, for replayed runs
+    function mrn_tb_job clone();
+      mrn_tb_job job = new();
+      job.q          = q;
+      job.op         = op;
+      job.a_len      = a_len;
+      job.e_len      = e_len;
+      job.tag        = tag;
+      job.rnti       = rnti;
+      job.enc_rnti   = enc_rnti;
+      job.comb_buf   = comb_buf;
+      job.comb_first = comb_first;
+      job.comb_last  = comb_last;
+      job.in_offset  = in_offset;
+      job.payload    = payload;
+      job.llr        = llr;
+      return job;
+    endfunction
+
     function int in_bytes();
       return op_decode(op) ? e_len : (a_len + 7) / 8;
     endfunction

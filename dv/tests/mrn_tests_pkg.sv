@@ -1454,21 +1454,6 @@ package mrn_tests_pkg;
       endcase
     endfunction
 
-    function mrn_tb_job copy_job(mrn_tb_job source);
-      mrn_tb_job job = new();
-      job.q         = source.q;
-      job.op        = source.op;
-      job.a_len     = source.a_len;
-      job.e_len     = source.e_len;
-      job.tag       = source.tag;
-      job.rnti      = source.rnti;
-      job.enc_rnti  = source.enc_rnti;
-      job.comb_buf  = source.comb_buf;
-      job.in_offset = source.in_offset;
-      job.payload   = source.payload;
-      job.llr       = source.llr;
-      return job;
-    endfunction
 
     function void make_plan();
       for (int n = 0; n < JOBS_EACH; n++)
@@ -1507,7 +1492,7 @@ package mrn_tests_pkg;
       env.data_next = DATA_REGION;
       for (int q = 0; q < 4; q++) env.setup_queue(q, 5, ctx_of(q));
       foreach (plan[i]) begin
-        mrn_tb_job job = copy_job(plan[i]);
+        mrn_tb_job job = plan[i].clone();
         env.queue_job(job);
         jobs.push_back(job);
       end

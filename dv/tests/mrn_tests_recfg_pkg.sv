@@ -607,23 +607,6 @@ package mrn_tests_recfg_pkg;
       endcase
     endfunction
 
-    function mrn_tb_job copy_job(mrn_tb_job source);
-      mrn_tb_job job = new();
-      job.q          = source.q;
-      job.op         = source.op;
-      job.a_len      = source.a_len;
-      job.e_len      = source.e_len;
-      job.tag        = source.tag;
-      job.rnti       = source.rnti;
-      job.enc_rnti   = source.enc_rnti;
-      job.comb_buf   = source.comb_buf;
-      job.comb_first = source.comb_first;
-      job.comb_last  = source.comb_last;
-      job.in_offset  = source.in_offset;
-      job.payload    = source.payload;
-      job.llr        = source.llr;
-      return job;
-    endfunction
 
     function void make_plan();
       for (int n = 0; n < 14; n++) begin
@@ -667,7 +650,7 @@ package mrn_tests_recfg_pkg;
       env.setup_queue(commit_q, 5, ctx_of(commit_q));
       env.poll_on = 1;
       foreach (plan[i]) begin
-        mrn_tb_job job = copy_job(plan[i]);
+        mrn_tb_job job = plan[i].clone();
         env.queue_job(job);
         jobs.push_back(job);
       end
@@ -683,7 +666,7 @@ package mrn_tests_recfg_pkg;
       // the paused queue's later jobs, after the comparison window
       while (env.apb_vif.cycle < start + PAUSE + WINDOW) @(posedge env.apb_vif.clk);
       foreach (late[i]) begin
-        mrn_tb_job job = copy_job(late[i]);
+        mrn_tb_job job = late[i].clone();
         env.queue_job(job);
         jobs.push_back(job);
       end
