@@ -67,9 +67,7 @@ def main():
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
-    known = {}
-    for rule in read_exclusions(args.known):
-        known[rule] = True
+    known = set(read_exclusions(args.known))
     code = defaultdict(int)
     bins = defaultdict(int)
     for fields, count in read_points(args.data):

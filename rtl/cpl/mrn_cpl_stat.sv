@@ -54,7 +54,7 @@ module mrn_cpl_stat
   // ===========================================================================
   // Completions per queue and status
   // ===========================================================================
-  // One row a queue, written whole, so five adders serve every queue.
+  // one saturating adder a counter
   logic [CNT_W-1:0] cpl_bank_q[NUM_QUEUES][STATUSES];
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
