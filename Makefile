@@ -86,15 +86,17 @@ synth:
 	    || { tail -n 5 $$out/messages.log; exit 1; }; \
 	done
 
-# Units of the large build alone, with the top level's port delays on their ports
+# Units alone, with the top level's port delays on their ports
 synth-unit:
-	@for unit in $(SYNTH_UNITS); do \
-	  out=$(BUILD_DIR)/synth/unit/$$unit; \
-	  echo "synth $$unit"; \
-	  mkdir -p $$out; \
-	  SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_large_syn.f syn/mrn_top.sdc rtl/common/macros/macros.f \
-	    $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
-	    || { tail -n 5 $$out/messages.log; exit 1; }; \
+	@for build in $(SYNTH_BUILDS); do \
+	  for unit in $(SYNTH_UNITS); do \
+	    out=$(BUILD_DIR)/synth/unit/$$build/$$unit; \
+	    echo "synth $$build $$unit"; \
+	    mkdir -p $$out; \
+	    SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc rtl/common/macros/macros.f \
+	      $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
+	      || { tail -n 5 $$out/messages.log; exit 1; }; \
+	  done; \
 	done
 
 # ------------------------------------------------------------------------------
