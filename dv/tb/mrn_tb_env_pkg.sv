@@ -113,6 +113,12 @@ package mrn_tb_env_pkg;
   } record_burst_t;
 
   typedef struct {
+    int          q;
+    int unsigned cycle;
+    int          beats;
+  } bus_event_t;
+
+  typedef struct {
     bit        valid;
     int        slot;
     int        op;
@@ -153,6 +159,12 @@ package mrn_tb_env_pkg;
     bit [31:0]   aw_addr[16];
     int unsigned reads_at[bit [31:0]];
     int          payload_engine[bit [31:0]];
+
+    // record bursts, descriptor reads and aborts of each queue
+    bus_event_t  record_aws[$];
+    bus_event_t  desc_reads[$];
+    int unsigned abort_cycle[16];
+    int unsigned split_err_reads;
 
     // counters
     int unsigned records;
@@ -221,7 +233,10 @@ package mrn_tb_env_pkg;
       offset = (addr - QREG_BASE) % QREG_STRIDE;
       if (q >= NUM_QUEUES) return;
       if (offset == Q_SHADOW_CTX) shadow[q] = data[15:0];
-      if (offset == Q_CMD && data[3]) aborting[q] = 1;
+      if (offset == Q_CMD && data[3]) begin
+        aborting[q]    = 1;
+        abort_cycle[q] = cycle;
+      end
       if (offset == Q_CMD && data[2] && !has_pending(q)) aborting[q] = 0;
       if (offset == Q_CMD && data[0]) begin
         commit_t entry;
@@ -295,6 +310,13 @@ package mrn_tb_env_pkg;
         tb_error($sformatf("q%0d fetched slot %0d, expected index %0d", fetch.q, slot,
                            fetch_next[fetch.q]));
       fetch.count = count;
+      begin
+        bus_event_t read;
+        read.q     = fetch.q;
+        read.cycle = cycle;
+        read.beats = beats;
+        desc_reads.push_back(read);
+      end
       for (int k = 0; k < count; k++) begin
         fetch.idx = fetch_next[fetch.q];
         if (!jobs[fetch.q].exists(fetch.idx))
@@ -307,6 +329,7 @@ package mrn_tb_env_pkg;
 
     // Jobs of a tag read all take its last beat as capture cycle. Their generation
     // is not checked, because an ABORTED record's generation is left unchecked.
+    // Only a descriptor with an errored beat of its own loses its tag.
     virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                     int unsigned cycle);
       fetch_t    fetch;
@@ -319,13 +342,21 @@ package mrn_tb_env_pkg;
         return;
       end
       count = desc_fifo[0].count;
-      for (int k = 0; k < count && desc_fifo.size() > 0; k++) begin
-        fetch = desc_fifo.pop_front();
-        if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
-        job = jobs[fetch.q][fetch.idx];
-        job.fetched       = 1;
-        job.capture_cycle = cycle;
-        job.desc_err      = (resp != RESP_OKAY);
+      begin
+        int errored = 0;
+        for (int k = 0; k < count && desc_fifo.size() > 0; k++) begin
+          bit err = (resp != RESP_OKAY);
+          if (memory.beat_resps.size() == beats && beats == 2 * count)
+            err = memory.beat_resps[2*k] != RESP_OKAY || memory.beat_resps[2*k + 1] != RESP_OKAY;
+          errored += err;
+          fetch = desc_fifo.pop_front();
+          if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
+          job = jobs[fetch.q][fetch.idx];
+          job.fetched       = 1;
+          job.capture_cycle = cycle;
+          job.desc_err      = err;
+        end
+        if (errored > 0 && errored < count) split_err_reads++;
       end
     endfunction
 
@@ -353,6 +384,13 @@ package mrn_tb_env_pkg;
       if (q < 0) begin
         tb_error($sformatf("record write at 0x%08h is in no completion ring", addr));
         return;
+      end
+      begin
+        bus_event_t write;
+        write.q     = q;
+        write.cycle = cycle;
+        write.beats = beats;
+        record_aws.push_back(write);
       end
       size = 1 << ring_log2[q];
       slot = (addr - cq_base[q]) / 16;

@@ -22,6 +22,7 @@ package mrn_tb_pkg;
   localparam bit [11:0] REG_LOG_INFO   = 12'h02C;
   localparam bit [11:0] REG_LOG_ADDR   = 12'h030;
   localparam bit [11:0] REG_LOG_POP    = 12'h034;
+  localparam bit [11:0] REG_VERSION    = 12'h038;
 
   localparam bit [11:0] QREG_BASE      = 12'h400;
   localparam bit [11:0] QREG_STRIDE    = 12'h040;
@@ -356,6 +357,8 @@ package mrn_tb_pkg;
 
     // error injection
     err_range_t  err_ranges[$];
+    err_range_t  beat_err_ranges[$];
+    bit [1:0]    beat_resps[$];
     int          rd_err_count[16];
     bit [1:0]    rd_err_resp[16];
     int          wr_err_count[16];
@@ -450,6 +453,24 @@ package mrn_tb_pkg;
       range.on_read  = on_read;
       range.on_write = on_write;
       err_ranges.push_back(range);
+    endfunction
+
+    // Only the read beats that overlap the range get the error response.
+    function void add_beat_err(bit [31:0] lo, bit [31:0] hi, bit [1:0] resp);
+      err_range_t range;
+      range.lo       = lo;
+      range.hi       = hi;
+      range.resp     = resp;
+      range.on_read  = 1'b1;
+      range.on_write = 1'b0;
+      beat_err_ranges.push_back(range);
+    endfunction
+
+    function bit [1:0] beat_resp(bit [31:0] base, bit [1:0] resp);
+      foreach (beat_err_ranges[i])
+        if (base <= beat_err_ranges[i].hi && base + 15 >= beat_err_ranges[i].lo)
+          return beat_err_ranges[i].resp;
+      return resp;
     endfunction
 
     function void set_backpressure(int stall_max, int gap_pct_max);
@@ -639,18 +660,27 @@ package mrn_tb_pkg;
       bit       active = 0;
       axi_txn_t cur;
       int       beat = 0;
+      bit [1:0] sent[$];
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
           active = 0;
+          sent.delete();
           vif.rvalid <= 1'b0;
           vif.rlast  <= 1'b0;
           continue;
         end
         if (vif.rvalid === 1'b1) begin
           if (vif.rready !== 1'b1) continue;
-          if (vif.rlast === 1'b1) listener.on_r_last(cur.id, cur.addr, cur.beats, cur.resp,
-                                                     vif.cycle);
+          sent.push_back(vif.rresp);
+          // A burst with an error on some beats reports the first of them.
+          if (vif.rlast === 1'b1) begin
+            bit [1:0] resp = cur.resp;
+            foreach (sent[i]) if (resp == RESP_OKAY) resp = sent[i];
+            beat_resps = sent;
+            sent.delete();
+            listener.on_r_last(cur.id, cur.addr, cur.beats, resp, vif.cycle);
+          end
           beat++;
           if (beat == cur.beats) active = 0;
         end
@@ -685,7 +715,7 @@ package mrn_tb_pkg;
           vif.rvalid <= 1'b1;
           vif.rid    <= cur.id[3:0];
           vif.rdata  <= data;
-          vif.rresp  <= cur.resp;
+          vif.rresp  <= beat_resp(base, cur.resp);
           vif.rlast  <= (beat == cur.beats - 1);
         end else begin
           vif.rvalid <= 1'b0;

@@ -21,18 +21,23 @@ TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
                  cpl_rr abort_cpl_stop comb_cases
 TB_TESTS_RECFG := eng_offline_dispatch eng_offline_lock eng_offline_all eng_offline_toggle \
-                  abort_offline abort_comb_first abort_comb_wb pause_commit
+                  abort_offline abort_comb_first abort_comb_wb pause_commit abort_contend \
+                  abort_burst offline_reonline abort_tag_err enc_fail_cycles reg_version
 TB_TESTS_LIST  := list_rand_short list_rand_mid list_rand_long list_tie list_alt_nl list_rep_sat \
                   list_commit_fetch
 TB_TESTS_IRQ   := axi_limits irq_coal stat_counters
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
+
+# Tests that need two engines, or a buffer count below what COMB_BUF can name
+TB_TESTS_large := comb_wb_recall
+TB_TESTS_small := abort_comb_range
 
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \
                  -CFLAGS "-std=c++17 -O1" -j 4
 TB_VLT_COV    ?=
 
-TB_RESULTS    := $(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),$(foreach t,$(TB_TESTS),\
+TB_RESULTS    := $(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),$(foreach t,$(TB_TESTS) $(TB_TESTS_$(b)),\
                    $(TB_BUILD)/$(b)/$(s)/$(t).res)))
 
 .PHONY: test-top tb-selftest tb-force coverage-top

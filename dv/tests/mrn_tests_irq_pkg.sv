@@ -173,6 +173,8 @@ package mrn_tests_irq_pkg;
     int unsigned cpl_clear_cycle;
     int unsigned axi_errors[3];
     int unsigned busy_sum[2];
+    int unsigned busy_open;
+    int          busy_engine = -1;
     int          engine_of_tag[int];
     int unsigned stat_reads;
     int unsigned clear_on_count;
@@ -207,6 +209,7 @@ package mrn_tests_irq_pkg;
       cpl_clear_cycle = cycle;
       foreach (axi_errors[i]) axi_errors[i] = 0;
       foreach (busy_sum[e]) busy_sum[e] = 0;
+      busy_open = 0;
       engine_of_tag.delete();
     endfunction
 
@@ -268,7 +271,14 @@ package mrn_tests_irq_pkg;
         entry.status = word0[18:16];
         completions.push_back(entry);
         stat_events.push_back(entry);
-        if (job != null && engine_of_tag.exists(job.tag)) busy_sum[engine_of_tag[job.tag]] += cycles;
+        // A decode reported without a payload write belongs to the one engine
+        // online, or to no known engine.
+        if (job != null && op_decode(job.op)) begin
+          if (engine_of_tag.exists(job.tag)) busy_sum[engine_of_tag[job.tag]] += cycles;
+          else if (NUM_ENGINES == 1) busy_sum[0] += cycles;
+          else if (busy_engine >= 0) busy_sum[busy_engine] += cycles;
+          else busy_open += cycles;
+        end
         record_next[q] = (index + 1) % 128;
         counted++;
       end
@@ -312,7 +322,10 @@ package mrn_tests_irq_pkg;
           while (stat_events.size() > 0 && stat_events[0].cycle < cycle)
             void'(stat_events.pop_front());
         end
-        if (data[1]) foreach (busy_sum[e]) busy_sum[e] = 0;
+        if (data[1]) begin
+          foreach (busy_sum[e]) busy_sum[e] = 0;
+          busy_open = 0;
+        end
         if (data[2]) foreach (axi_errors[i]) axi_errors[i] = 0;
       end
       entry.cycle = cycle;
@@ -937,14 +950,25 @@ package mrn_tests_irq_pkg;
           tb_error($sformatf("%s: AXI error counter at 0x%03h is %0d, expected %0d", what,
                              REG_STAT_AXI + 4 * i, value, model.axi_errors[i]));
       end
-      for (int e = 0; e < 2; e++) begin
-        longint unsigned expected = (e < NUM_ENGINES) ? model.busy_sum[e] : 0;
-        read_stat(REG_STAT_BUSY + 8 * e, value);
-        read_stat(REG_STAT_BUSY + 8 * e + 4, high);
-        if (expected > 0) model.cov.stat(COV_BUSY);
-        if ({high[15:0], value} != expected[47:0] || high[31:16] != 0)
-          tb_error($sformatf("%s: engine %0d busy %0d (high word 0x%08h), records give %0d", what,
-                             e, {high[15:0], value}, high, expected));
+      // Cycles of jobs without a known engine may fall to either engine.
+      begin
+        longint unsigned total = 0;
+        for (int e = 0; e < 2; e++) begin
+          longint unsigned expected = (e < NUM_ENGINES) ? model.busy_sum[e] : 0;
+          longint unsigned open = (e < NUM_ENGINES) ? model.busy_open : 0;
+          longint unsigned seen;
+          read_stat(REG_STAT_BUSY + 8 * e, value);
+          read_stat(REG_STAT_BUSY + 8 * e + 4, high);
+          seen = {high[15:0], value};
+          total += seen;
+          if (expected > 0) model.cov.stat(COV_BUSY);
+          if (seen < expected[47:0] || seen > expected[47:0] + open || high[31:16] != 0)
+            tb_error($sformatf("%s: engine %0d busy %0d (high word 0x%08h), records give %0d and %0d of no known engine",
+                               what, e, seen, high, expected, open));
+        end
+        if (total != longint'(model.busy_sum[0]) + model.busy_sum[1] + model.busy_open)
+          tb_error($sformatf("%s: busy counters add up to %0d, records give %0d", what, total,
+                             longint'(model.busy_sum[0]) + model.busy_sum[1] + model.busy_open));
       end
       env.apb.read(REG_ECC_COUNT, value);
       if (ecc_single > 0) model.cov.stat(COV_ECC_SINGLE);
@@ -1053,6 +1077,66 @@ package mrn_tests_irq_pkg;
       env.wait_done(200000);
     endtask
 
+    task wait_llr_read(mrn_tb_job job);
+      bit seen;
+      env.wait_ar(1, job.in_addr & ~32'hF, job.in_addr + job.e_len, 20000, seen);
+      if (!seen) tb_error($sformatf("%s: no LLR read", job.name()));
+    endtask
+
+    task payloadless();
+      int        rest = (1 << NUM_ENGINES) - 2;
+      mrn_tb_job jobs[$];
+      mrn_tb_job job;
+      bit [31:0] value;
+      env.apb.write(REG_ENG_CTRL, rest);
+      env.clocks(3000);
+      model.busy_engine = 0;
+
+      // skipped after dispatch: an LLR read error and the limits of A
+      submit_mix(6);
+      job = dec_job(1, OP_DEC_UCI, 8, 300);
+      env.submit(job);
+      env.wait_done(50000);
+
+      // recalled while waiting behind a decode, back when the engine is online
+      jobs.delete();
+      jobs.push_back(dec_job(1, OP_DEC_UCI, 300, 1024, 3.0));
+      jobs.push_back(dec_job(1, OP_DEC_UCI, 40, 256, 3.0));
+      foreach (jobs[i]) env.submit(jobs[i]);
+      wait_llr_read(jobs[1]);
+      env.clocks(200);
+      env.apb.write(REG_ENG_CTRL, (1 << NUM_ENGINES) - 1);
+      env.clocks(4000);
+      env.apb.write(REG_ENG_CTRL, rest);
+      env.wait_done(50000);
+
+      // aborted after dispatch, queue 2 paused by the abort and resumed
+      jobs.delete();
+      for (int n = 0; n < 4; n++) begin
+        job = dec_job(2, OP_DEC_DCI, 140, 1024, 3.0);
+        jobs.push_back(job);
+        env.queue_job(job);
+      end
+      env.doorbell(2);
+      wait_llr_read(jobs[1]);
+      env.clocks(50);
+      env.apb.qwrite(2, Q_CMD, CMD_ABORT);
+      foreach (jobs[i]) begin
+        if (jobs[i].done_count != 0) continue;
+        if (jobs[i].fetched) jobs[i].abort_ok = 1;
+        else jobs[i].must_abort = 1;
+      end
+      env.wait_done(50000);
+      for (int poll = 0; poll < 8; poll++) begin
+        env.apb.qread(2, Q_STATUS, value);
+        if (value[0] && !value[2]) break;
+        env.clocks(4);
+      end
+      env.apb.qwrite(2, Q_CMD, CMD_RESUME);
+      model.busy_engine = -1;
+      env.apb.write(REG_ENG_CTRL, 0);
+    endtask
+
     virtual task body();
       bit [31:0] value;
       mrn_tb_job job;
@@ -1133,6 +1217,11 @@ package mrn_tests_irq_pkg;
       env.apb.write(REG_ENG_CTRL, 32'h0);
       env.wait_done(100000);
       check_all("engine offline");
+
+      // Decodes that an engine reports without a payload: skipped, aborted and
+      // recalled. Engine 0 alone takes them, so each is tied to it.
+      payloadless();
+      check_all("reports without a payload");
 
       // reset in mid-traffic, a counter read in the first cycle after it
       for (int n = 0; n < 8; n++) submit_mix(n % 3);

@@ -731,6 +731,546 @@ package mrn_tests_recfg_pkg;
   endclass
 
   // ===========================================================================
+  // Record bursts of an abort
+  // ===========================================================================
+  // The records of one tag read are retired as a group and leave in one burst
+  // at least. Every other record of the abort may leave alone. R records after
+  // the abort, of which T came from G tag reads, therefore need at most
+  // G + R - T bursts.
+  task automatic check_abort_bursts(mrn_tb_env env, int q, int unsigned start,
+                                    int unsigned last_record);
+    int  bursts  = 0;
+    int  records = 0;
+    int  longest = 0;
+    int  reads   = 0;
+    int  read_records  = 0;
+    int  alone;
+    real average;
+    real minimum;
+    foreach (env.sb.record_aws[i]) begin
+      bus_event_t write = env.sb.record_aws[i];
+      if (write.q != q || write.cycle <= start || write.cycle > last_record) continue;
+      bursts++;
+      records += write.beats;
+      if (write.beats > longest) longest = write.beats;
+    end
+    foreach (env.sb.desc_reads[i]) begin
+      bus_event_t read = env.sb.desc_reads[i];
+      if (read.q != q || read.cycle <= start || read.cycle > last_record) continue;
+      reads++;
+      read_records += read.beats / 2;
+    end
+    alone   = (records > read_records) ? records - read_records : 0;
+    average = (bursts > 0) ? real'(records) / real'(bursts) : 0.0;
+    minimum = (reads + alone > 0) ? real'(records) / real'(reads + alone) : 0.0;
+    $display("TB: abort record bursts: %0d records in %0d bursts, average %0.2f, longest %0d, %0d tag reads of %0d descriptors (minimum %0.2f)",
+             records, bursts, average, longest, reads, read_records, minimum);
+    if (records == 0) tb_error("no record bursts after the abort");
+    else if (average < minimum)
+      tb_error($sformatf("abort records average %0.2f a burst, minimum %0.2f", average, minimum));
+  endtask
+
+  // ===========================================================================
+  // Abort settle time with every other queue loaded at higher priority
+  // ===========================================================================
+  class test_abort_contend extends mrn_recfg_test;
+    localparam int LIMIT      = 3000;
+    localparam int OTHER_LOG2 = 4;
+
+    bit stop_abort_feed;
+    bit abort_feed_idle;
+
+    function bit [15:0] other_ctx(int q);
+      int prio = 3 - (q - 1) % 3;
+      if (q % 2 == 1) return enc_ctx(prio);
+      return dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio);
+    endfunction
+
+    function mrn_tb_job other_job(int q);
+      mrn_tb_job job;
+      if (q % 2 == 1) begin
+        case ($urandom_range(2, 0))
+          0:       job = enc_job(q, OP_ENC_DCI, $urandom_range(140, 12), 432);
+          1:       job = enc_job(q, OP_ENC_BCH, 32, 864);
+          default: job = enc_job(q, OP_ENC_UCI, $urandom_range(200, 20), $urandom_range(1500, 300));
+        endcase
+        return job;
+      end
+      job   = env.gen.random_op(($urandom_range(1, 0) == 0) ? OP_DEC_UCI : OP_DEC_DCI, 1024);
+      job.q = q;
+      env.make_llrs(job, 3.0);
+      return job;
+    endfunction
+
+    task feed_other(int q);
+      feeders++;
+      while (!stop_feed) begin
+        if ((env.sq_prod[q] - env.cq_cons[q] + 128) % 128 < env.ring_size(q)) env.submit(other_job(q));
+        else env.clocks(10);
+      end
+      feeders--;
+    endtask
+
+    task feed_abort();
+      abort_feed_idle = 0;
+      while (!stop_abort_feed) begin
+        if ((env.sq_prod[0] - env.cq_cons[0] + 128) % 128 < 64) begin
+          mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 4.0);
+          job.abort_ok = 1;
+          env.submit(job);
+        end else env.clocks(10);
+      end
+      abort_feed_idle = 1;
+    endtask
+
+    function bit all_running();
+      for (int q = 0; q < NUM_QUEUES; q++) if (env.sb.first_record_cycle[q] == 0) return 0;
+      return 1;
+    endfunction
+
+    virtual task body();
+      int unsigned start;
+      int unsigned settle = 0;
+      int unsigned last_record = 0;
+      int          unfinished = 0;
+      int          others_during = 0;
+      mrn_tb_job   last_job;
+      bit          seen;
+      bit [31:0]   value;
+
+      env.axi.latency   = 100;
+      env.axi.b_latency = 100;
+      env.axi.set_backpressure(3, 20);
+      env.poll_gap = 20;
+      env.setup_queue(0, 6, dec_ctx(MAX_LIST_LOG2, 0));
+      for (int q = 1; q < NUM_QUEUES; q++) env.setup_queue(q, OTHER_LOG2, other_ctx(q));
+      fork
+        feed_abort();
+      join_none
+      for (int q = 1; q < NUM_QUEUES; q++) begin
+        automatic int fq = q;
+        fork
+          feed_other(fq);
+        join_none
+      end
+
+      // steady state, then the abort just after a descriptor read of queue 0
+      while (!all_running() && env.apb_vif.cycle < 80000) env.clocks(50);
+      if (!all_running()) tb_error("not every queue completed a job before the abort");
+      env.clocks(2000);
+      env.wait_ar(0, env.sb.sq_base[0], env.sb.sq_base[0] + 64 * 32 - 1, 20000, seen);
+      stop_abort_feed = 1;
+      wait (abort_feed_idle);
+      if (!seen) tb_error("no descriptor read of queue 0 to start the abort on");
+      env.apb.qwrite(0, Q_CMD, CMD_ABORT);
+      start = env.apb.last_cycle;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count == 0 &&
+            !env.sb.all_jobs[i].no_record) begin
+          unfinished++;
+          if (!env.sb.all_jobs[i].fetched) env.sb.all_jobs[i].must_abort = 1;
+        end
+      tb_info($sformatf("abort at cycle %0d: %0d jobs of q0 without a record, %0d queues loaded",
+                        start, unfinished, NUM_QUEUES - 1));
+      if (unfinished < 60) tb_error($sformatf("only %0d jobs in flight at the abort", unfinished));
+
+      // settle time to the write response of the last record, other queues still loaded
+      while (pending_of(0) > 0 && env.apb_vif.cycle < start + 40000) env.clocks(10);
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job job = env.sb.all_jobs[i];
+        if (job.q != 0 || job.done_count == 0 || job.done_cycle <= start) continue;
+        if (job.done_cycle - start > settle) begin
+          settle   = job.done_cycle - start;
+          last_job = job;
+        end
+      end
+      last_record = start + settle;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q != 0 && env.sb.all_jobs[i].done_count > 0 &&
+            env.sb.all_jobs[i].done_cycle > start && env.sb.all_jobs[i].done_cycle <= last_record)
+          others_during++;
+      if (pending_of(0) > 0)
+        tb_error($sformatf("%0d jobs of q0 without a record 40000 cycles after the abort",
+                           pending_of(0)));
+      else if (last_job != null && last_job.status_seen != ST_ABORTED)
+        tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
+      tb_info($sformatf("%0d records of other queues completed while the abort settled",
+                        others_during));
+      if (others_during == 0) tb_error("other queues completed nothing while the abort settled");
+      $display("TB: abort settle under load: %0d cycles (limit %0d)", settle, LIMIT);
+      if (settle > LIMIT)
+        tb_error($sformatf("abort settled in %0d cycles under load, limit %0d", settle, LIMIT));
+      check_abort_bursts(env, 0, start, last_record);
+
+      // The other queues are aborted too, because draining their decodes would take
+      // far longer than the test.
+      stop_feed = 1;
+      wait (feeders == 0);
+      for (int q = 1; q < NUM_QUEUES; q++) begin
+        int unsigned cycle;
+        abort_queue(q, cycle);
+      end
+      for (int q = 1; q < NUM_QUEUES; q++) wait_queue(q, 40000);
+      for (int q = 1; q < NUM_QUEUES; q++) resume_after_abort(q);
+      for (int poll = 0; poll < 4; poll++) begin
+        env.apb.qread(0, Q_STATUS, value);
+        if (value[0] && !value[2]) break;
+        env.clocks(2);
+      end
+      if (!value[0] || value[2]) tb_error($sformatf("q0 STATUS 0x%04h after the abort", value[15:0]));
+      env.apb.qread(0, Q_SQ_CONS, value);
+      if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
+      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Abort of a full ring with its record bursts counted
+  // ===========================================================================
+  class test_abort_burst extends test_abort;
+    virtual task body();
+      int unsigned start;
+      int unsigned last_record = 0;
+      super.body();
+      start = env.sb.abort_cycle[0];
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count > 0 &&
+            env.sb.all_jobs[i].status_seen == ST_ABORTED && env.sb.all_jobs[i].done_cycle > last_record)
+          last_record = env.sb.all_jobs[i].done_cycle;
+      check_abort_bursts(env, 0, start, last_record);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Combining write-back error on a job recalled from an offline engine
+  // ===========================================================================
+  class test_comb_wb_recall extends mrn_recfg_test;
+    localparam int BUFFER = 9;
+
+    virtual task body();
+      mrn_tb_job   rep[3];
+      mrn_tb_job   long_job;
+      bit          seen;
+      bit          idle;
+      int          reads;
+      int unsigned offline_cycle;
+
+      if (NUM_ENGINES < 2) begin
+        tb_error("comb_wb_recall needs two engines");
+        return;
+      end
+      env.axi.latency   = 60;
+      env.axi.b_latency = 40;
+      env.axi.set_backpressure(2, 20);
+      env.setup_queue(0, 4, dec_ctx(MAX_LIST_LOG2, 0));
+      env.setup_queue(1, 4, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+
+      // the sequence's first repetition
+      rep[0] = comb_job(1, BUFFER, 117, 1024, 1'b1, 1'b0, -3.0);
+      env.submit(rep[0]);
+      env.wait_done(40000);
+      if (!env.sb.comb[BUFFER].valid) tb_error("first repetition left its buffer invalid");
+
+      // engine 1 alone, a long decode, then the repetition in its second buffer
+      env.engines_offline(1);
+      wait_offline_idle(0, 5000, idle);
+      long_job = dec_job(0, OP_DEC_UCI, 300, 1024, 3.0);
+      env.submit(long_job);
+      env.wait_ar(1, long_job.in_addr & ~32'hF, long_job.in_addr + 1023, 20000, seen);
+      if (!seen) tb_error("long decode never read its LLRs");
+      env.axi.wr_err_count[1] = 1;
+      env.axi.wr_err_resp[1]  = RESP_SLVERR;
+      rep[1] = comb_job(1, BUFFER, 117, 1024, 1'b0, 1'b0, -3.0);
+      rep[1].exp_axi_err = 1;
+      env.submit(rep[1]);
+      env.wait_ar(1, rep[1].in_addr & ~32'hF, rep[1].in_addr + 1023, 20000, seen);
+      if (!seen) tb_error("second repetition never read its LLRs");
+
+      // engine 1 offline after the dispatch, engine 0 back
+      env.engines_offline(2);
+      offline_cycle = env.apb.last_cycle;
+      wait_offline_idle(1, 20000, idle);
+      env.wait_done(60000);
+      tb_info($sformatf("engine 1 offline at cycle %0d, long decode recorded at %0d by engine %0d",
+                        offline_cycle, long_job.done_cycle, env.sb.engine_of(long_job)));
+      if (long_job.done_count == 1 && long_job.done_cycle < offline_cycle)
+        tb_error("long decode ended before the offline, so the case was not reached");
+      if (env.axi.wr_err_count[1] != 0) tb_error("the write-back got no error response");
+      expect_status(rep[1], ST_AXI_ERR, "repetition with a failed write-back");
+      reads = llr_reads(rep[1]);
+      tb_info($sformatf("failed repetition: LLRs read %0d times, payload by engine %0d", reads,
+                        env.sb.engine_of(rep[1])));
+      if (reads != 1) tb_error($sformatf("failed repetition read its LLRs %0d times", reads));
+      if (env.sb.engine_of(rep[1]) >= 0) tb_error("failed repetition was decoded and wrote a payload");
+      for (int i = 0; i < rep[1].out_bytes(); i++)
+        if (env.axi.peek(rep[1].out_addr + i) != 8'hEE) begin
+          tb_error("failed repetition wrote its payload buffer");
+          break;
+        end
+
+      // the next repetition combines with what the first one left
+      env.engines_offline(0);
+      rep[2] = comb_job(1, BUFFER, 117, 1024, 1'b0, 1'b1, -3.0);
+      env.submit(rep[2]);
+      env.wait_done(40000);
+      if (rep[2].done_count != 1) tb_error("no record for the repetition after the failed one");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Abort of a COMB_FIRST descriptor whose buffer is outside the build
+  // ===========================================================================
+  // COMB_BUF is six bits wide, so only a build with fewer than 64 buffers can be
+  // given an index at or above its count.
+  class test_abort_comb_range extends mrn_recfg_test;
+    localparam int BUFFER = 4;
+
+    virtual task body();
+      int unsigned abort_cycle;
+      mrn_tb_job   target;
+      mrn_tb_job   after;
+
+      if (NUM_COMB_BUFS > 63 - BUFFER) begin
+        tb_error("COMB_BUF cannot name a buffer at or above this build's count");
+        return;
+      end
+      env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+
+      // a valid sequence on the aliased buffer
+      for (int rep = 0; rep < 2; rep++) env.submit(comb_job(0, BUFFER, 117, 1024, rep == 0, 1'b0));
+      env.wait_done(40000);
+      if (!env.sb.comb[BUFFER].valid) tb_error("sequence left its buffer invalid");
+
+      // the out-of-range COMB_FIRST behind decodes of other buffers
+      for (int i = 0; i < 10; i++)
+        env.queue_job(comb_job(0, BUFFER + 1 + i, 117, 1024, 1'b1, 1'b1));
+      target = comb_job(0, BUFFER + NUM_COMB_BUFS, 40, 512, 1'b1, 1'b0);
+      env.queue_job(target);
+      env.doorbell(0);
+      env.clocks(300);
+      if (target.fetched) tb_error("out-of-range COMB_FIRST fetched before the abort");
+      abort_queue(0, abort_cycle);
+      wait_queue(0, 30000);
+      expect_status(target, ST_ABORTED, "COMB_FIRST with buffer out of range");
+      resume_after_abort(0);
+
+      // the aliased buffer still combines
+      if (!env.sb.comb[BUFFER].valid) tb_error("buffer invalid in the model after the abort");
+      after = comb_job(0, BUFFER, 117, 1024, 1'b0, 1'b0);
+      env.submit(after);
+      env.wait_done(40000);
+      if (after.done_count != 1) tb_error("no record for the repetition on the aliased buffer");
+      env.submit(comb_job(0, BUFFER, 117, 1024, 1'b0, 1'b1));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Engine offline and back online while its running decode goes on
+  // ===========================================================================
+  class test_offline_reonline extends mrn_recfg_test;
+    int engine = NUM_ENGINES - 1;
+
+    // A long decode on the engine and a short one complete in its input buffer
+    task pair(output mrn_tb_job long_job, output mrn_tb_job second);
+      bit        seen;
+      bit [31:0] value;
+      long_job = dec_job(0, OP_DEC_UCI, 300, 1024, 3.0);
+      second   = dec_job(0, OP_DEC_UCI, 40, 256, 3.0);
+      env.queue_job(long_job);
+      env.queue_job(second);
+      env.doorbell(0);
+      env.wait_ar(1, second.in_addr & ~32'hF, second.in_addr + 255, 20000, seen);
+      if (!seen) tb_error("second decode never read its LLRs");
+      env.clocks(400);
+      env.apb.read(REG_ENG_STATUS, value);
+      if (long_job.done_count != 0 || !value[engine])
+        tb_error($sformatf("engine %0d not decoding the long job before the offline (ENG_STATUS 0x%03h)",
+                           engine, value[11:0]));
+    endtask
+
+    virtual task body();
+      int        rest = env.all_engines() & ~(1 << engine);
+      mrn_tb_job long_job;
+      mrn_tb_job second;
+      bit        idle;
+      int        reads;
+
+      env.setup_queue(0, 4, dec_ctx(MAX_LIST_LOG2, 0));
+      if (rest != 0) begin
+        env.engines_offline(rest);
+        wait_offline_idle(other_engine(engine), 5000, idle);
+      end
+
+      // back online before the running decode ends
+      pair(long_job, second);
+      env.engines_offline(rest | (1 << engine));
+      env.clocks(60);
+      env.engines_offline(rest);
+      if (long_job.done_count != 0 || env.sb.engine_of(long_job) >= 0)
+        tb_error("long decode ended before the engine was back online");
+      env.wait_done(40000);
+      reads = llr_reads(second);
+      tb_info($sformatf("back online: second decode by engine %0d, LLRs read %0d times",
+                        env.sb.engine_of(second), reads));
+      if (env.sb.engine_of(second) != engine || reads != 1)
+        tb_error($sformatf("%s: recalled although engine %0d was online again when the decode ended",
+                           second.name(), engine));
+
+      // still offline when the running decode ends
+      pair(long_job, second);
+      env.engines_offline(1 << engine);
+      wait_offline_idle(engine, 20000, idle);
+      if (rest == 0) begin
+        env.clocks(500);
+        if (second.done_count != 0) tb_error("second decode completed with no engine online");
+        env.engines_offline(0);
+      end
+      env.wait_done(40000);
+      reads = llr_reads(second);
+      tb_info($sformatf("kept offline: second decode by engine %0d, LLRs read %0d times",
+                        env.sb.engine_of(second), reads));
+      if (rest != 0 && env.sb.engine_of(second) == engine)
+        tb_error($sformatf("%s: decoded by engine %0d, which was offline", second.name(), engine));
+      if (reads < 2) tb_error($sformatf("%s: not recalled from the offline engine", second.name()));
+      env.engines_offline(0);
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 40, 256, 3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Error on one beat of a grouped tag read
+  // ===========================================================================
+  class test_abort_tag_err extends mrn_recfg_test;
+    localparam int JOBS = 24;
+
+    // The queue is paused first, so the abort's first tag read starts at a known
+    // index and holds the errored descriptor second.
+    virtual task body();
+      env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0));
+      for (int round = 0; round < 2; round++) begin
+        int unsigned abort_cycle;
+        int unsigned split = env.sb.split_err_reads;
+        mrn_tb_job   jobs[$];
+        mrn_tb_job   target;
+        bit [31:0]   beat;
+        for (int i = 0; i < JOBS; i++) begin
+          mrn_tb_job job = dec_job(0, OP_DEC_UCI, 117, 1024, 4.0);
+          jobs.push_back(job);
+          env.queue_job(job);
+        end
+        env.doorbell(0);
+        env.clocks(600);
+        env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+        env.clocks(300);
+        foreach (jobs[i]) if (jobs[i].idx == (env.sb.fetch_next[0] + 1) % 128) target = jobs[i];
+        if (target == null || target.fetched) begin
+          tb_error("no unread descriptor to put the error on");
+          return;
+        end
+
+        // the tag beat in the first round, the other beat in the second
+        beat = env.sb.sq_base[0] + 32 * (target.idx % env.ring_size(0)) + 16 * round;
+        env.axi.add_beat_err(beat, beat + 15, RESP_SLVERR);
+        abort_queue(0, abort_cycle);
+        wait_queue(0, 30000);
+        env.axi.beat_err_ranges.delete();
+        foreach (jobs[i])
+          if (jobs[i].must_abort) expect_status(jobs[i], ST_ABORTED, "job read by the abort");
+        foreach (env.sb.desc_reads[i])
+          if (env.sb.desc_reads[i].cycle >= abort_cycle && env.sb.desc_reads[i].q == 0)
+            tb_info($sformatf("round %0d: tag read of %0d descriptors at cycle %0d", round,
+                              env.sb.desc_reads[i].beats / 2, env.sb.desc_reads[i].cycle));
+        tb_info($sformatf("round %0d: errored beat at 0x%08h, descriptor index %0d", round, beat,
+                          target.idx));
+        if (env.sb.split_err_reads == split)
+          tb_error("the errored beat was not part of a grouped tag read");
+        resume_after_abort(0);
+        env.clear_log();
+      end
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 40, 256, 3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Cycle counts of encodes that fail before encoding
+  // ===========================================================================
+  class test_enc_fail_cycles extends mrn_recfg_test;
+    localparam int ROUNDS = 10;
+
+    virtual task body();
+      mrn_tb_job jobs[$];
+      int        failed = 0;
+      env.axi.latency = 40;
+      env.setup_queue(0, 5, enc_ctx());
+      for (int n = 0; n < ROUNDS; n++) begin
+        mrn_tb_job good = enc_job(0, OP_ENC_UCI, $urandom_range(300, 100), $urandom_range(8192, 4000));
+        mrn_tb_job bad;
+        mrn_tb_job lost;
+
+        // BAD_DESC from the limits of A and E, and a payload read error
+        if (n % 2 == 0) bad = enc_job(0, OP_ENC_DCI, 150, 864);
+        else bad = enc_job(0, OP_ENC_UCI, 100, 60);
+        lost = enc_job(0, OP_ENC_DCI, $urandom_range(140, 12), 864);
+        lost.exp_axi_err = 1;
+        jobs.push_back(good);
+        jobs.push_back(bad);
+        env.queue_job(good);
+        env.queue_job(bad);
+        good = enc_job(0, OP_ENC_UCI, $urandom_range(300, 100), $urandom_range(8192, 4000));
+        jobs.push_back(good);
+        jobs.push_back(lost);
+        env.queue_job(good);
+        env.queue_job(lost);
+        env.axi.add_err_range(lost.in_addr, lost.in_addr, RESP_SLVERR, 1'b1, 1'b0);
+      end
+      env.doorbell(0);
+      env.wait_done(400000);
+
+      foreach (jobs[i]) begin
+        mrn_tb_job job = jobs[i];
+        int unsigned span = job.done_cycle - job.capture_cycle;
+        if (job.done_count != 1) continue;
+        if (job.status_seen != ST_OK) failed++;
+        if (job.cycles_seen > span || (job.status_seen != ST_OK && job.cycles_seen == 0))
+          tb_error($sformatf("%s: status %0d reports %0d cycles, %0d from capture to record",
+                             job.name(), job.status_seen, job.cycles_seen, span));
+        else if (job.status_seen != ST_OK)
+          tb_info($sformatf("%s: status %0d reports %0d cycles of %0d", job.name(),
+                            job.status_seen, job.cycles_seen, span));
+      end
+      if (failed != 2 * ROUNDS) tb_error($sformatf("%0d failed encodes, %0d planned", failed, 2 * ROUNDS));
+      env.clear_log();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // VERSION register
+  // ===========================================================================
+  class test_reg_version extends mrn_test;
+    localparam bit [31:0] RELEASE = 32'h0000_0100;
+
+    task expect_version(string what);
+      bit [31:0] value;
+      env.apb.read(REG_VERSION, value);
+      if (value != RELEASE)
+        tb_error($sformatf("VERSION reads 0x%08h %s, expected 0x%08h", value, what, RELEASE));
+    endtask
+
+    virtual task body();
+      bit err;
+      expect_version("after reset");
+      env.apb.write_err(REG_VERSION, 32'hFFFF_FFFF, err);
+      if (err) tb_error("write to VERSION got PSLVERR");
+      expect_version("after a write of all ones");
+      env.apb.write_err(REG_VERSION, 32'h0, err);
+      expect_version("after a write of zeros");
+      reset_dut();
+      expect_version("in the first cycle after a second reset");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_recfg_test_select(string name);
@@ -743,6 +1283,14 @@ package mrn_tests_recfg_pkg;
       "abort_comb_first":     begin test_abort_comb_first     t = new(); return t; end
       "abort_comb_wb":        begin test_abort_comb_wb        t = new(); return t; end
       "pause_commit":         begin test_pause_commit         t = new(); return t; end
+      "abort_contend":        begin test_abort_contend        t = new(); return t; end
+      "abort_burst":          begin test_abort_burst          t = new(); return t; end
+      "comb_wb_recall":       begin test_comb_wb_recall       t = new(); return t; end
+      "abort_comb_range":     begin test_abort_comb_range     t = new(); return t; end
+      "offline_reonline":     begin test_offline_reonline     t = new(); return t; end
+      "abort_tag_err":        begin test_abort_tag_err        t = new(); return t; end
+      "enc_fail_cycles":      begin test_enc_fail_cycles      t = new(); return t; end
+      "reg_version":          begin test_reg_version          t = new(); return t; end
       default: return null;
     endcase
   endfunction
