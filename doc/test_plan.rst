@@ -152,18 +152,22 @@ stat_counters A random mix giving every status, with AXI errors on descriptor,
               LLR and payload reads, on payload and codeword writes and on a
               record write, STAT_CLEAR under traffic and in runs that meet
               record counts, single and double context errors, ABORTED records
-              from a paused queue, engine 0 offline under decode traffic, and a
-              reset in mid-traffic with a counter read in the first cycle after
-              it. Every counter is compared with the testbench's own count when
-              the block is idle.
+              from a paused queue, engine 0 offline under decode traffic,
+              decodes reported without a payload (an LLR read error, A below
+              its limit, a recall and an abort after dispatch) with every
+              engine but engine 0 offline, and a reset in mid-traffic with a
+              counter read in the first cycle after it. Every counter is
+              compared with the testbench's own count when the block is idle.
 ============= ==================================================================
 
 Engine busy cycles are predicted as the sum of the cycle counts (record word
-2) of the jobs that the engine reports, each job tied to its engine by the
-write ID of its payload. The tests give no engine a job that it reports
-without a payload write, such as a decode dropped by an abort. The AXI error
-counters are predicted from the error responses that the memory model gave,
-one a burst.
+2) of every decode record, payload or not, because a job that never reached
+an engine reports 0 cycles. A job is tied to its engine by the write ID of
+its payload. A decode without a payload belongs to engine 0 while it is the
+only engine online, and otherwise to either engine, so each engine's counter
+is then checked against a range and the sum of both exactly. A recalled job
+counts once, with the cycle count of its record. The AXI error counters are
+predicted from the error responses that the memory model gave, one a burst.
 
 4.2 Reconfiguration tests
 -------------------------
@@ -198,7 +202,85 @@ pause_commit         Pause, commit of a smaller L and resume on a combining queu
                      traffic, run twice from one seed with and without the commit;
                      other queues' jobs are compared up to the first capture of the
                      new generation and may be at most 16 cycles later
+abort_contend        Rule V1: queue 0 at priority 0 with a full 64-entry ring of
+                     decodes at the build's largest L is aborted while every other
+                     queue (3 small, 15 large) keeps a full 16-entry ring of encodes
+                     or decodes at priority 1 to 3 throughout; the settle time is
+                     measured as in ``abort`` and the record bursts are counted
+abort_burst          Rule V2: ``abort`` with the record bursts of the aborted queue
+                     counted
+comb_wb_recall       Rule V3, large build: SLVERR on a repetition's write-back while
+                     it waits on engine 1 behind a long decode, then engine 1 offline;
+                     the record is AXI_ERR, the LLRs are read once, no payload is
+                     written, and the next repetition combines with the contents
+                     from before the failed one
+abort_comb_range     Rule V4, small build: a COMB_FIRST descriptor with COMB_BUF 20
+                     read by an abort while buffer 4 holds a valid sequence; the
+                     record is ABORTED and buffer 4 combines correctly afterwards
+offline_reonline     Rule V6: engine 1 (engine 0 on the small build) decodes a long
+                     job while a short one waits complete in its input buffer;
+                     ENG_CTRL is set and cleared 60 cycles later, before the decode
+                     ends, and the short job must be decoded there with its LLRs
+                     read once; then the same with the engine kept offline, where
+                     the short job is recalled
+abort_tag_err        Rule V8: a paused queue is aborted with SLVERR on one beat of the
+                     first grouped tag read, on the tag beat of its second descriptor
+                     and in a second round on the other beat; only that record has
+                     TAG 0, and every record is ABORTED
+enc_fail_cycles      ENC_DCI and ENC_UCI outside the limits of A or E and ENC_DCI with
+                     a payload read error, each behind a long ENC_UCI encode; every
+                     cycle count is at most the time from capture to record, and
+                     above 0 for the failed jobs
+reg_version          VERSION after reset, after writes of ones and zeros, and in the
+                     first cycle after a second reset
 ==================== ==============================================================
+
+The rules below come from the cases V1 to V8 of the design review and apply
+to the tests above. No top-level test times an abort to a recall in one
+cycle (rule V7).
+
+===== ==========================================================================
+Rule  Requirement
+===== ==========================================================================
+V1    An abort settles within 3,000 cycles under any traffic on other queues,
+      measured as ``abort`` measures it, with no tolerance.
+V2    Records of one queue that are ready in consecutive cycles leave in one
+      write burst of up to 16 records, also when the write channel is idle.
+V3    A combining job whose write-back got SLVERR and whose engine then goes
+      offline retires AXI_ERR, releases its lock without a flip and is not
+      decoded again.
+V4    An aborted COMB_FIRST descriptor whose COMB_BUF is at or above the
+      build's buffer count invalidates nothing, and its record is ABORTED.
+V6    The recall of a job that waits behind a running decode on an engine
+      taken offline happens when that decode ends, with ENG_CTRL as it is
+      then. An engine put back online before then decodes the job.
+V7    An abort and a recall of the same job in one cycle: the abort wins
+      (ABORTED, no second dispatch, lock released with no flip).
+V8    On a grouped tag read with an error response on some beats, only the
+      record of a descriptor carried by an errored beat has TAG 0. All are
+      ABORTED.
+===== ==========================================================================
+
+An encode that fails before it is encoded (BAD_DESC in construction, a read
+error on its payload) reports its own cycle count from its own start. The
+busy counters count every job an engine reports, payload or not. VERSION
+(0x038) reads 0x0000_0100.
+
+The record bursts of an abort are checked against a minimum average length
+drawn from rule V2. A tag read retires its descriptors as one group, which
+leaves in one burst at least, and every other record of the abort may leave
+alone. R records after the abort, of which T came from G tag reads, therefore
+need at most G + R - T bursts, and the minimum average is R / (G + R - T).
+With the tag reads merged to four, one more read at the end of the ring and
+every job-table entry (J) in flight at the abort, a full ring gives
+64 / (J + ceil((64 - J) / 4) + 1), which is 64 / 23 = 2.78 on the small build
+(J = 8) and 64 / 29 = 2.21 on the large build (J = 16). The tests compute the minimum from the reads
+they see, so a design that merges fewer descriptors gets a lower minimum.
+
+COMB_BUF is six bits wide, so the large build with 64 buffers cannot be given
+a descriptor at or above its count, and ``abort_comb_range`` runs on the small
+build only. ``comb_wb_recall`` needs two engines and runs on the large build
+only.
 
 5. Cover points
 ===============

@@ -1088,6 +1088,9 @@ package mrn_tests_irq_pkg;
       mrn_tb_job jobs[$];
       mrn_tb_job job;
       bit [31:0] value;
+      int unsigned start = env.apb_vif.cycle;
+      int          without = 0;
+      longint unsigned cycles = 0;
       env.apb.write(REG_ENG_CTRL, rest);
       env.clocks(3000);
       model.busy_engine = 0;
@@ -1135,6 +1138,15 @@ package mrn_tests_irq_pkg;
       env.apb.qwrite(2, Q_CMD, CMD_RESUME);
       model.busy_engine = -1;
       env.apb.write(REG_ENG_CTRL, 0);
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job done = env.sb.all_jobs[i];
+        if (done.done_count == 0 || done.done_cycle < start || !op_decode(done.op)) continue;
+        if (env.sb.engine_of(done) >= 0) continue;
+        without++;
+        cycles += done.cycles_seen;
+      end
+      tb_info($sformatf("%0d decodes reported without a payload, %0d cycles in their records",
+                        without, cycles));
     endtask
 
     virtual task body();

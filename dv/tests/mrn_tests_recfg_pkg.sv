@@ -948,6 +948,16 @@ package mrn_tests_recfg_pkg;
   class test_comb_wb_recall extends mrn_recfg_test;
     localparam int BUFFER = 9;
 
+    task wait_decoding(int e, int unsigned max_cycles);
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      do begin
+        env.apb.read(REG_ENG_STATUS, value);
+        if (!value[e]) env.clocks(8);
+      end while (!value[e] && env.apb_vif.cycle < start + max_cycles);
+      if (!value[e]) tb_error($sformatf("engine %0d never started decoding", e));
+    endtask
+
     virtual task body();
       mrn_tb_job   rep[3];
       mrn_tb_job   long_job;
@@ -979,6 +989,7 @@ package mrn_tests_recfg_pkg;
       env.submit(long_job);
       env.wait_ar(1, long_job.in_addr & ~32'hF, long_job.in_addr + 1023, 20000, seen);
       if (!seen) tb_error("long decode never read its LLRs");
+      wait_decoding(1, 20000);
       env.axi.wr_err_count[1] = 1;
       env.axi.wr_err_resp[1]  = RESP_SLVERR;
       rep[1] = comb_job(1, BUFFER, 117, 1024, 1'b0, 1'b0, -3.0);
@@ -996,6 +1007,7 @@ package mrn_tests_recfg_pkg;
                         offline_cycle, long_job.done_cycle, env.sb.engine_of(long_job)));
       if (long_job.done_count == 1 && long_job.done_cycle < offline_cycle)
         tb_error("long decode ended before the offline, so the case was not reached");
+      if (env.sb.engine_of(long_job) != 1) tb_error("long decode did not stay on engine 1");
       if (env.axi.wr_err_count[1] != 0) tb_error("the write-back got no error response");
       expect_status(rep[1], ST_AXI_ERR, "repetition with a failed write-back");
       reads = llr_reads(rep[1]);
@@ -1198,33 +1210,37 @@ package mrn_tests_recfg_pkg;
   class test_enc_fail_cycles extends mrn_recfg_test;
     localparam int ROUNDS = 10;
 
+    // Each failing job is captured well after the encode ahead of it has started,
+    // so a count from that earlier start exceeds its own time to the record.
+    task behind_good(mrn_tb_job failing, ref mrn_tb_job jobs[$]);
+      mrn_tb_job good = enc_job(0, OP_ENC_UCI, $urandom_range(300, 100), $urandom_range(8192, 4000));
+      bit        seen;
+      jobs.push_back(good);
+      jobs.push_back(failing);
+      env.submit(good);
+      env.wait_ar(2, good.in_addr & ~32'hF, good.in_addr + 63, 20000, seen);
+      if (!seen) tb_error($sformatf("%s: no payload read", good.name()));
+      env.clocks(200);
+      env.queue_job(failing);
+      if (failing.exp_axi_err)
+        env.axi.add_err_range(failing.in_addr, failing.in_addr, RESP_SLVERR, 1'b1, 1'b0);
+      env.doorbell(0);
+    endtask
+
     virtual task body();
       mrn_tb_job jobs[$];
       int        failed = 0;
       env.axi.latency = 40;
-      env.setup_queue(0, 5, enc_ctx());
+      env.setup_queue(0, 6, enc_ctx());
       for (int n = 0; n < ROUNDS; n++) begin
-        mrn_tb_job good = enc_job(0, OP_ENC_UCI, $urandom_range(300, 100), $urandom_range(8192, 4000));
-        mrn_tb_job bad;
-        mrn_tb_job lost;
+        mrn_tb_job lost = enc_job(0, OP_ENC_DCI, $urandom_range(140, 12), 864);
 
-        // BAD_DESC from the limits of A and E, and a payload read error
-        if (n % 2 == 0) bad = enc_job(0, OP_ENC_DCI, 150, 864);
-        else bad = enc_job(0, OP_ENC_UCI, 100, 60);
-        lost = enc_job(0, OP_ENC_DCI, $urandom_range(140, 12), 864);
+        // BAD_DESC from the limits of A or E, and a payload read error
+        behind_good((n % 2 == 0) ? enc_job(0, OP_ENC_DCI, 150, 864) : enc_job(0, OP_ENC_UCI, 100, 60),
+                    jobs);
         lost.exp_axi_err = 1;
-        jobs.push_back(good);
-        jobs.push_back(bad);
-        env.queue_job(good);
-        env.queue_job(bad);
-        good = enc_job(0, OP_ENC_UCI, $urandom_range(300, 100), $urandom_range(8192, 4000));
-        jobs.push_back(good);
-        jobs.push_back(lost);
-        env.queue_job(good);
-        env.queue_job(lost);
-        env.axi.add_err_range(lost.in_addr, lost.in_addr, RESP_SLVERR, 1'b1, 1'b0);
+        behind_good(lost, jobs);
       end
-      env.doorbell(0);
       env.wait_done(400000);
 
       foreach (jobs[i]) begin
@@ -1235,9 +1251,10 @@ package mrn_tests_recfg_pkg;
         if (job.cycles_seen > span || (job.status_seen != ST_OK && job.cycles_seen == 0))
           tb_error($sformatf("%s: status %0d reports %0d cycles, %0d from capture to record",
                              job.name(), job.status_seen, job.cycles_seen, span));
-        else if (job.status_seen != ST_OK)
-          tb_info($sformatf("%s: status %0d reports %0d cycles of %0d", job.name(),
-                            job.status_seen, job.cycles_seen, span));
+        else
+          tb_info($sformatf("%s: status %0d reports %0d cycles of %0d, captured at %0d, recorded at %0d",
+                            job.name(), job.status_seen, job.cycles_seen, span, job.capture_cycle,
+                            job.done_cycle));
       end
       if (failed != 2 * ROUNDS) tb_error($sformatf("%0d failed encodes, %0d planned", failed, 2 * ROUNDS));
       env.clear_log();
