@@ -274,8 +274,10 @@ need at most G + R - T bursts, and the minimum average is R / (G + R - T).
 With the tag reads merged to four, one more read at the end of the ring and
 every job-table entry (J) in flight at the abort, a full ring gives
 64 / (J + ceil((64 - J) / 4) + 1), which is 64 / 23 = 2.78 on the small build
-(J = 8) and 64 / 29 = 2.21 on the large build (J = 16). The tests compute the minimum from the reads
-they see, so a design that merges fewer descriptors gets a lower minimum.
+(J = 8) and 64 / 29 = 2.21 on the large build (J = 16). The tests compute the
+minimum from the reads they see, so a design that merges fewer descriptors
+gets a lower minimum. Where every tag read carries one descriptor, the
+minimum falls to 1 and the check no longer tests rule V2.
 
 COMB_BUF is six bits wide, so the large build with 64 buffers cannot be given
 a descriptor at or above its count, and ``abort_comb_range`` runs on the small
