@@ -222,7 +222,8 @@ offline_reonline     Rule V6: engine 1 (engine 0 on the small build) decodes a l
                      ENG_CTRL is set and cleared 60 cycles later, before the decode
                      ends, and the short job must be decoded there with its LLRs
                      read once; then the same with the engine kept offline, where
-                     the short job is recalled
+                     the short job is recalled and its LLRs are not read again while
+                     ENG_STATUS still shows the decode running
 abort_tag_err        Rule V8: a paused queue is aborted with SLVERR on one beat of the
                      first grouped tag read, on the tag beat of its second descriptor
                      and in a second round on the other beat; only that record has

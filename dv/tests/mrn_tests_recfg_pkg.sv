@@ -1105,6 +1105,28 @@ package mrn_tests_recfg_pkg;
                            engine, value[11:0]));
     endtask
 
+    // While the engine still decodes, the waiting job has not been read again.
+    task watch_decode_end(mrn_tb_job second);
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      int          polls = 0;
+      do begin
+        env.apb.read(REG_ENG_STATUS, value);
+        if (value[engine]) begin
+          polls++;
+          if (llr_reads(second) > 1) begin
+            tb_error($sformatf("%s: read again at cycle %0d while engine %0d still decodes",
+                               second.name(), env.apb.last_cycle, engine));
+            return;
+          end
+          env.clocks(4);
+        end
+      end while (value[engine] && env.apb_vif.cycle < start + 20000);
+      tb_info($sformatf("running decode ended by cycle %0d, %0d polls with it running",
+                        env.apb.last_cycle, polls));
+      if (polls == 0) tb_error("the running decode ended before the engine went offline");
+    endtask
+
     virtual task body();
       int        rest = env.all_engines() & ~(1 << engine);
       mrn_tb_job long_job;
@@ -1136,6 +1158,7 @@ package mrn_tests_recfg_pkg;
       // still offline when the running decode ends
       pair(long_job, second);
       env.engines_offline(1 << engine);
+      watch_decode_end(second);
       wait_offline_idle(engine, 20000, idle);
       if (rest == 0) begin
         env.clocks(500);
