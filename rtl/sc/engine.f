@@ -2,6 +2,7 @@ rtl/sc/mrn_eng_pkg.sv
 rtl/if/mrn_dec_op_if.sv
 rtl/if/mrn_dec_llr_if.sv
 rtl/if/mrn_dec_bit_if.sv
+rtl/sc/mrn_sc_bank.sv
 rtl/sc/mrn_sc_ibuf.sv
 rtl/sc/mrn_sc_node.sv
 rtl/sc/mrn_sc_dp.sv

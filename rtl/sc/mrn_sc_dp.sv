@@ -123,22 +123,23 @@ module mrn_sc_dp
   // ===========================================================================
   // Pipeline control
   // ===========================================================================
-  logic               s1_valid_q;
-  logic               s2_valid_q;
-  dop_e               s1_kind_q;
-  dop_e               s2_kind_q;
-  logic [STAGE_W-1:0] s1_stage_q;
-  logic [STAGE_W-1:0] s2_stage_q;
-  logic [CHUNK_W-1:0] s1_chunk_q;
-  logic [CHUNK_W-1:0] s2_chunk_q;
-  logic               s1_last_q;
-  logic               s2_last_q;
-  nk_e                s1_nk_q;
-  nk_e                s2_nk_q;
-  logic               s1_root_q;
-  logic               s1_swap_q;
-  logic [  MAX_L-1:0] active_q;
-  logic [  LOG_P-1:0] s2_shift_q;
+  logic                   s1_valid_q;
+  logic                   s2_valid_q;
+  dop_e                   s1_kind_q;
+  dop_e                   s2_kind_q;
+  logic [    STAGE_W-1:0] s1_stage_q;
+  logic [    STAGE_W-1:0] s2_stage_q;
+  logic [    CHUNK_W-1:0] s1_chunk_q;
+  logic [    CHUNK_W-1:0] s2_chunk_q;
+  logic                   s1_last_q;
+  logic                   s2_last_q;
+  nk_e                    s1_nk_q;
+  nk_e                    s2_nk_q;
+  logic                   s1_root_q;
+  logic                   s1_swap_q;
+  logic [      MAX_L-1:0] active_q;
+  logic [      LOG_P-1:0] s2_shift_q;
+  logic [PE_PER_PATH-1:0] s2_lanes_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -163,6 +164,7 @@ module mrn_sc_dp
     s2_chunk_q <= s1_chunk_q;
     s2_last_q  <= s1_last_q;
     for (int unsigned k = 0; k < LOG_P; k++) s2_shift_q[k] <= (s1_stage_q == STAGE_W'(k + 2));
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) s2_lanes_q[i] <= (i < (1 << s1_stage_q));
     s2_nk_q <= s1_nk_q;
   end
 
@@ -238,7 +240,7 @@ module mrn_sc_dp
 
     assign wdata_b = pe_out[l];
 
-    mrn_ram_1r1w #(
+    mrn_sc_bank #(
         .WIDTH(WORD_W),
         .DEPTH(BANK_WORDS)
     ) u_bank_a (
@@ -252,7 +254,7 @@ module mrn_sc_dp
         .rdata_o(bank_a_rdata[l])
     );
 
-    mrn_ram_1r1w #(
+    mrn_sc_bank #(
         .WIDTH(WORD_W),
         .DEPTH(BANK_WORDS)
     ) u_bank_b (
@@ -349,9 +351,11 @@ module mrn_sc_dp
   logic  [MAX_L-1:0] spec_valid;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The lanes of a node are decoded a cycle early, because the stage would
+  // otherwise fan out to every lane of every path ahead of the node unit.
   always_comb begin
     for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-      node_lanes[i] = (i < (1 << s2_stage_q)) ? '1 : '0;
+      node_lanes[i] = s2_lanes_q[i] ? '1 : '0;
     end
   end
 
@@ -389,6 +393,7 @@ module mrn_sc_dp
         .last_i      (s2_last_q),
         .kind_i      (s2_nk_q),
         .stage_i     (s2_stage_q),
+        .lanes_i     (s2_lanes_q),
         .llr_i       (s2_a_q[l] & node_lanes),
         .pc_bit_i    (bits.pc_bit[l]),
         .busy_o      (node_busy[l]),

@@ -70,7 +70,7 @@ module mrn_sc_ibuf
 
     assign waddr = CH_BANK_A_W'(group >> 1);
 
-    mrn_ram_1r1w #(
+    mrn_sc_bank #(
         .WIDTH(CH_W),
         .DEPTH(CH_BANK_D)
     ) u_ram (
@@ -89,7 +89,7 @@ module mrn_sc_ibuf
   // Node map and leaf flags
   // ===========================================================================
   // Node words at 64 and above describe leaves, which are never special.
-  mrn_ram_1r1w #(
+  mrn_sc_bank #(
       .WIDTH(TBL_DATA_W),
       .DEPTH(64)
   ) u_node (
@@ -103,7 +103,7 @@ module mrn_sc_ibuf
       .rdata_o(node_data_o)
   );
 
-  mrn_ram_1r1w #(
+  mrn_sc_bank #(
       .WIDTH(TBL_DATA_W),
       .DEPTH(16)
   ) u_frozen (
@@ -117,7 +117,7 @@ module mrn_sc_ibuf
       .rdata_o(frozen_o)
   );
 
-  mrn_ram_1r1w #(
+  mrn_sc_bank #(
       .WIDTH(TBL_DATA_W),
       .DEPTH(16)
   ) u_pc (
@@ -157,7 +157,7 @@ module mrn_sc_ibuf
     assign waddr     = tbl_addr_i[SEG_LOG[g]-1:0];
     assign raddr     = crc_addr_i[SEG_LOG[g]-1:0];
 
-    mrn_ram_1r1w #(
+    mrn_sc_bank #(
         .WIDTH(SYN_W),
         .DEPTH(DEPTH)
     ) u_crc (
@@ -171,7 +171,7 @@ module mrn_sc_ibuf
         .rdata_o(seg_crc[g])
     );
 
-    mrn_ram_1r1w #(
+    mrn_sc_bank #(
         .WIDTH(8),
         .DEPTH(DEPTH)
     ) u_ilv (

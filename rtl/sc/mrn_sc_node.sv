@@ -15,6 +15,7 @@ module mrn_sc_node
     input logic                              last_i,
     input nk_e                               kind_i,
     input logic [    STAGE_W-1:0]            stage_i,
+    input logic [PE_PER_PATH-1:0]            lanes_i,
     input logic [PE_PER_PATH-1:0][LLR_W-1:0] llr_i,
     input logic                              pc_bit_i,
 
@@ -40,7 +41,10 @@ module mrn_sc_node
   // Level k+1 pairs lane i with lane i + P/2^(k+1), the order the g operations
   // of a repetition node use. A node of 2^s lanes below P enters at level
   // LOG_P - s, because the levels above it would only add zero lanes. Level k
-  // holds P/2^k lanes, and its penalty sums grow by one bit a level.
+  // holds P/2^k lanes, and its penalty sums grow by one bit a level. Level 0
+  // is the input itself. Only the even levels and the last are registered,
+  // so a cycle folds two levels, and a node entering an odd level passes it
+  // in the cycle it arrives.
   logic [        LOG_P:0]            level_valid;
   logic [PE_PER_PATH-1:0][MAG_W-1:0] zero_in;
   logic [PE_PER_PATH-1:0][MAG_W-1:0] one_in;
@@ -70,46 +74,64 @@ module mrn_sc_node
     assign enter          = valid_i && (entry == STAGE_W'(k));
     assign level_valid[k] = valid_q;
 
-    if (k == 0) begin : g_first
-      always_ff @(posedge clk_i) begin
-        if (!rst_ni) valid_q <= 1'b0;
-        else valid_q <= enter;
-      end
-
-      always_ff @(posedge clk_i) begin
-        last_q <= last_i;
-        kind_q <= kind_i;
-        fold_q <= llr_i;
-        zero_q <= zero_in;
-        one_q  <= one_in;
-      end
+    if (k == 0) begin : g_input
+      assign valid_q = enter;
+      assign last_q  = last_i;
+      assign kind_q  = kind_i;
+      assign fold_q  = llr_i;
+      assign zero_q  = zero_in;
+      assign one_q   = one_in;
     end else begin : g_next
-      always_ff @(posedge clk_i) begin
-        if (!rst_ni) valid_q <= 1'b0;
-        else valid_q <= enter || g_level[k-1].valid_q;
-      end
+      logic                        valid_d;
+      logic                        last_d;
+      nk_e                         kind_d;
+      logic [LANES-1:0][LLR_W-1:0] fold_d;
+      logic [LANES-1:0][SUM_W-1:0] zero_d;
+      logic [LANES-1:0][SUM_W-1:0] one_d;
 
-      always_ff @(posedge clk_i) begin
+      assign valid_d = enter || g_level[k-1].valid_q;
+
+      always_comb begin
         if (enter) begin
-          last_q <= last_i;
-          kind_q <= kind_i;
+          last_d = last_i;
+          kind_d = kind_i;
           for (int unsigned i = 0; i < LANES; i++) begin
-            fold_q[i] <= llr_i[i];
-            zero_q[i] <= SUM_W'(zero_in[i]);
-            one_q[i]  <= SUM_W'(one_in[i]);
+            fold_d[i] = llr_i[i];
+            zero_d[i] = SUM_W'(zero_in[i]);
+            one_d[i]  = SUM_W'(one_in[i]);
           end
         end else begin
-          last_q <= g_level[k-1].last_q;
-          kind_q <= g_level[k-1].kind_q;
+          last_d = g_level[k-1].last_q;
+          kind_d = g_level[k-1].kind_q;
           for (int unsigned i = 0; i < LANES; i++) begin
-            fold_q[i] <= sat8(
-                {g_level[k-1].fold_q[i][LLR_W-1], g_level[k-1].fold_q[i]}
-                + {g_level[k-1].fold_q[i+LANES][LLR_W-1], g_level[k-1].fold_q[i+LANES]}
-            );
-            zero_q[i] <= SUM_W'(g_level[k-1].zero_q[i]) + SUM_W'(g_level[k-1].zero_q[i+LANES]);
-            one_q[i] <= SUM_W'(g_level[k-1].one_q[i]) + SUM_W'(g_level[k-1].one_q[i+LANES]);
+            fold_d[i] = sat8({g_level[k-1].fold_q[i][LLR_W-1], g_level[k-1].fold_q[i]}
+                + {g_level[k-1].fold_q[i+LANES][LLR_W-1], g_level[k-1].fold_q[i+LANES]});
+            zero_d[i] = SUM_W'(g_level[k-1].zero_q[i]) + SUM_W'(g_level[k-1].zero_q[i+LANES]);
+            one_d[i] = SUM_W'(g_level[k-1].one_q[i]) + SUM_W'(g_level[k-1].one_q[i+LANES]);
           end
         end
+      end
+
+      if ((k % 2 == 0) || (k == LOG_P)) begin : g_reg
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni) valid_q <= 1'b0;
+          else valid_q <= valid_d;
+        end
+
+        always_ff @(posedge clk_i) begin
+          last_q <= last_d;
+          kind_q <= kind_d;
+          fold_q <= fold_d;
+          zero_q <= zero_d;
+          one_q  <= one_d;
+        end
+      end else begin : g_wire
+        assign valid_q = valid_d;
+        assign last_q  = last_d;
+        assign kind_q  = kind_d;
+        assign fold_q  = fold_d;
+        assign zero_q  = zero_d;
+        assign one_q   = one_d;
       end
     end
   end
@@ -133,7 +155,8 @@ module mrn_sc_node
   // Lanes are ordered by (|a|, lane) with the lanes outside the node last, and
   // the first MAX_L of that order are kept with their magnitudes. Every lane
   // starts as a sorted list of one. Each round merges pairs of sorted lists
-  // and keeps at most MAX_L of the lowest, one round a cycle.
+  // and keeps at most MAX_L of the lowest. As in the reduction tree, only the
+  // even rounds and the last are registered, two rounds a cycle.
   //
   // A merge needs one comparison per pair of entries and no adder. With
   // before[i][j] set when b[j] < a[i], row i is a run of ones followed by
@@ -144,28 +167,26 @@ module mrn_sc_node
   localparam int unsigned ROUNDS = LOG_P;
   localparam int unsigned KEY_W = 1 + MAG_W + LOG_P;
 
-  logic                            spec_in;
-  logic                            e1_valid_q;
-  logic [PE_PER_PATH-1:0][MAG_W:0] e1_key_q;
-  logic [PE_PER_PATH-1:0]          e1_hd_q;
-  logic [       ROUNDS:0]          round_valid;
+  logic                   spec_in;
+  logic [PE_PER_PATH-1:0] spec_hd;
+  logic [PE_PER_PATH-1:0] hd_q;
+  logic                   odd_q;
+  logic [       ROUNDS:0] round_valid;
 
   assign spec_in = valid_i && ((kind_i == NK_RATE1) || (kind_i == NK_SPC));
 
-  // keys and hard decisions
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) e1_valid_q <= 1'b0;
-    else e1_valid_q <= spec_in;
+  // Hard decisions are held once for the whole search, because no operation
+  // enters before the node unit is idle again.
+  always_comb begin
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      spec_hd[i] = lanes_i[i] && llr_i[i][LLR_W-1];
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (spec_in) begin
-      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-        logic in_node;
-        in_node = (i < (1 << stage_i));
-        e1_key_q[i] <= {!in_node, mag8(llr_i[i])};
-        e1_hd_q[i]  <= in_node && llr_i[i][LLR_W-1];
-      end
+      hd_q  <= spec_hd;
+      odd_q <= ^spec_hd;
     end
   end
 
@@ -174,20 +195,17 @@ module mrn_sc_node
     localparam int unsigned LISTS = PE_PER_PATH >> r;
     localparam int unsigned SIZE = ((1 << r) < GROUP) ? (1 << r) : GROUP;
 
-    logic                                        valid_q;
-    logic [      LISTS-1:0][SIZE-1:0][KEY_W-1:0] key_q;
-    logic [PE_PER_PATH-1:0]                      hd_q;
-    logic                                        odd_q;
+    logic                                  valid_q;
+    logic [LISTS-1:0][SIZE-1:0][KEY_W-1:0] key_q;
 
     assign round_valid[r] = valid_q;
 
+    // keys of the input lanes
     if (r == 0) begin : g_lanes
-      assign valid_q = e1_valid_q;
+      assign valid_q = spec_in;
       for (genvar i = 0; i < PE_PER_PATH; i++) begin : g_lane
-        assign key_q[i][0] = {e1_key_q[i], LOG_P'(i)};
+        assign key_q[i][0] = {!lanes_i[i], mag8(llr_i[i]), LOG_P'(i)};
       end
-      assign hd_q  = e1_hd_q;
-      assign odd_q = ^e1_hd_q;
     end else begin : g_merge
       localparam int unsigned HALF = ((1 << (r - 1)) < GROUP) ? (1 << (r - 1)) : GROUP;
 
@@ -234,17 +252,18 @@ module mrn_sc_node
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        if (!rst_ni) valid_q <= 1'b0;
-        else valid_q <= g_round[r-1].valid_q;
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (g_round[r-1].valid_q) begin
-          key_q <= merged;
-          hd_q  <= g_round[r-1].hd_q;
-          odd_q <= g_round[r-1].odd_q;
+      if ((r % 2 == 0) || (r == ROUNDS)) begin : g_reg
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni) valid_q <= 1'b0;
+          else valid_q <= g_round[r-1].valid_q;
         end
+
+        always_ff @(posedge clk_i) begin
+          if (g_round[r-1].valid_q) key_q <= merged;
+        end
+      end else begin : g_wire
+        assign valid_q = g_round[r-1].valid_q;
+        assign key_q   = merged;
       end
     end
   end
@@ -262,8 +281,8 @@ module mrn_sc_node
   end
 
   assign spec_valid_o = round_valid[ROUNDS];
-  assign spec_hd_o    = g_round[ROUNDS].hd_q;
-  assign spec_odd_o   = g_round[ROUNDS].odd_q;
+  assign spec_hd_o    = hd_q;
+  assign spec_odd_o   = odd_q;
 
   assign busy_o       = (|level_valid) || (|round_valid);
   assign pen_valid_o  = level_valid[LOG_P];
