@@ -20,6 +20,12 @@ module mrn_sel
   localparam int unsigned BEAT_A_W = $clog2(BITMEM_D);
   localparam int unsigned BIT_A_W = $clog2(BITMEM_W);
 
+  // Slot numbers index the per-slot state directly, so every index of
+  // SLOT_W bits must name a slot.
+  if (MAX_L != (1 << SLOT_W)) begin : g_bad_list_size
+    $error("mrn_sel: list size %0d is not a power of two", MAX_L);
+  end
+
   typedef enum logic [3:0] {
     S_IDLE,
     S_RUN,
@@ -521,19 +527,20 @@ module mrn_sel
       status_q      <= ST_OK;
       metric_q      <= '0;
     end else begin
-      if ((state_q != S_IDLE) && (state_q != S_RPT)) cycles_q <= cycles_q + 1'b1;
+      // The count is cleared all through S_IDLE rather than on the start,
+      // which keeps the stream handshake off its adder.
+      if (state_q == S_IDLE) cycles_q <= '0;
+      else if (state_q != S_RPT) cycles_q <= cycles_q + 1'b1;
 
       case (state_q)
         S_IDLE: begin
           if (fire && (op.kind == DOP_START)) begin
             job_q    <= op.job;
             active_q <= op.active;
-            cycles_q <= '0;
             state_q  <= S_RUN;
           end else if (fire && (op.kind == DOP_SKIP)) begin
             job_q    <= op.job;
             active_q <= '0;
-            cycles_q <= '0;
             status_q <= op.job.status;
             metric_q <= '0;
             state_q  <= S_RPT;
