@@ -42,9 +42,7 @@ module mrn_sc_node
   // of a repetition node use. A node of 2^s lanes below P enters at level
   // LOG_P - s, because the levels above it would only add zero lanes. Level k
   // holds P/2^k lanes, and its penalty sums grow by one bit a level. Level 0
-  // is the input itself. Only the even levels and the last are registered,
-  // so a cycle folds two levels, and a node entering an odd level passes it
-  // in the cycle it arrives.
+  // is the input itself, so a node of P lanes is folded once on its way in.
   logic [        LOG_P:0]            level_valid;
   logic [PE_PER_PATH-1:0][MAG_W-1:0] zero_in;
   logic [PE_PER_PATH-1:0][MAG_W-1:0] one_in;
@@ -112,26 +110,17 @@ module mrn_sc_node
         end
       end
 
-      if ((k % 2 == 0) || (k == LOG_P)) begin : g_reg
-        always_ff @(posedge clk_i) begin
-          if (!rst_ni) valid_q <= 1'b0;
-          else valid_q <= valid_d;
-        end
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) valid_q <= 1'b0;
+        else valid_q <= valid_d;
+      end
 
-        always_ff @(posedge clk_i) begin
-          last_q <= last_d;
-          kind_q <= kind_d;
-          fold_q <= fold_d;
-          zero_q <= zero_d;
-          one_q  <= one_d;
-        end
-      end else begin : g_wire
-        assign valid_q = valid_d;
-        assign last_q  = last_d;
-        assign kind_q  = kind_d;
-        assign fold_q  = fold_d;
-        assign zero_q  = zero_d;
-        assign one_q   = one_d;
+      always_ff @(posedge clk_i) begin
+        last_q <= last_d;
+        kind_q <= kind_d;
+        fold_q <= fold_d;
+        zero_q <= zero_d;
+        one_q  <= one_d;
       end
     end
   end
