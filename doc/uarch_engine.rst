@@ -134,13 +134,22 @@ buffer tables in the cycle before it is issued.
 --------------
 
 Every path owns two half-banks of 512 eight-bit LLRs (4,096 bits each) in
-flip-flops behind ``mrn_ram_1r1w``, organised as words of P lanes. Stage s
-(2^s values, s < 10) keeps value i < 2^(s-1) at index 2^(s-1)+i of bank A and
+flip-flops, organised as words of P lanes. Stage s (2^s values, s < 10) keeps value i < 2^(s-1) at index 2^(s-1)+i of bank A and
 value 2^(s-1)+i at the same index of bank B. Stage 0 is bank A index 0. An F
 or G chunk therefore reads one word from each bank and writes into one bank,
 or into both at lanes 2^(s-2) to 2^(s-1)-1 when the child stage is smaller
 than a word. Every bank is read at one address by all paths, and each path
 selects the bank named by its pointer for the stage.
+
+The half-banks, the channel LLR banks and the tables of the input buffers
+are built by ``mrn_sc_bank``, which registers the read address instead of
+the read data. The data arrives in the same cycle as from a registered
+read, but a write into the word being read would show in it. No such write
+occurs: the chunks of an F or G operation read stage s while they write
+stage s - 1, which lies at other indices, the first chunk of an operation
+waits until the writes of the one before have ended, and the input buffer
+of the running job is never written. The module refuses an array above
+4,096 bits, which belongs to the macros of the RAM wrapper.
 
 4.2 Pipeline
 ------------
@@ -151,17 +160,19 @@ the operation is taken.
 ====== ====================================================================
 Cycle  Work
 ====== ====================================================================
-t      RAM read address of the half-banks or the channel buffer
-t+1    bank selection by pointer, lane alignment, register
-t+2    f or g in P PEs and write into the child stage, or node reduction entry
+t      read address of the half-banks or the channel buffer, register
+t+1    bank read, bank selection by pointer, lane alignment, register
+t+2    f or g in P PEs and write into the child stage, or node reduction
+       entry and its first level
 t+3    node reduction, one tree level a cycle
 ====== ====================================================================
 
 f is sign times minimum and g is the sat8 sum or difference with the partial
 sum bit that ``mrn_sel`` drives at t+2. A node of 2^s lanes below P enters the
-reduction at level log2(P) - s, so a leaf reports at t+3 and a node of P lanes
-or more at t+3+log2(P). The reduction forms the penalty sums for decision 0
-and 1 and the repetition fold, whose level k+1 pairs lanes i and i + P/2^(k+1),
+reduction at level log2(P) - s. Level 0 is the operand register itself, so
+a leaf reports at t+3 and a node of P lanes or more at t+2+log2(P). The
+reduction forms the penalty sums for decision 0 and 1 and the repetition
+fold, whose level k+1 pairs lanes i and i + P/2^(k+1),
 the order of the g operations the node replaces. Level k holds P/2^k lanes,
 and its penalty sums are 7 + k bits wide. Decision and penalty are
 combinational on the last level, and ``mrn_list`` and ``mrn_sel`` take them in
@@ -169,15 +180,18 @@ that cycle. The penalties of both candidates (``pen_zero``, ``pen_one``) are
 given as well for fork steps.
 
 A RATE1 or SPC node also enters a side pipeline in every path that finds
-the MAX_L least reliable lanes. The first cycle registers the hard decisions
-and a key of (outside the node, magnitude, lane) for each lane, so that keys
-never tie and their order is the (``|a|``, index) order of section 11.3 of the
-interface specification, with the lanes outside the node last. Each lane is
-then a sorted list of one entry. Each of the following log2(P) cycles merges
-pairs of sorted lists and keeps at most MAX_L of the lowest entries of each
-pair, so the last round holds the positions and magnitudes of ranks 0 to
-MAX_L - 1 and raises ``spec_valid``. The parity of the hard decisions is
-formed in the first round.
+the MAX_L least reliable lanes. Each lane gets a key of (outside the node,
+magnitude, lane), so that keys never tie and their order is the (``|a|``,
+index) order of section 11.3 of the interface specification, with the lanes
+outside the node last. Each lane is then a sorted list of one entry. Each of
+the following log2(P) rounds merges pairs of sorted lists and keeps at most
+MAX_L of the lowest entries of each pair, so the last round holds the
+positions and magnitudes of ranks 0 to MAX_L - 1 and raises ``spec_valid``.
+Only the even rounds and the last are registered, so the first two rounds
+run in the cycle in which the node enters and the later ones two a cycle.
+The hard decisions and their parity are registered once when the node
+enters and are held, because no operation enters the datapath before the
+search has ended.
 
 A merge compares every entry of one list with every entry of the other, once.
 Because both lists are sorted, each entry's comparison results form a run of
@@ -190,8 +204,8 @@ the size of the search in each build.
 Build   P     MAX_L Latency, cycles  Comparisons a path    Comparisons of the
                                                            former rank matrix
 ======= ===== ===== ================ ===================== =====================
-large   32    8     6                304                   992
-small   16    4     5                72                    240
+large   32    8     3                304                   992
+small   16    4     2                72                    240
 ======= ===== ===== ================ ===================== =====================
 
 5. Path metrics, selection and pointers
@@ -394,21 +408,22 @@ steps only while one is awaited, and survivors in ascending metric order.
 ============
 
 The unit testbench measures the cycle count of DEC_UCI with A = 117 and
-E = 1,024 (N = 1,024, K = 128) with the model's construction at every list
-size. The count includes the traceback and the payload write under the
-testbench's random backpressure, so it moves by a few cycles from seed to
-seed and with the channel noise. The ranges below cover the five runs of
-``make test-unit-engine`` (seeds 1, 2 and 4 and the Verilator run with seed 5
-on the large build, seed 3 on the small one), against the specification's limit of 2,400 cycles at L = 8. The
-top-level test ``occupancy`` (seed 1, simulator) measured at most 1,707 cycles
-at L = 8 on the large build and 1,771 at L = 4 on the small one.
+E = 1,024 (N = 1,024, K = 128) with the model's construction at L = 1 and at
+the build's largest list size. The count includes the traceback and the
+payload write under the testbench's random backpressure, so it moves by a
+few cycles from seed to seed and with the channel noise. The ranges below
+cover the five runs of ``make test-unit-engine`` (seeds 1, 2 and 4 and the
+Verilator run with seed 5 on the large build, seed 3 on the small one),
+against the specification's limit of 2,400 cycles at L = 8. The top-level
+test ``occupancy`` (seed 1, simulator) measured at most 1,642 cycles at L = 8
+on the large build and 1,696 at L = 4 on the small one.
 
-======= ===== ============= ============= ============= =============
-Build   P     L = 1         L = 2         L = 4         L = 8
-======= ===== ============= ============= ============= =============
-large   32    1,850-1,866   1,403-1,416   1,569-1,575   1,694-1,708
-small   16    2,045         1,597         1,773-1,779   n/a
-======= ===== ============= ============= ============= =============
+======= ===== ============= =============
+Build   P     L = 1         L = MAX_L
+======= ===== ============= =============
+large   32    1,843-1,847   1,635-1,641
+small   16    2,017         1,692
+======= ===== ============= =============
 
 A list job takes fewer cycles than L = 1 because its node map also holds
 Rate-1 and single-parity-check nodes, which replace whole subtrees of F, G
@@ -442,28 +457,29 @@ engine resolves them as stated.
 11.1 Timing
 -----------
 
-The small build was synthesized with ``make synth SYNTH_BUILDS=small
-SYNTH_THREADS=2`` at the slow corner, with slack timed on the netlist by ideal
-clocks and wire loads from the fan-out. The table below compares the engine
-endpoints of two runs. The first run had the merge network of section 4.2 in
-an earlier form (bitonic sorts, several comparison levels a cycle), the
-former ``mrn_list`` that rebuilt the node decisions through each slot's
-origin, and a path bit bank per slot.
+Each engine unit was synthesized alone with ``make synth-unit
+SYNTH_UNITS="mrn_sc mrn_list mrn_sel" SYNTH_BUILDS="large small"
+SYNTH_THREADS=2`` at the slow corner, with the port delays of the top level
+on its own ports and slack timed on the netlist. The units take every size
+from the configuration package, so each is built as ``mrn_top`` builds it.
+Every unit meets 12.5 ns on both builds, as listed below.
 
-=============================================== ============== ==============
-Engine endpoint                                 Earlier run    Final run
-=============================================== ============== ==============
-``u_list.beta_q`` (node decisions)              -1.50 ns       not failing
-``u_sc.u_dp`` ``g_round[*].key_q`` (lane sort)  -1.12 ns       not failing
-``u_sc.u_dp`` LLR half-bank write               -0.22 ns       not failing
-``u_sel.cycles_q``                              -0.01 ns       not failing
-=============================================== ============== ==============
+=========== ====== ======== ====================================================
+Unit        Build  WNS, ns  Worst path
+=========== ====== ======== ====================================================
+mrn_sc      large  0.413    ``s2_lanes_q`` to the second search round
+mrn_sc      small  1.559    ``s2_lanes_q`` to the second search round
+mrn_list    large  2.339    ``step_q`` to ``cand_key_q``
+mrn_list    small  3.454    ``step_q`` to ``cand_key_q``
+mrn_sel     large  0.754    fork log read to the path bit memory
+mrn_sel     small  0.604    fork log read to the path bit memory
+=========== ====== ======== ====================================================
 
-In the final run none of the 1,911 failing endpoints, which is every failing
-endpoint of the run, lies in ``mrn_sc``, ``mrn_list`` or ``mrn_sel``. The
-worst slack of that run, -4.37 ns, is in code construction. The large build,
-whose lists and lanes are twice as wide, was not synthesized after these
-changes.
+The runs before and after the changes of this revision are compared in the
+synthesis notes (maroon-scl synthesis, section 7). The cycle count of
+``mrn_sel`` is cleared through the whole idle state, because its clear on
+the start operation put the stream handshake ahead of its adder and missed
+the clock on both builds.
 
 11.2 Area
 ---------
@@ -485,6 +501,11 @@ one array of 32 x 192, macros      1          six 2P 256x32 macros       577,672
 
 The macro form is larger even with one read a cycle, and it would need a
 second copy for the two reads of the root, so the banks stay in flip-flops.
+
+One ``mrn_sc`` holds 117,003 flip-flops on the large build and 72,013 on the small
+one. Of these, 65,536 and 32,768 are the LLR half-banks, and 35,328 are the
+two input buffers with their tables on both builds. The synthesis notes
+(maroon-scl synthesis, section 7) give the flip-flops by function.
 The path bit memory is one bank of 1,024 bits per engine (section 6.2), below
 the limit, so it needs no macro.
 
@@ -495,5 +516,5 @@ The fork log takes 2N entries of 43 bits on the large build, which is sized
 for the worst case of one fork step per information bit plus up to L - 1
 steps per special node. The partial-sum registers are flip-flops outside the
 RAM wrapper because a store writes up to 512 bits at once. The u bit of a
-DOP_UBIT passes the x G transform and the CRC update in one cycle, which met
-timing on the small build but was not checked on the large one.
+DOP_UBIT passes the x G transform and the CRC update in one cycle, which
+meets timing on both builds with ``mrn_sel`` synthesized alone.
