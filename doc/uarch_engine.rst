@@ -134,12 +134,13 @@ buffer tables in the cycle before it is issued.
 --------------
 
 Every path owns two half-banks of 512 eight-bit LLRs (4,096 bits each) in
-flip-flops, organised as words of P lanes. Stage s (2^s values, s < 10) keeps value i < 2^(s-1) at index 2^(s-1)+i of bank A and
-value 2^(s-1)+i at the same index of bank B. Stage 0 is bank A index 0. An F
-or G chunk therefore reads one word from each bank and writes into one bank,
-or into both at lanes 2^(s-2) to 2^(s-1)-1 when the child stage is smaller
-than a word. Every bank is read at one address by all paths, and each path
-selects the bank named by its pointer for the stage.
+flip-flops, organised as words of P lanes. Stage s (2^s values, s < 10) keeps
+value i < 2^(s-1) at index 2^(s-1)+i of bank A and value 2^(s-1)+i at the same
+index of bank B. Stage 0 is bank A index 0. An F or G chunk therefore reads
+one word from each bank and writes into one bank, or into both at lanes
+2^(s-2) to 2^(s-1)-1 when the child stage is smaller than a word. Every bank
+is read at one address by all paths, and each path selects the bank named by
+its pointer for the stage.
 
 The half-banks, the channel LLR banks and the tables of the input buffers
 are built by ``mrn_sc_bank``, which registers the read address instead of
