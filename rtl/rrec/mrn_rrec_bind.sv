@@ -33,10 +33,10 @@ bind mrn_rrec mrn_rrec_chk u_chk (
   .acq_done     (lock.acq_done),
   .acq_free     (u_lock.acq_free),
   .rel_valid    (lock.rel_valid),
-  .rel_owned    (u_lock.owned_q[u_lock.rel_idx]),
+  .rel_owned    (u_lock.owned[u_lock.rel_idx]),
   .owned_q      (u_lock.owned_q),
   .pop_combine  (pop_combine),
-  .pop_owned    (u_lock.owned_q[u_lock.look_buf_i]),
+  .pop_owned    (u_lock.owned[u_lock.look_buf_i]),
   .pop_owner    (u_lock.owner_q[u_lock.look_buf_i]),
   .pop_job_id   (fifo_out.job.job_id)
 );

@@ -19,7 +19,8 @@ module mrn_rrec_lock
   output logic              look_valid_o
 );
 
-  localparam int unsigned IDX_W = (NUM_COMB_BUFS > 1) ? $clog2(NUM_COMB_BUFS) : 1;
+  localparam int unsigned NB    = NUM_COMB_BUFS;
+  localparam int unsigned IDX_W = (NB > 1) ? $clog2(NB) : 1;
 
   typedef struct packed {
     logic [3:0]        op;
@@ -30,15 +31,60 @@ module mrn_rrec_lock
   // ---------------------------------------------------------------------------
   // Table state
   // ---------------------------------------------------------------------------
-  logic [NUM_COMB_BUFS-1:0] owned_q;
-  logic [NUM_COMB_BUFS-1:0] slot_q;
-  logic [NUM_COMB_BUFS-1:0] cvalid_q;
-  logic [NUM_COMB_BUFS-1:0] inv_pend_q;
+  logic [NB-1:0]       owned_q;
+  logic [NB-1:0]       slot_q;
+  logic [NB-1:0]       cvalid_q;
+  logic [NB-1:0]       inv_pend_q;
   // The owner is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [JOB_ID_W-1:0]      owner_q [NUM_COMB_BUFS];
+  logic [JOB_ID_W-1:0] owner_q [NB];
   /* verilator lint_on UNUSEDSIGNAL */
-  seq_t                     seq_q   [NUM_COMB_BUFS];
+  seq_t                seq_q   [NB];
+
+  // ---------------------------------------------------------------------------
+  // Registered release
+  // ---------------------------------------------------------------------------
+  // A release is written into the table one cycle after the retire point
+  // sends it, to keep the table's update logic off the retire path. Every
+  // request and lookup reads the table through the view below, which has the
+  // registered release applied, so the delay cannot be seen at the ports.
+  logic             rel_pend_q;
+  logic [IDX_W-1:0] rel_idx_q;
+  logic             rel_flip_q;
+  logic             rel_last_q;
+  logic             rel_first_q;
+
+  logic [NB-1:0]    rel_hit;
+  logic [NB-1:0]    owned;
+  logic [NB-1:0]    slot;
+  logic [NB-1:0]    cvalid;
+  logic [NB-1:0]    inv_pend;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      rel_hit[b] = rel_pend_q && (rel_idx_q == IDX_W'(b));
+    end
+  end
+
+  // table after the registered release
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      owned[b]    = owned_q[b] && !rel_hit[b];
+      slot[b]     = slot_q[b] ^ (rel_hit[b] && rel_flip_q);
+      inv_pend[b] = inv_pend_q[b] && !rel_hit[b];
+      if (!rel_hit[b]) begin
+        cvalid[b] = cvalid_q[b];
+      end else if (inv_pend_q[b]) begin
+        cvalid[b] = 1'b0;
+      end else if (rel_flip_q) begin
+        cvalid[b] = !rel_last_q;
+      end else if (rel_first_q) begin
+        cvalid[b] = 1'b0;
+      end else begin
+        cvalid[b] = cvalid_q[b];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Acquire
@@ -52,14 +98,14 @@ module mrn_rrec_lock
   logic             acq_grant;
   logic             acq_store;
 
-  assign acq_in_range = (32'(lock.acq_buf) < NUM_COMB_BUFS);
+  assign acq_in_range = (32'(lock.acq_buf) < NB);
   assign acq_idx      = lock.acq_buf[IDX_W-1:0];
   assign acq_seq      = '{op: lock.acq_op, a_len: lock.acq_a_len, e_len: lock.acq_e_len};
-  assign acq_free     = acq_in_range && !owned_q[acq_idx];
+  assign acq_free     = acq_in_range && !owned[acq_idx];
   assign acq_match    = (seq_q[acq_idx] == acq_seq);
-  assign acq_store    = lock.acq_first || !cvalid_q[acq_idx];
+  assign acq_store    = lock.acq_first || !cvalid[acq_idx];
 
-  // A buffer index outside the build is refused as bad rather than aliased.
+  // A buffer index outside the build is refused as bad and changes no entry.
   assign acq_bad   = lock.acq_valid && (!acq_in_range || (acq_free && !acq_store && !acq_match));
   assign acq_grant = lock.acq_valid && acq_free && !acq_bad;
 
@@ -76,54 +122,77 @@ module mrn_rrec_lock
   end
 
   // ---------------------------------------------------------------------------
+  // Abort invalidate
+  // ---------------------------------------------------------------------------
+  // Waits on an owned buffer, or one granted in the same cycle, for the
+  // owner's release. A release in the same cycle takes it at once.
+  logic [IDX_W-1:0] abort_inv_idx;
+  logic             abort_inv_range;
+  logic             abort_inv_owned;
+
+  assign abort_inv_idx   = lock.inv_buf[IDX_W-1:0];
+  assign abort_inv_range = lock.inv_valid && (32'(lock.inv_buf) < NB);
+  assign abort_inv_owned = owned[abort_inv_idx] || (acq_grant && (acq_idx == abort_inv_idx));
+
+  // ---------------------------------------------------------------------------
   // Release
   // ---------------------------------------------------------------------------
   logic [IDX_W-1:0] rel_idx;
   logic             rel_in_range;
+  logic             rel_abort_hit;
   logic             rel_cvalid;
 
-  assign rel_idx      = lock.rel_buf[IDX_W-1:0];
-  assign rel_in_range = (32'(lock.rel_buf) < NUM_COMB_BUFS);
+  assign rel_idx       = lock.rel_buf[IDX_W-1:0];
+  assign rel_in_range  = (32'(lock.rel_buf) < NB);
+  assign rel_abort_hit = abort_inv_range && (abort_inv_idx == rel_idx);
 
   always_comb begin
-    if (inv_pend_q[rel_idx]) begin
+    if (inv_pend[rel_idx] || rel_abort_hit) begin
       rel_cvalid = 1'b0;
     end else if (lock.rel_flip) begin
       rel_cvalid = !lock.rel_last;
     end else if (lock.rel_first) begin
       rel_cvalid = 1'b0;
     end else begin
-      rel_cvalid = cvalid_q[rel_idx];
+      rel_cvalid = cvalid[rel_idx];
     end
   end
 
-  assign lock.rel_valid_after = lock.rel_valid ? rel_cvalid : (rel_in_range && cvalid_q[rel_idx]);
+  assign lock.rel_valid_after = lock.rel_valid ? rel_cvalid : (rel_in_range && cvalid[rel_idx]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rel_pend_q <= 1'b0;
+    end else begin
+      rel_pend_q <= lock.rel_valid && rel_in_range;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rel_idx_q   <= rel_idx;
+    rel_flip_q  <= lock.rel_flip;
+    rel_last_q  <= lock.rel_last;
+    rel_first_q <= lock.rel_first;
+  end
 
   // ---------------------------------------------------------------------------
-  // Invalidate
+  // Invalidate by register
   // ---------------------------------------------------------------------------
+  // Ignored on an owned buffer and on one granted in the same cycle, because
+  // the buffer has an owner from that cycle on.
   logic [IDX_W-1:0] inv_idx;
   logic             inv_apply;
 
-  // An invalidate meeting a granted acquire of the same buffer is ignored,
-  // because the buffer has an owner from that cycle on.
   assign inv_idx   = comb.inv_buf[IDX_W-1:0];
-  assign inv_apply = comb.inv_valid && (32'(comb.inv_buf) < NUM_COMB_BUFS) && !owned_q[inv_idx]
+  assign inv_apply = comb.inv_valid && (32'(comb.inv_buf) < NB) && !owned[inv_idx]
                      && !(acq_grant && (acq_idx == inv_idx));
-
-  // The abort invalidate is never dropped. On an owned buffer, or one granted
-  // in the same cycle, it waits for the release.
-  logic [IDX_W-1:0] abort_inv_idx;
-  logic             abort_inv_range;
-  logic             abort_inv_owned;
-
-  assign abort_inv_idx   = lock.inv_buf[IDX_W-1:0];
-  assign abort_inv_range = lock.inv_valid && (32'(lock.inv_buf) < NUM_COMB_BUFS);
-  assign abort_inv_owned = owned_q[abort_inv_idx] || (acq_grant && (acq_idx == abort_inv_idx));
 
   // ---------------------------------------------------------------------------
   // Table update
   // ---------------------------------------------------------------------------
+  // A release sent in this cycle still owns its buffer here. The abort
+  // invalidate it meets is marked pending and applied by the registered
+  // release in the next cycle, as rel_valid_after has already reported.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       owned_q    <= '0;
@@ -131,14 +200,12 @@ module mrn_rrec_lock
       cvalid_q   <= '0;
       inv_pend_q <= '0;
     end else begin
-      if (inv_apply) cvalid_q[inv_idx] <= 1'b0;
+      owned_q    <= owned;
+      slot_q     <= slot;
+      cvalid_q   <= cvalid;
+      inv_pend_q <= inv_pend;
 
-      if (lock.rel_valid && rel_in_range) begin
-        owned_q[rel_idx]    <= 1'b0;
-        cvalid_q[rel_idx]   <= rel_cvalid;
-        inv_pend_q[rel_idx] <= 1'b0;
-        if (lock.rel_flip) slot_q[rel_idx] <= !slot_q[rel_idx];
-      end
+      if (inv_apply) cvalid_q[inv_idx] <= 1'b0;
 
       if (abort_inv_range) begin
         if (abort_inv_owned) inv_pend_q[abort_inv_idx] <= 1'b1;
@@ -160,7 +227,7 @@ module mrn_rrec_lock
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  assign look_slot_o  = slot_q[look_buf_i[IDX_W-1:0]];
-  assign look_valid_o = cvalid_q[look_buf_i[IDX_W-1:0]] && (32'(look_buf_i) < NUM_COMB_BUFS);
+  assign look_slot_o  = slot[look_buf_i[IDX_W-1:0]];
+  assign look_valid_o = cvalid[look_buf_i[IDX_W-1:0]] && (32'(look_buf_i) < NB);
 
 endmodule

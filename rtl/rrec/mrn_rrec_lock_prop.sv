@@ -69,6 +69,7 @@ module mrn_rrec_lock_prop
   logic                      abort_range;
   logic [IDX_W-1:0]          abort_idx;
   logic                      abort_owned;
+  logic                      rel_abort_hit;
   logic [IDX_W-1:0]          look_idx;
 
   assign acq_range  = 32'(acq_buf) < NB;
@@ -80,17 +81,19 @@ module mrn_rrec_lock_prop
 
   assign rel_range  = 32'(rel_buf) < NB;
   assign rel_idx    = rel_buf[IDX_W-1:0];
-  assign exp_after  = ref_pend_q[rel_idx] ? 1'b0 :
+  assign exp_after  = (ref_pend_q[rel_idx] || rel_abort_hit) ? 1'b0 :
                       (rel_flip ? !rel_last : (rel_first ? 1'b0 : ref_valid_q[rel_idx]));
 
   assign inv_range  = 32'(inv_buf) < NB;
   assign inv_idx    = inv_buf[IDX_W-1:0];
   assign look_range = 32'(look_buf) < NB;
 
-  // An abort invalidate of an owned buffer waits for the owner's release.
-  assign abort_range = abort_inv_valid && (32'(abort_inv_buf) < NB);
-  assign abort_idx   = abort_inv_buf[IDX_W-1:0];
-  assign abort_owned = ref_owned_q[abort_idx] || (acq_valid && exp_grant && (acq_idx == abort_idx));
+  // An abort invalidate of an owned buffer waits for the owner's release,
+  // and one that meets that release is applied by it.
+  assign abort_range   = abort_inv_valid && (32'(abort_inv_buf) < NB);
+  assign abort_idx     = abort_inv_buf[IDX_W-1:0];
+  assign abort_owned   = ref_owned_q[abort_idx] || (acq_valid && exp_grant && (acq_idx == abort_idx));
+  assign rel_abort_hit = abort_range && rel_valid && rel_range && (rel_idx == abort_idx);
   assign look_idx   = look_buf[IDX_W-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -112,7 +115,7 @@ module mrn_rrec_lock_prop
         if (rel_flip) ref_slot_q[rel_idx] <= !ref_slot_q[rel_idx];
       end
 
-      if (abort_range) begin
+      if (abort_range && !rel_abort_hit) begin
         if (abort_owned) ref_pend_q[abort_idx] <= 1'b1;
         else ref_valid_q[abort_idx] <= 1'b0;
       end
@@ -159,6 +162,9 @@ module mrn_rrec_lock_prop
 
   a_lock_after : assert property (@(posedge clk_i)
     !rst_ni || !rel_valid || !rel_range || (rel_valid_after == exp_after));
+
+  a_lock_abort_at_release : assert property (@(posedge clk_i)
+    !rst_ni || !rel_abort_hit || !rel_valid_after);
 
   // The lookup index is data of the job at the FIFO head and may be unknown
   // in simulation while the FIFO is empty. The proof has no unknown values.

@@ -499,6 +499,7 @@ module tb_rrec;
   class lock_model;
     bit          owned  [NUM_COMB_BUFS];
     bit          cvalid [NUM_COMB_BUFS];
+    bit          pend   [NUM_COMB_BUFS];
     int          seq_op [NUM_COMB_BUFS];
     int          seq_a  [NUM_COMB_BUFS];
     int          seq_e  [NUM_COMB_BUFS];
@@ -506,12 +507,15 @@ module tb_rrec;
     int          bads;
     int          refusals;
     int          releases;
+    int          aborts;
+    int          abort_at_release;
     int          errors;
 
     function void reset();
       foreach (owned[i]) begin
         owned[i]  = 0;
         cvalid[i] = 0;
+        pend[i]   = 0;
       end
     endfunction
   endclass
@@ -531,7 +535,9 @@ module tb_rrec;
     end else begin
       bit grant;
       bit bad;
+      bit abort_hit;
       int b;
+      int a;
 
       if (lock_exp_valid) begin
         if (!lock.acq_done || lock.acq_granted !== lock_exp_grant || lock.acq_bad !== lock_exp_bad) begin
@@ -572,12 +578,24 @@ module tb_rrec;
         if (!lm.owned[v] && !(grant && v == b)) lm.cvalid[v] = 0;
       end
 
+      // An abort invalidate waits on an owned buffer for the owner's release,
+      // and one that meets that release is applied by it.
+      a         = int'(lock.inv_buf);
+      abort_hit = lock.inv_valid && a < NUM_COMB_BUFS && lock.rel_valid && a == int'(lock.rel_buf);
+      if (lock.inv_valid && a < NUM_COMB_BUFS) begin
+        lm.aborts++;
+        if (abort_hit) lm.abort_at_release++;
+        else if (lm.owned[a] || (grant && a == b)) lm.pend[a] = 1;
+        else lm.cvalid[a] = 0;
+      end
+
       // release, same-cycle answer
       if (lock.rel_valid) begin
         int  r;
         bit  after;
         r     = int'(lock.rel_buf);
-        after = lock.rel_flip ? !lock.rel_last : lock.rel_first ? 1'b0 : lm.cvalid[r];
+        after = (lm.pend[r] || abort_hit) ? 1'b0 :
+                lock.rel_flip ? !lock.rel_last : lock.rel_first ? 1'b0 : lm.cvalid[r];
         if (!lm.owned[r]) begin
           lm.errors++;
           $error("lock: testbench released free buffer %0d", r);
@@ -589,6 +607,7 @@ module tb_rrec;
         end
         lm.owned[r]  = 0;
         lm.cvalid[r] = after;
+        lm.pend[r]   = 0;
         lm.releases++;
       end
 
@@ -613,6 +632,7 @@ module tb_rrec;
       @(negedge clk_i);
       lock.acq_valid  <= 1'b0;
       lock.rel_valid  <= 1'b0;
+      lock.inv_valid  <= 1'b0;
       comb.inv_valid  <= 1'b0;
       if ($urandom_range(2) == 0) begin
         lock.acq_valid  <= 1'b1;
@@ -631,16 +651,25 @@ module tb_rrec;
           lock.rel_flip  <= $urandom_range(1);
           lock.rel_last  <= ($urandom_range(3) == 0);
           lock.rel_first <= ($urandom_range(3) == 0);
+          if ($urandom_range(3) == 0) begin
+            lock.inv_valid <= 1'b1;
+            lock.inv_buf   <= CBUF_W'(r);
+          end
         end
       end
       if ($urandom_range(5) == 0) begin
         comb.inv_valid <= 1'b1;
         comb.inv_buf   <= CBUF_W'($urandom_range(bufs - 1));
       end
+      if ($urandom_range(7) == 0) begin
+        lock.inv_valid <= 1'b1;
+        lock.inv_buf   <= CBUF_W'($urandom_range(bufs - 1));
+      end
     end
     @(negedge clk_i);
     lock.acq_valid <= 1'b0;
     lock.rel_valid <= 1'b0;
+    lock.inv_valid <= 1'b0;
     comb.inv_valid <= 1'b0;
     @(posedge clk_i);
     @(posedge clk_i);
@@ -851,6 +880,112 @@ module tb_rrec;
     end
   endtask
 
+  // Repetitions on buffer b: the second one's release meets an abort
+  // invalidate of b in its cycle and must report b invalid, and the third
+  // one, which starts the contents again, must leave b valid.
+  task automatic lock_abort_at_release(int b);
+    rrec_job j;
+    bit      granted;
+    bit      after;
+
+    j            = new();
+    j.op         = OP_DEC_UCI;
+    j.a_len      = 40;
+    j.e_len      = 512;
+    j.comb_buf   = b;
+    j.comb_first = 1;
+    j.comb_last  = 0;
+    j.job_id     = 1;
+    lock_call_acquire(j, granted);
+    lock_call_release(j, 1'b1);
+
+    j.comb_first = 0;
+    lock_call_acquire(j, granted);
+    if (!granted) begin
+      lm.errors++;
+      $error("lock: repetition on buffer %0d not granted", b);
+    end
+    @(negedge clk_i);
+    lock.rel_valid <= 1'b1;
+    lock.rel_buf   <= CBUF_W'(b);
+    lock.rel_flip  <= 1'b1;
+    lock.rel_last  <= 1'b0;
+    lock.rel_first <= 1'b0;
+    lock.inv_valid <= 1'b1;
+    lock.inv_buf   <= CBUF_W'(b);
+    @(posedge clk_i);
+    after = lock.rel_valid_after;
+    @(negedge clk_i);
+    lock.rel_valid <= 1'b0;
+    lock.inv_valid <= 1'b0;
+    if (after !== 1'b0) begin
+      lm.errors++;
+      $error("lock: release meeting an abort invalidate of buffer %0d reports it valid", b);
+    end
+
+    j.job_id = 2;
+    lock_call_acquire(j, granted);
+    if (!granted) begin
+      lm.errors++;
+      $error("lock: next owner of buffer %0d not granted", b);
+    end
+    @(negedge clk_i);
+    lock.rel_valid <= 1'b1;
+    lock.rel_buf   <= CBUF_W'(b);
+    lock.rel_flip  <= 1'b1;
+    lock.rel_last  <= 1'b0;
+    lock.rel_first <= 1'b0;
+    @(posedge clk_i);
+    after = lock.rel_valid_after;
+    @(negedge clk_i);
+    lock.rel_valid <= 1'b0;
+    if (after !== 1'b1) begin
+      lm.errors++;
+      $error("lock: next owner's release of buffer %0d reports it invalid", b);
+    end
+  endtask
+
+  // Buffer b is made valid, then requests name b plus the build's buffer
+  // count, which only a build with fewer buffers than the index can carry.
+  task automatic lock_out_of_range(int b);
+    rrec_job j;
+    bit      granted;
+    bit      after;
+
+    j            = new();
+    j.op         = OP_DEC_DCI;
+    j.a_len      = 40;
+    j.e_len      = 512;
+    j.comb_buf   = b;
+    j.comb_first = 1;
+    j.comb_last  = 0;
+    j.job_id     = 3;
+    lock_call_acquire(j, granted);
+    lock_call_release(j, 1'b1);
+
+    j.comb_buf = b + NUM_COMB_BUFS;
+    lock_call_acquire(j, granted);
+    if (granted) begin
+      lm.errors++;
+      $error("lock: buffer %0d outside the build granted", b + NUM_COMB_BUFS);
+    end
+    @(negedge clk_i);
+    lock.inv_valid <= 1'b1;
+    lock.inv_buf   <= CBUF_W'(b + NUM_COMB_BUFS);
+    comb.inv_valid <= 1'b1;
+    comb.inv_buf   <= CBUF_W'(b + NUM_COMB_BUFS);
+    @(negedge clk_i);
+    lock.inv_valid <= 1'b0;
+    comb.inv_valid <= 1'b0;
+    lock.rel_buf   <= CBUF_W'(b);
+    @(posedge clk_i);
+    after = lock.rel_valid_after;
+    if (after !== 1'b1) begin
+      lm.errors++;
+      $error("lock: requests outside the build cleared buffer %0d", b);
+    end
+  endtask
+
   task automatic pulse_reset(int cycles);
     rst_ni <= 1'b0;
     repeat (cycles) @(posedge clk_i);
@@ -1038,14 +1173,18 @@ module tb_rrec;
     drv.idle_pct   = 30;
 
     // lock table
+    lock_abort_at_release(5);
+    if (NUM_COMB_BUFS + 4 < 2 ** CBUF_W) lock_out_of_range(4);
     lock_traffic(4000, 6);
     lock_traffic(2000, NUM_COMB_BUFS);
 
     $display("rrec: %0d combining jobs had an injected read or write-back error", comb_errors);
     $display("rrec: %0d jobs checked, %0d combining, %0d write-backs, %0d lock grants, %0d bad, %0d refused, %0d releases",
              sb.checked, comb_jobs, wmem.bursts, lm.grants, lm.bads, lm.refusals, lm.releases);
+    $display("rrec: %0d abort invalidates, %0d of them in the cycle of the owner's release",
+             lm.aborts, lm.abort_at_release);
     if (sb.errors != 0 || lm.errors != 0 || wmem.errors != 0 || sb.checked < 20 || comb_jobs < 20
-        || lm.grants < 100 || lm.bads == 0) begin
+        || lm.grants < 100 || lm.bads == 0 || lm.abort_at_release < 10) begin
       $error("FAIL tb_rrec: %0d job errors, %0d lock errors, %0d write errors", sb.errors,
              lm.errors, wmem.errors);
     end else begin
