@@ -51,6 +51,7 @@ module mrn_enc_out
   logic   [CYCLE_W-1:0] start_q;
   logic   [CYCLE_W-1:0] cycles_q;
   logic   [CYCLE_W-1:0] cycles_next;
+  logic   [CYCLE_W-1:0] count_start;
   logic   [  MAX_N-1:0] x_q;
 
   // Triangle side of the channel interleaver
@@ -332,6 +333,10 @@ module mrn_enc_out
   assign rpt.metric = '0;
   assign rpt.cycles = cycles_q;
 
+  // A job that fails before it is encoded goes from idle straight to its
+  // report, so its count is formed from its own start on the way in.
+  assign count_start = (state_q == ST_IDLE) ? in_start_i : start_q;
+
   // The count now - start + 1 is built from two halves, with the upper half
   // ready for each of the three carries the lower half can give, so no carry
   // runs across all 32 bits in the cycle.
@@ -339,10 +344,10 @@ module mrn_enc_out
     logic [HALF_W+1:0] low;
     logic [HALF_W-1:0] start_low_n;
     logic [HALF_W-1:0] high        [3];
-    start_low_n = ~start_q[HALF_W-1:0];
+    start_low_n = ~count_start[HALF_W-1:0];
     low = (HALF_W + 2)'(now_i[HALF_W-1:0]) + (HALF_W + 2)'(start_low_n) + (HALF_W + 2)'('d2);
     for (int c = 0; c < 3; c++) begin
-      high[c] = now_i[CYCLE_W-1:HALF_W] + ~start_q[CYCLE_W-1:HALF_W] + HALF_W'(c);
+      high[c] = now_i[CYCLE_W-1:HALF_W] + ~count_start[CYCLE_W-1:HALF_W] + HALF_W'(c);
     end
     if (low[HALF_W+1]) cycles_next = {high[2], low[HALF_W-1:0]};
     else if (low[HALF_W]) cycles_next = {high[1], low[HALF_W-1:0]};

@@ -45,6 +45,8 @@ module tb_enc;
   } expect_t;
 
   expect_t expect_q       [$];
+  longint  enter_q        [$];
+  int      late_checked;
   int      errors;
   int      reports;
   int      codewords;
@@ -283,10 +285,31 @@ module tb_enc;
   // ---------------------------------------------------------------------------
   // Report check
   // ---------------------------------------------------------------------------
+  // A job's cycle count starts when it leaves the encoder's input FIFO, which
+  // is after the cycle in which it entered the encoder, and stops before its
+  // report. The count can therefore never exceed the cycles from its entry
+  // to its report.
+  always @(posedge clk) begin
+    if (rst_n && enc_job.valid && enc_job.ready) enter_q.push_back(longint'(cycle));
+  end
+
   always @(posedge clk) begin
     rpt.ready <= draw(ready_percent);
     if (rst_n && rpt.valid && rpt.ready) begin
       status_e status;
+      if (enter_q.size() == 0) begin
+        errors++;
+        $error("tb_enc: report of a job that never entered the encoder");
+      end else begin
+        longint entered;
+        entered = enter_q.pop_front();
+        if (rpt.cycles == 0 || longint'(rpt.cycles) > longint'(cycle) - entered) begin
+          errors++;
+          $error("tb_enc: job id %0d status %0d reports %0d cycles, %0d cycles after it entered",
+                 rpt.job_id, rpt.status, rpt.cycles, longint'(cycle) - entered);
+        end
+        if (rpt.status != ST_OK) late_checked++;
+      end
       if (expect_q.size() == 0) begin
         errors++;
         $error("tb_enc: report with no job");
@@ -393,6 +416,7 @@ module tb_enc;
   initial begin
     gen            = new();
     errors         = 0;
+    late_checked   = 0;
     reports        = 0;
     codewords      = 0;
     measuring      = 1'b0;
@@ -434,6 +458,19 @@ module tb_enc;
     send(gen.make(1, 7, 36, 0));
     wait_idle();
 
+    // A bad descriptor and a read error, each reaching an idle encoder long
+    // after the previous job started
+    repeat (300) @(posedge clk);
+    send(gen.make(1, 7, 36, 0));
+    wait_idle();
+    repeat (300) @(posedge clk);
+    error_percent = 100;
+    latency       = 20;
+    send(gen.make(1, 40, 216, 0));
+    wait_idle();
+    error_percent = 0;
+    latency       = 100;
+
     // Random encodes with backpressure, latency and bus errors
     for (int i = 0; i < RANDOM_JOBS; i++) begin
       ready_percent = (i < RANDOM_JOBS / 3) ? 100 : 70;
@@ -443,10 +480,11 @@ module tb_enc;
     end
     wait_idle();
 
-    $display("tb_enc: %0d reports, %0d codewords compared, errors %0d", reports, codewords, errors);
-    if (codewords < RATE_JOBS) begin
+    $display("tb_enc: %0d reports, %0d codewords compared, %0d failed jobs with their count checked, errors %0d",
+             reports, codewords, late_checked, errors);
+    if (codewords < RATE_JOBS || late_checked < 2) begin
       errors++;
-      $error("tb_enc: too few codewords compared");
+      $error("tb_enc: too few codewords or failed jobs checked");
     end
     if (errors != 0) $error("tb_enc: FAILED");
     else $display("PASS tb_enc");
