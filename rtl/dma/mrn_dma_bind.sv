@@ -25,6 +25,10 @@ bind mrn_dma mrn_dma_chk u_chk (
   .wr_rsp_valid    (wr_rsp_valid),
   .rd_buf_overflow (u_rd.buf_push & ~u_rd.buf_ready),
   .rd_addr_overflow(u_rd.addr_push & ~u_rd.addr_ready),
+  .rd_ram_same_word(u_rd.g_client[mrn_pkg::RD_RREC].g_ram_buffer.u_buffer.u_ram.we_i
+                    && u_rd.g_client[mrn_pkg::RD_RREC].g_ram_buffer.u_buffer.u_ram.re_i
+                    && (u_rd.g_client[mrn_pkg::RD_RREC].g_ram_buffer.u_buffer.u_ram.waddr_i
+                        == u_rd.g_client[mrn_pkg::RD_RREC].g_ram_buffer.u_buffer.u_ram.raddr_i)),
   .m_axi_awid_o    (m_axi_awid_o),
   .m_axi_awaddr_o  (m_axi_awaddr_o),
   .m_axi_awlen_o   (m_axi_awlen_o),

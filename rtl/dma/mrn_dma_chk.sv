@@ -34,6 +34,9 @@ module mrn_dma_chk
   input  logic [NUM_RD-1:0]     rd_buf_overflow,
   input  logic [NUM_RD-1:0]     rd_addr_overflow,
 
+  // read and write of one word of the rate-recovery buffer RAM
+  input  logic                  rd_ram_same_word,
+
   // AXI port
   input  logic [AXI_ID_W-1:0]   m_axi_awid_o,
   input  logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
@@ -141,6 +144,11 @@ module mrn_dma_chk
 
   a_address_space: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_addr_overflow == '0);
+
+  // The two-port macros return unknown data for a word read and written in
+  // one cycle.
+  a_buffer_ram_ports: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !rd_ram_same_word);
 
   // ===========================================================================
   // Burst shape

@@ -29,14 +29,18 @@ module mrn_dma_split
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_W     = $clog2(PAGE_BEATS);
 
-  logic               active_q;
-  logic               fresh_q;
-  logic [WORD_W-1:0]  word_q;
-  logic [BEATS_W-1:0] left_q;
-  logic [LEN_W-1:0]   len_q;
-  logic               last_q;
-  logic [PAGE_W:0]    to_page;
-  logic [LEN_W-1:0]   len_next;
+  logic                active_q;
+  logic                fresh_q;
+  logic [WORD_W-1:0]   word_q;
+  logic [BEATS_W-1:0]  left_q;
+  logic [LEN_W-1:0]    len_q;
+  logic                last_q;
+  logic [PAGE_W:0]     to_page;
+  logic [LEN_W-1:0]    len_next;
+  logic [PAGE_W:0]     offset_next_q;
+  logic [BEATS_W-1:0]  left_next_q;
+  logic [WORD_W-1:0]   page_next_q;
+  logic [WORD_W-1:0]   word_next;
 
   assign req_ready_o   = !active_q;
   assign burst_valid_o = active_q && fresh_q;
@@ -52,6 +56,12 @@ module mrn_dma_split
     if (left_q < BEATS_W'(MAX_LEN)) len_next = LEN_W'(left_q);
     if (to_page < (PAGE_W + 1)'(len_next)) len_next = LEN_W'(to_page);
   end
+
+  // A burst stays inside its page, so the next word only carries into the
+  // page number when the burst ends on the page boundary. The sums are formed
+  // when the length is chosen, to keep the adders off the take path.
+  assign word_next = offset_next_q[PAGE_W] ? page_next_q
+                                           : {word_q[WORD_W-1:PAGE_W], offset_next_q[PAGE_W-1:0]};
 
   // request and burst state
   always_ff @(posedge clk_i) begin
@@ -74,8 +84,17 @@ module mrn_dma_split
     end else if (burst_valid_o && burst_take_i) begin
       fresh_q  <= 1'b0;
       active_q <= !last_q;
-      word_q   <= word_q + WORD_W'(len_q);
-      left_q   <= left_q - BEATS_W'(len_q);
+      word_q   <= word_next;
+      left_q   <= left_next_q;
+    end
+  end
+
+  // next word and beats left, data only
+  always_ff @(posedge clk_i) begin
+    if (active_q && !fresh_q) begin
+      offset_next_q <= {1'b0, word_q[PAGE_W-1:0]} + (PAGE_W + 1)'(len_next);
+      left_next_q   <= left_q - BEATS_W'(len_next);
+      page_next_q   <= {word_q[WORD_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
     end
   end
 
