@@ -57,8 +57,13 @@ ceil((req_addr mod 16 + req_len) / 16) words. The splitter takes the request
 when it is idle and its client's request queue has room, and then offers one
 burst every second cycle. A burst has min(L, words left, words to the next
 4 KB boundary) beats, where L is 16, or 8 for the descriptor client because
-its buffer holds 8 beats and a burst must fit the buffer to get its credit. Bursts are never aligned to 16-beat boundaries first,
-so an unaligned request can give a short burst at each 4 KB page.
+its buffer holds 8 beats and a burst must fit the buffer to get its credit.
+Bursts are never aligned to 16-beat boundaries first, so an unaligned request
+can give a short burst at each 4 KB page. The next burst's word and the
+words left are formed in the cycle that chooses the burst length, so taking
+a burst only selects them. A burst stays inside its page, so the page number
+of the next word is the current one, or its increment when the burst ends on
+the page boundary.
 
 3.2 Issue and credits
 ---------------------
@@ -223,6 +228,7 @@ a_r_expected           R only for an ID with a read in flight
 a_b_expected           B only for an ID with a write in flight
 a_buffer_space         No R beat finds its client's data buffer full
 a_address_space        No burst finds its client's address FIFO full
+a_buffer_ram_ports     The RAM of the rate-recovery read buffer never reads and writes one word in a cycle
 a_w_after_aw           W beat only after its AW handshake
 a_wlast                WLAST exactly on the last beat of each burst
 a_dat_requested        Client read data only for an accepted request
@@ -333,6 +339,12 @@ conflict handling, so a read of the word written in the same cycle returns
 undefined data from a macro, while the flip-flop mapping returns the old
 word. Callers must not rely on either. The ``*_DLY`` pins are tied high and
 the BIST pins are tied off.
+
+The bound checkers ``mrn_ram_1r1w_chk`` and ``mrn_ram_1rw_chk``
+(``rtl/common/common_chk.f``) assert that every enabled read and write
+address of a wrapper is below its DEPTH, so no caller relies on the zero
+read or the dropped write past the end. They are bound in the top-level
+tests and in the unit tests of the AXI master and rate recovery.
 
 ``mrn_fifo_ram`` is a FIFO on ``mrn_ram_1r1w`` for buffers above the
 flip-flop limit. A word is read from the RAM at the earliest one cycle after

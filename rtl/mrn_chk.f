@@ -6,3 +6,4 @@
 -f rtl/rrec/rrec_chk.f
 -f rtl/sc/engine_chk.f
 -f rtl/cpl/cpl_chk.f
+-f rtl/common/common_chk.f

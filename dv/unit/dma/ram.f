@@ -1,2 +1,3 @@
 -f rtl/common/common.f
 dv/unit/dma/tb_ram.sv
+-f rtl/common/common_chk.f

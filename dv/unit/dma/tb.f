@@ -5,6 +5,7 @@ rtl/if/mrn_wr_if.sv
 rtl/if/mrn_err_if.sv
 -f rtl/common/common.f
 -f rtl/dma/dma.f
+-f rtl/common/common_chk.f
 -f rtl/dma/dma_chk.f
 dv/unit/dma/dma_axi_if.sv
 dv/unit/dma/dma_tb_pkg.sv

@@ -12,5 +12,6 @@ rtl/if/mrn_lock_if.sv
 rtl/if/mrn_comb_if.sv
 -f rtl/common/common.f
 -f rtl/rrec/rrec.f
+-f rtl/common/common_chk.f
 -f rtl/rrec/rrec_chk.f
 dv/unit/rrec/tb_rrec.sv
