@@ -109,7 +109,8 @@ Field     Value
 ========= ======================================================================
 status    BAD_DESC for ``code.bad``, AXI_ERR on a read or write error, else OK
 metric    0
-cycles    Cycles from the job leaving the FIFO to the report
+cycles    Cycles from the job leaving the FIFO to the report, also for a job
+          that fails before it is encoded
 ========= ======================================================================
 
 A bad job passes the stages with no memory access. A job whose payload read
@@ -137,4 +138,8 @@ model of programmable latency, random backpressure and random SLVERR on
 reads and write responses. Every codeword is compared byte for byte with
 ``mrn_model_encode`` of the bit-true model, the strobes must cover exactly
 ceil(E/8) bytes, and every report is checked for order, job id and status.
+Every cycle count must be at least 1 and at most the cycles from the job's
+entry into ``mrn_enc`` to its report. A BAD_DESC job and a job with a read
+error each reach an idle encoder 300 cycles after the previous job started,
+so a count taken from the previous job's start fails the check.
 Abort is not exercised because the unit does not act on it.

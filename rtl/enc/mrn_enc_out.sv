@@ -38,6 +38,7 @@ module mrn_enc_out
     ST_WR_REQ,
     ST_STREAM,
     ST_WAIT_RSP,
+    ST_FAILED,
     ST_REPORT
   } state_e;
 
@@ -51,7 +52,6 @@ module mrn_enc_out
   logic   [CYCLE_W-1:0] start_q;
   logic   [CYCLE_W-1:0] cycles_q;
   logic   [CYCLE_W-1:0] cycles_next;
-  logic   [CYCLE_W-1:0] count_start;
   logic   [  MAX_N-1:0] x_q;
 
   // Triangle side of the channel interleaver
@@ -124,7 +124,7 @@ module mrn_enc_out
         ST_IDLE: begin
           if (in_valid_i) begin
             err_q   <= in_err_i;
-            state_q <= (in_code_i.bad || in_err_i) ? ST_REPORT : ST_SETUP;
+            state_q <= (in_code_i.bad || in_err_i) ? ST_FAILED : ST_SETUP;
           end
         end
         ST_SETUP: begin
@@ -141,6 +141,11 @@ module mrn_enc_out
             if (wr.rsp_err) err_q <= 1'b1;
             state_q <= ST_REPORT;
           end
+        end
+        // One cycle in which the count is formed from this job's start, for
+        // a job that fails before it is encoded
+        ST_FAILED: begin
+          state_q <= ST_REPORT;
         end
         ST_REPORT: begin
           if (rpt.ready) state_q <= ST_IDLE;
@@ -333,10 +338,6 @@ module mrn_enc_out
   assign rpt.metric = '0;
   assign rpt.cycles = cycles_q;
 
-  // A job that fails before it is encoded goes from idle straight to its
-  // report, so its count is formed from its own start on the way in.
-  assign count_start = (state_q == ST_IDLE) ? in_start_i : start_q;
-
   // The count now - start + 1 is built from two halves, with the upper half
   // ready for each of the three carries the lower half can give, so no carry
   // runs across all 32 bits in the cycle.
@@ -344,10 +345,10 @@ module mrn_enc_out
     logic [HALF_W+1:0] low;
     logic [HALF_W-1:0] start_low_n;
     logic [HALF_W-1:0] high        [3];
-    start_low_n = ~count_start[HALF_W-1:0];
+    start_low_n = ~start_q[HALF_W-1:0];
     low = (HALF_W + 2)'(now_i[HALF_W-1:0]) + (HALF_W + 2)'(start_low_n) + (HALF_W + 2)'('d2);
     for (int c = 0; c < 3; c++) begin
-      high[c] = now_i[CYCLE_W-1:HALF_W] + ~count_start[CYCLE_W-1:HALF_W] + HALF_W'(c);
+      high[c] = now_i[CYCLE_W-1:HALF_W] + ~start_q[CYCLE_W-1:HALF_W] + HALF_W'(c);
     end
     if (low[HALF_W+1]) cycles_next = {high[2], low[HALF_W-1:0]};
     else if (low[HALF_W]) cycles_next = {high[1], low[HALF_W-1:0]};
