@@ -112,16 +112,31 @@ registered in the same way.
 specification in flip-flops. The completion counters form one register bank
 of NQ rows of five 32-bit counters. A complete burst writes one row, so five
 saturating adders serve every queue, and the 2,560 bits of the large build
-stay below the size that needs a RAM macro. The busy counters are 48 bits,
-one per engine, and add the cycle count of every job report of the engine
-(``stat.eng_report[e]`` with ``stat.eng_cycles[e]``), so a counter equals the
-sum of word 2 of the records of that engine's jobs. The three AXI error counters count the DMA's log pushes by code.
+stay below the size that needs a RAM macro. The three AXI error counters
+count the DMA's log pushes by code.
 
-A clear (``cq.stat_clear``) acts in the cycle of the APB write and loads 0
-into the adder's base, so the increment of that cycle is kept. A read
-(``cq.stat_rd``) registers the selected counter at the end of its first
-cycle, and a read of an engine's low word stores the high 16 bits of the same
-value for the high-word read.
+The busy counters are 48 bits, one per engine, and add the cycle count of
+every job report of the engine (``stat.eng_report[e]`` with
+``stat.eng_cycles[e]``), whatever the job's status and whether or not it
+wrote a payload, so a counter equals the sum of word 2 of the records of the
+jobs that engine reported. The report is registered, and each counter is
+kept as two 24-bit parts that add in consecutive cycles, with the lower
+part's carry and the upper bits of the count registered between them. A read
+takes the upper part together with the lower part of the cycle before, which
+is one consistent count. A report therefore shows in a read from the third
+cycle after it. Reports are internal and their records are written far
+later, so the lag cannot be seen at the ports. A counter that passes
+2^48 - 1 reads all ones until it is cleared.
+
+A clear (``cq.stat_clear``) of the completion and AXI counters acts in the
+cycle of the APB write and loads 0 into the adder's base, so the increment
+of that cycle is kept. The busy clear loads 0 into the lower part in that
+cycle, dropping the registered report of the cycle before, and into the
+upper part in the next cycle, so a read from the second cycle after the
+write shows the cleared count, and a report in the cycle of the write is
+kept. A read (``cq.stat_rd``) registers the selected counter at the end of
+its first cycle, and a read of an engine's low word stores the high 16 bits
+of the same value for the high-word read.
 
 7. Error log
 ============
@@ -168,7 +183,9 @@ a_timer_step          a running timer counts down by one until it signals
 a_count_kept          records are held in the count until a signal
 a_cpl_count           a completion counter takes exactly its burst's count,
                       from 0 after a clear, and saturates
-a_busy_count          a busy counter takes exactly its engine's reported cycles
+a_busy_count          a busy counter reads a reference count of its engine's
+                      registered reports, from 0 after a clear, that
+                      saturates, one cycle late
 a_axi_count           an AXI error counter takes exactly its log pushes
 ===================== =====================================================
 

@@ -50,6 +50,10 @@ only: SQ_BASE or RING_SIZE while the queue is busy, and CQ_CONS outside its
 rule. A queue is busy when ``qctl.q_idle`` is low or any two of its four
 indexes differ, which covers a job in flight and an unconsumed record.
 
+ID and VERSION are constants of the read multiplexer. VERSION gives the
+release as major and minor numbers, 1 and 0 for this release, and a write
+to it is ignored without ``pslverr_o``.
+
 4. Rings
 ========
 
@@ -163,8 +167,8 @@ The directed testbench in ``dv/unit/csr`` drives ``mrn_csr`` and ``mrn_cpl``
 together with a scheduler and memory stand-in. It runs on both builds, from
 reset and from a random start state, in the simulator and in Verilator with
 line coverage, and it reaches every line of ``mrn_csr`` and ``mrn_cpl``. It
-checks the register reset values, the ring rules (including the S = 64 case),
-refused writes, a commit with a capture in the same cycle, every single-bit
+checks the register reset values, VERSION before and after a write to it,
+the ring rules (including the S = 64 case), refused writes, a commit with a capture in the same cycle, every single-bit
 and adjacent double-bit injection, the error log and a reset in mid-traffic.
 A random phase then drives doorbells, CQ_CONS writes, fetches and
 completions on one queue at three ring sizes (the first 64 entries) and

@@ -25,6 +25,7 @@
 #define MRN_REG_LOG_INFO            0x02Cu
 #define MRN_REG_LOG_ADDR            0x030u
 #define MRN_REG_LOG_POP             0x034u
+#define MRN_REG_VERSION             0x038u
 #define MRN_REG_COAL_COUNT(g)       (0x040u + 8u * (uint32_t)(g))
 #define MRN_REG_COAL_TIMER(g)       (0x044u + 8u * (uint32_t)(g))
 
@@ -77,6 +78,13 @@
 #define MRN_LOG_INFO_INFO_SHIFT     16u
 #define MRN_LOG_INFO_INFO_MASK      0xFFFF0000u
 #define MRN_LOG_DEPTH               8u
+
+/* VERSION */
+#define MRN_VERSION_MINOR_SHIFT     0u
+#define MRN_VERSION_MINOR_MASK      0x000000FFu
+#define MRN_VERSION_MAJOR_SHIFT     8u
+#define MRN_VERSION_MAJOR_MASK      0x0000FF00u
+#define MRN_VERSION_RELEASE         0x00000100u
 
 /* error log codes */
 #define MRN_ERR_DOORBELL            1u

@@ -36,6 +36,7 @@ module mrn_cpl_stat
   localparam int unsigned CNT_W       = 32;
   localparam int unsigned BUSY_W      = 48;
   localparam int unsigned BUSY_HI_W   = BUSY_W - CNT_W;
+  localparam int unsigned HALF_W      = CNT_W / 2;
   localparam int unsigned AXI_CLASSES = 3;
   localparam int unsigned CLR_CPL     = 0;
   localparam int unsigned CLR_BUSY    = 1;
@@ -45,10 +46,16 @@ module mrn_cpl_stat
   localparam logic [7:0]  W_AXI_CPL   = 8'h12;
   // verilog_format: on
 
+  // The upper half is selected between itself and its increment by the
+  // lower half's carry, so no carry runs through all 32 bits in a cycle.
   function automatic logic [CNT_W-1:0] sat_add(logic [CNT_W-1:0] base, logic [BURST_W-1:0] step);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, base} + (CNT_W + 1)'(step);
-    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+    logic [HALF_W:0] low;
+    logic [HALF_W:0] high_inc;
+    low      = {1'b0, base[HALF_W-1:0]} + (HALF_W + 1)'(step);
+    high_inc = {1'b0, base[CNT_W-1:HALF_W]} + 1'b1;
+    if (!low[HALF_W]) return {base[CNT_W-1:HALF_W], low[HALF_W-1:0]};
+    if (high_inc[HALF_W]) return '1;
+    return {high_inc[HALF_W-1:0], low[HALF_W-1:0]};
   endfunction
 
   // ===========================================================================
@@ -88,26 +95,84 @@ module mrn_cpl_stat
   // Engine busy cycles
   // ===========================================================================
   // A job's cycles are added when its engine reports it, so the count equals
-  // the sum of word 2 of the records of the jobs that the engine reported.
+  // the sum of word 2 of the records of the jobs that the engine reported,
+  // with or without a payload.
+  //
+  // The report is registered, and the counter is kept as two 24-bit parts
+  // added in consecutive cycles with the lower part's carry registered
+  // between them, because synthesis builds the adders as ripple chains. A
+  // read takes the upper part with the lower part of one cycle earlier, which
+  // is one consistent count that lags the reports by up to three cycles. A
+  // report is internal and its record is written far later, so the lag is
+  // not seen at the ports. The clear drops the registered report of its
+  // cycle and passes down with the parts, so a read two cycles after it
+  // shows 0 and a report in its cycle is kept.
+  localparam int unsigned PART_W = BUSY_W / 2;
+  localparam int unsigned STEP_HI_W = CYCLE_W - PART_W;
+
   logic [   BUSY_W-1:0] busy_q   [NUM_ENGINES];
   logic [BUSY_HI_W-1:0] busy_hi_q[NUM_ENGINES];
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    logic [BUSY_W-1:0] step;
-    logic [  BUSY_W:0] sum;
-    logic [BUSY_W-1:0] kept;
+    logic [  CYCLE_W-1:0] step_q;
+    logic [   PART_W-1:0] lower_q;
+    logic [   PART_W-1:0] lower_prev_q;
+    logic                 carry_q;
+    logic [STEP_HI_W-1:0] step_hi_q;
+    logic                 clear_q;
+    logic [   PART_W-1:0] upper_q;
+    logic                 full_q;
+    logic [     PART_W:0] lower_sum;
+    logic [     PART_W:0] upper_sum;
 
-    assign step = eng_report_i[e] ? BUSY_W'(eng_cycles_i[e]) : '0;
-    assign sum  = {1'b0, busy_q[e]} + {1'b0, step};
-    assign kept = sum[BUSY_W] ? '1 : sum[BUSY_W-1:0];
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) step_q <= '0;
+      else step_q <= eng_report_i[e] ? eng_cycles_i[e] : '0;
+    end
+
+    // lower part
+    assign lower_sum = {1'b0, lower_q} + (PART_W + 1)'(step_q[PART_W-1:0]);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        busy_q[e] <= '0;
+        lower_q      <= '0;
+        lower_prev_q <= '0;
+        carry_q      <= 1'b0;
+        step_hi_q    <= '0;
+        clear_q      <= 1'b0;
       end else begin
-        busy_q[e] <= clear_i[CLR_BUSY] ? step : kept;
+        lower_prev_q <= lower_q;
+        clear_q      <= clear_i[CLR_BUSY];
+        if (clear_i[CLR_BUSY]) begin
+          lower_q   <= '0;
+          carry_q   <= 1'b0;
+          step_hi_q <= '0;
+        end else begin
+          lower_q   <= lower_sum[PART_W-1:0];
+          carry_q   <= lower_sum[PART_W];
+          step_hi_q <= step_q[CYCLE_W-1:PART_W];
+        end
       end
     end
+
+    // upper part, stopped at the maximum
+    assign upper_sum = {1'b0, upper_q} + (PART_W + 1)'(step_hi_q) + (PART_W + 1)'(carry_q);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        upper_q <= '0;
+        full_q  <= 1'b0;
+      end else if (clear_q) begin
+        upper_q <= '0;
+        full_q  <= 1'b0;
+      end else if (upper_sum[PART_W]) begin
+        full_q <= 1'b1;
+      end else begin
+        upper_q <= upper_sum[PART_W-1:0];
+      end
+    end
+
+    assign busy_q[e] = full_q ? '1 : {upper_q, lower_prev_q};
 
     // high word snapshot on a low word read
     always_ff @(posedge clk_i) begin

@@ -61,22 +61,30 @@ module mrn_cpl_stat_chk
     end
   end
 
+  // A reference count per engine takes the registered report, or 0 on a
+  // clear, and a read of the counter must give it one cycle later.
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    logic [BUSY_W-1:0] value;
-    logic [BUSY_W-1:0] step;
+    logic [BUSY_W-1:0] step_q;
     logic [  BUSY_W:0] sum;
-    logic [BUSY_W-1:0] next;
-    logic [BUSY_W-1:0] next_q;
+    logic [BUSY_W-1:0] ref_q;
+    logic [BUSY_W-1:0] ref_prev_q;
 
-    assign value = busy_q[e];
-    assign step  = eng_report_i[e] ? BUSY_W'(eng_cycles_i[e]) : '0;
-    assign sum   = (clear_i[1] ? '0 : {1'b0, value}) + {1'b0, step};
-    assign next  = sum[BUSY_W] ? '1 : sum[BUSY_W-1:0];
+    assign sum = {1'b0, ref_q} + {1'b0, step_q};
 
-    always_ff @(posedge clk_i) next_q <= next;
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        step_q     <= '0;
+        ref_q      <= '0;
+        ref_prev_q <= '0;
+      end else begin
+        step_q     <= eng_report_i[e] ? BUSY_W'(eng_cycles_i[e]) : '0;
+        ref_q      <= clear_i[1] ? '0 : (sum[BUSY_W] ? '1 : sum[BUSY_W-1:0]);
+        ref_prev_q <= ref_q;
+      end
+    end
 
     a_busy_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> value == next_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> busy_q[e] == ref_prev_q);
   end
 
   for (genvar c = 0; c < 3; c++) begin : g_axi

@@ -48,6 +48,7 @@ module mrn_csr
   localparam logic [7:0] G_LOG_INFO   = 8'h0B;
   localparam logic [7:0] G_LOG_ADDR   = 8'h0C;
   localparam logic [7:0] G_LOG_POP    = 8'h0D;
+  localparam logic [7:0] G_VERSION    = 8'h0E;
   localparam logic [7:0] G_COAL       = 8'h10;
   // verilog_format: on
 
@@ -93,6 +94,8 @@ module mrn_csr
   // verilog_format: on
 
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd2048;
+  localparam logic [7:0]  VERSION_MAJOR   = 8'd1;
+  localparam logic [7:0]  VERSION_MINOR   = 8'd0;
 
   // ring entries S, 0 while the queue is disabled
   function automatic logic [RIDX_W:0] ring_entries(logic [2:0] log2);
@@ -566,6 +569,7 @@ module mrn_csr
           if (cq.log_valid) read_data = cq.log_head[31:0];
         end
         G_LOG_ADDR:   read_data = cq.log_valid ? cq.log_head.addr : '0;
+        G_VERSION:    read_data[15:0] = {VERSION_MAJOR, VERSION_MINOR};
         default: begin
           for (int unsigned g = 0; g < IRQ_GROUPS; g++) begin
             if (global_word == G_COAL + 8'(unsigned'(2 * g))) read_data[7:0] = coal_count_q[g];

@@ -27,6 +27,7 @@ module tb_csrcpl;
   localparam logic [11:0] R_LOG_INFO   = 12'h02C;
   localparam logic [11:0] R_LOG_ADDR   = 12'h030;
   localparam logic [11:0] R_LOG_POP    = 12'h034;
+  localparam logic [11:0] R_VERSION    = 12'h038;
   localparam logic [11:0] R_COAL       = 12'h040;
   // verilog_format: on
 
@@ -275,6 +276,11 @@ module tb_csrcpl;
   longint unsigned                   m_busy              [NUM_ENGINES];
   longint unsigned                   m_busy_hi           [NUM_ENGINES];
   longint unsigned                   m_axi               [          3];
+  logic            [NUM_ENGINES-1:0] m_report_q;
+  logic            [NUM_ENGINES-1:0] m_report_q2;
+  longint unsigned                   m_cycles_q          [NUM_ENGINES];
+  longint unsigned                   m_cycles_q2         [NUM_ENGINES];
+  bit                                m_busy_clear_q;
   logic            [           31:0] m_snapshot;
   int unsigned                       m_signals = 0;
   int unsigned                       m_ack_meets = 0;
@@ -321,9 +327,14 @@ module tb_csrcpl;
       m_timer_value[g] = 0;
     end
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      m_busy[e]    = 0;
-      m_busy_hi[e] = 0;
+      m_busy[e]     = 0;
+      m_busy_hi[e]  = 0;
+      m_cycles_q[e]  = 0;
+      m_cycles_q2[e] = 0;
     end
+    m_report_q     = '0;
+    m_report_q2    = '0;
+    m_busy_clear_q = 1'b0;
     for (int c = 0; c < 3; c++) m_axi[c] = 0;
     m_pending = '0;
     m_enable  = '0;
@@ -410,10 +421,17 @@ module tb_csrcpl;
           if (q == add_queue) m_stat_cpl[q][st] = sat(m_stat_cpl[q][st] + status_add[st], 32);
         end
       end
+      // A read shows a report three cycles later and a clear two cycles
+      // later, and a clear drops the report of the cycle before it.
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (clear[1]) m_busy[e] = 0;
-        if (eng_report[e]) m_busy[e] = sat(m_busy[e] + eng_cycles[e], 48);
+        if (m_report_q2[e]) m_busy[e] = sat(m_busy[e] + m_cycles_q2[e], 48);
+        if (m_busy_clear_q) m_busy[e] = 0;
+        m_cycles_q2[e] = m_cycles_q[e];
+        m_cycles_q[e]  = eng_cycles[e];
       end
+      m_report_q2    = m_report_q;
+      m_report_q     = eng_report;
+      m_busy_clear_q = clear[1];
       for (int c = 0; c < 3; c++) begin
         if (clear[2]) m_axi[c] = 0;
         if (err_dma.valid && err_dma.entry.code == err_code_e'(ERR_AXI_READ + c)) begin
@@ -751,6 +769,11 @@ module tb_csrcpl;
                8'(JOB_ENTRIES), 8'(PE_PER_PATH), 4'(MAX_L), 4'(NUM_ENGINES), 8'(NUM_QUEUES)});
     check_read("AGE_LIMIT reset", R_AGE_LIMIT, 32'd2048);
     check_read("unused", 12'h3F0, 32'h0);
+
+    // release 1.0, read-only
+    check_read("VERSION", R_VERSION, 32'h0000_0100);
+    check_write("VERSION write", R_VERSION, 32'hFFFF_FFFF, 1'b0);
+    check_read("VERSION after write", R_VERSION, 32'h0000_0100);
 
     // plain registers
     wr_reg(R_AGE_LIMIT, 32'hFFFF_1234);
