@@ -120,6 +120,7 @@ Offset    Name           Access Fields
 0x02C     LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
 0x030     LOG_ADDR       RO     head entry address
 0x034     LOG_POP        WO     any write removes the head entry
+0x038     VERSION        RO     [15:8] major, [7:0] minor release, reads 0x0000_0100
 0x040+8g  COAL_COUNT     RW     [7:0] completions that make group g signal, reset 0,
                                 0 and 1 signal every completion
 0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unsignalled completion
@@ -191,7 +192,11 @@ STAT_CPL       A record that completes (section 12.3), in its completion cycle.
                A burst of n records adds to the counters of its records'
                statuses in that one cycle.
 STAT_BUSY      The cycle count (record word 2) of every job that engine e
-               reports, added before the job's record is written.
+               reports, added before the job's record is written. Every
+               report counts, whether or not the job wrote a payload (a
+               skipped or aborted decode, a job that failed before decoding,
+               the rerun of a recalled job). A recalled run is not reported
+               and adds nothing.
 STAT_AXI_RD    A read burst that had SLVERR or DECERR on any beat, once per burst.
 STAT_AXI_WR    A B handshake with SLVERR or DECERR on write IDs 1 and above.
 STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
@@ -797,3 +802,6 @@ The outcomes below apply when two requests meet on one resource.
   flip.
 * The abort clear of a COMB_FIRST job (section 17.2) and an owned buffer: the
   clear waits for the owner's release and is applied there.
+* The abort clear of a COMB_FIRST job and the owner's release of that buffer
+  in one cycle: the clear is applied by that release, whose record has
+  COMB_VALID 0, and a later owner's release is not affected.

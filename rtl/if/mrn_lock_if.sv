@@ -12,7 +12,8 @@
 // shows the buffer as it is.
 // inv_valid clears contents-valid of a buffer for an aborted COMB_FIRST job
 // that never held the lock. An owned buffer keeps the request until its
-// owner releases it, and that release then leaves the buffer invalid.
+// owner releases it, and that release then leaves the buffer invalid. A
+// request in the cycle of the owner's release is taken by that release.
 interface mrn_lock_if;
   import mrn_pkg::*;
 
