@@ -96,7 +96,9 @@ longer needs the accumulator.
 --------------------------
 
 The packer collects value segments into aligned 16-value words in subblock
-order. For puncturing it starts with (N - E) mod 16 zero lanes at word
+order. Its input segment and the flush are registered after the select
+between the plain stream and the channel de-interleaver, because that select
+fans out to every lane, and the drain waits for the register to empty. For puncturing it starts with (N - E) mod 16 zero lanes at word
 (N - E) / 16, so transmission position k lands on subblock position
 k + N - E. At the end of the stream it flushes a partial word with zero
 lanes.
@@ -186,9 +188,10 @@ tells the engine not to decode it.
 =============
 
 The table has one entry per combining buffer with the owner job id, the
-owned flag, the current slot, the contents-valid bit and the stored
-(OP, A, E). The rules are those of the interface specification, section 16.
-The decisions below cover what it leaves open.
+owned flag, the current slot, the contents-valid bit, a pending abort
+invalidate and the stored (OP, A, E). The rules are those of the interface
+specification, sections 16 and 17.2. The decisions below cover what it
+leaves open.
 
 * An acquire is answered in the next cycle. A buffer with an owner is
   refused without ``acq_bad``, and the scheduler retries later.
@@ -196,12 +199,25 @@ The decisions below cover what it leaves open.
   stores the job's parameters and is granted. Otherwise a parameter mismatch
   gives ``acq_bad`` and the buffer stays free, so the scheduler must not
   release it.
-* A buffer index at or above the build's count gives ``acq_bad``.
+* A buffer index at or above the build's count (possible on the small build)
+  gives ``acq_bad`` and changes no entry. An abort invalidate or a COMB_INV
+  with such an index is ignored.
 * ``rel_valid_after`` is combinational in the cycle of the release.
 * Acquire and release of one buffer in one cycle: the acquire sees the
   buffer owned and is refused.
-* An invalidate meets the state at the start of the cycle. It is ignored for
-  a buffer released in that cycle and for one granted in that cycle.
+* A COMB_INV meets the state at the start of the cycle. It is ignored for a
+  buffer released in that cycle and for one granted in that cycle.
+* An abort invalidate of an owned buffer, or of one granted in that cycle,
+  is kept until the owner's release, which then leaves the buffer invalid.
+  One that meets the owner's release in the same cycle is applied by that
+  release, whose ``rel_valid_after`` is 0, and the next owner's release is
+  not affected.
+
+The release is written into the table one cycle after the scheduler sends
+it, so that the table's update logic is not behind the retire point. Every
+acquire, invalidate, lookup and ``rel_valid_after`` of the next cycle reads
+the table through a view in which the registered release is already
+applied, so the delay is not visible at the interface.
 
 7. Storage
 ==========
@@ -222,7 +238,7 @@ output FIFO           8 x 102              816              flip-flops
 8. Performance
 ==============
 
-The figures below were measured by the unit testbench with a fixed read
+The figures below were measured by ``make test-unit-rrec`` with a fixed read
 latency of 100 cycles, no backpressure and LLR_SHIFT 1. A single job is
 counted from the cycle it is offered to its ``done``, back-to-back jobs as
 the average over the run.
@@ -230,18 +246,19 @@ the average over the run.
 =============================== ============ ==========================
 Case                            Single job   Back-to-back, per job
 =============================== ============ ==========================
-DEC_UCI, A = 117, E = 1,024     351          285
-DEC_DCI, A = 40, E = 1,024                   173
-DEC_UCI, A = 117, E = 8,192     1,323        1,265
+DEC_UCI, A = 117, E = 1,024     352          286
+DEC_DCI, A = 40, E = 1,024                   174
+DEC_UCI, A = 117, E = 8,192     1,324        1,266
 =============================== ============ ==========================
 
-Synthesis of the unit alone at the slow corner, with the 80 MHz clock and
-2.5 ns of input and output delay, left a worst slack between -0.23 ns and
--0.03 ns over the last runs, before placement, with an area of about
-3.6 mm2. The failing paths start at high-fanout registers (the staging
-column counter, the job's channel-interleaving flag), which synthesis
-buffered with chains of small inverters taking 4 to 5.5 ns. Placement and
-resizing were not run.
+Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_rrec``, at
+the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
+met the clock on both builds before placement. The worst slack was 0.087 ns
+on the large build (the job's channel-interleaving flag into the
+de-interleaver's input window) and 0.386 ns on the small build (the
+accumulator's read-add path). Synthesis buffers high-fanout registers with
+chains of small inverters, so these paths moved by up to 0.9 ns between runs
+of slightly different RTL. Placement and resizing were not run.
 
 The UCI figures are dominated by the staging buffer, whose write and read
 of one job do not overlap. A combining DEC_UCI job at E = 1,024 that reads its
@@ -261,8 +278,16 @@ written slots are checked against the sum of the model's output and the
 stored slot. One phase of combining sequences runs behind a read port that
 takes a request only after every earlier one has streamed, which is stricter
 than the read splitter and would deadlock a front that waits for its slot
-request before consuming LLR data. The lock table is checked every cycle against a reference of
-section 16 under random acquire, release and invalidate traffic. The bound
+request before consuming LLR data. The lock table is checked every cycle
+against a reference of sections 16 and 17.2 under random acquire, release,
+COMB_INV and abort invalidate traffic, in which about one abort invalidate
+in five meets the owner's release of its buffer. A directed case sends such
+an invalidate with the release of a repetition and checks that the next
+owner's release reports the buffer valid, and on the small build requests
+for buffer 20 must leave buffer 4 valid. The same rules, written as
+properties against a reference table in ``mrn_rrec_lock_prop``, are bound in
+every simulation and proved without a depth bound at two buffers by ``make
+formal``. The bound
 checker ``mrn_rrec_chk`` asserts the handshakes, the FIFO bounds, one
 ``done`` per job, one owner per buffer and the ownership of the buffer by the
 combining job that rate recovery takes up. The test ran under the simulator

@@ -244,6 +244,10 @@ module mrn_rrec
   logic                      pack_in_valid;
   logic [CNT_W-1:0]          pack_in_cnt;
   logic [LANES*LLR_CH_W-1:0] pack_in_data;
+  logic                      pack_valid_q;
+  logic [CNT_W-1:0]          pack_cnt_q;
+  logic [LANES*LLR_CH_W-1:0] pack_data_q;
+  logic                      pack_flush_q;
   logic                      pack_out_valid;
   logic [WIDX_W-1:0]         pack_out_word;
   logic [LANES*LLR_CH_W-1:0] pack_out_data;
@@ -281,7 +285,9 @@ module mrn_rrec
         end
         F_FLUSH: front_q <= F_DRAIN;
         F_DRAIN: begin
-          if (!pack_out_valid && !acc_busy && !ch_busy) front_q <= F_HAND;
+          if (!pack_flush_q && !pack_valid_q && !pack_out_valid && !acc_busy && !ch_busy) begin
+            front_q <= F_HAND;
+          end
         end
         F_HAND: begin
           if (back_idle) front_q <= F_IDLE;
@@ -395,6 +401,9 @@ module mrn_rrec
   // ---------------------------------------------------------------------------
   // Packer and accumulator
   // ---------------------------------------------------------------------------
+  // The chunk and the flush are registered ahead of the packer, because the
+  // source select fans out to every lane and the packer's shift and emit
+  // logic would not fit behind it. The drain waits for the register.
   always_comb begin
     if (front_task_q.ch_ilv) begin
       pack_in_valid = ch_out_valid;
@@ -407,16 +416,33 @@ module mrn_rrec
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pack_valid_q <= 1'b0;
+      pack_flush_q <= 1'b0;
+    end else begin
+      pack_valid_q <= pack_in_valid;
+      pack_flush_q <= (front_q == F_FLUSH);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_in_valid) begin
+      pack_cnt_q  <= pack_in_cnt;
+      pack_data_q <= pack_in_data;
+    end
+  end
+
   mrn_rrec_pack u_pack (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .start_i       (pack_start),
     .start_lanes_i (LANE_W'(pop_punct)),
     .start_word_i  (WIDX_W'(pop_punct >> LANE_W)),
-    .in_valid_i    (pack_in_valid),
-    .in_cnt_i      (pack_in_cnt),
-    .in_data_i     (pack_in_data),
-    .flush_i       (front_q == F_FLUSH),
+    .in_valid_i    (pack_valid_q),
+    .in_cnt_i      (pack_cnt_q),
+    .in_data_i     (pack_data_q),
+    .flush_i       (pack_flush_q),
     .out_valid_o   (pack_out_valid),
     .out_word_o    (pack_out_word),
     .out_data_o    (pack_out_data)

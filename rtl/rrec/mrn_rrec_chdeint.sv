@@ -152,7 +152,10 @@ module mrn_rrec_chdeint
 
   // The beat is placed behind the values held and the window then shifts by
   // the segment written, so the insert does not wait for the segment length.
-  // Lanes at and above win_cnt_q hold zero.
+  // All 16 lanes of the input are placed in every cycle, taken or not,
+  // because only lanes below win_cnt_q are ever written to the banks and a
+  // lane at or above it is placed again before it falls below. This keeps
+  // the handshake and the beat's count off the window update.
   localparam int unsigned EXT = 2 * WIN;
 
   logic [LLR_CH_W-1:0] win_ext [EXT];
@@ -164,7 +167,7 @@ module mrn_rrec_chdeint
     for (int unsigned i = 0; i < EXT; i++) begin
       logic [LANE_W-1:0] lane;
       lane = LANE_W'(i - 32'(win_cnt_q));
-      if (in_take && (i >= 32'(win_cnt_q)) && (i < 32'(win_cnt_q) + 32'(in_cnt_i))) begin
+      if ((i >= 32'(win_cnt_q)) && (i < 32'(win_cnt_q) + LANES)) begin
         win_ext[i] = in_data_i[LLR_CH_W*lane+:LLR_CH_W];
       end
     end

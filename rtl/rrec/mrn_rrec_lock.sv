@@ -216,12 +216,37 @@ module mrn_rrec_lock
     end
   end
 
-  // owner and parameters, data only
+  // ---------------------------------------------------------------------------
+  // Owner and parameters
+  // ---------------------------------------------------------------------------
+  // Written one cycle after the grant, to keep the write enables of every
+  // entry off the acquire decision. The buffer is owned from the grant on,
+  // so no acquire reads the entry before the write.
+  logic                grant_q;
+  logic                store_q;
+  logic [IDX_W-1:0]    grant_idx_q;
+  logic [JOB_ID_W-1:0] grant_job_q;
+  seq_t                grant_seq_q;
+
   always_ff @(posedge clk_i) begin
-    if (acq_grant) begin
-      owner_q[acq_idx] <= lock.acq_job_id;
-      if (acq_store) seq_q[acq_idx] <= acq_seq;
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+      store_q <= 1'b0;
+    end else begin
+      grant_q <= acq_grant;
+      store_q <= acq_grant && acq_store;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    grant_idx_q <= acq_idx;
+    grant_job_q <= lock.acq_job_id;
+    grant_seq_q <= acq_seq;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_q) owner_q[grant_idx_q] <= grant_job_q;
+    if (store_q) seq_q[grant_idx_q] <= grant_seq_q;
   end
 
   // ---------------------------------------------------------------------------
