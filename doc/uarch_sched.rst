@@ -322,13 +322,48 @@ limit, and random backpressure adds to every step.
 
 Every queue keeps its jobs in a linked list in index order (head, tail and a
 next pointer per entry), and a send pointer to the oldest job whose record
-has not been handed off. A queue offers the job at its send pointer when it
-is DONE and the queue's completion stream is not stopped, and one queue is
-chosen round robin into the record register. Records of one queue therefore
-leave without a wait for the write result of the one before. The offers are
-registered, and a queue that sends in a cycle offers nothing in the next, so
-one queue hands off a record every second cycle and several queues fill the
-cycles between.
+has not been handed off. The allocation of the fetch pick is registered at
+the input of the retire point and enters the lists a cycle later. A new
+entry stays in FETCH for several cycles, so it is in its list before it can
+be DONE. The job count that the queue status reads includes an allocation
+still in that register.
+
+Every queue's offer is kept in a register. A queue offers the job at its send
+pointer when that job is DONE and the queue's completion stream is not
+stopped. A queue that is picked offers the job after it in the next cycle,
+read through the next pointer of the send entry, so the DONE jobs of a queue
+are handed off one a cycle and reach ``mrn_cpl`` back to back. The oldest job
+of a queue is offered only while no record of the queue is in flight.
+
+The pick is a one-hot round robin over the registered offers, which starts
+at the queue above the last pick. The pick is the hand-off: in the same
+cycle the job table marks the entry sent and releases its combining lock,
+and the record register takes the entry's record with the COMB_VALID that
+the release returns. The record is offered to ``mrn_cpl`` from the next cycle
+on and held until ``cpl.ready``. A new pick is made in the cycle the record
+register is accepted or empty.
+
+The registers of the retire point are listed below.
+
+================== ==============================================================
+Register           Contents
+================== ==============================================================
+alloc_q            Allocation of the fetch pick (valid, queue, entry)
+head_q, tail_q     First and last job of each queue
+send_q             Next job of each queue to hand off
+next_q             Next job of the same queue, per entry
+count_q            Jobs of each queue in the table
+unsent_q           Jobs of each queue not yet handed off
+flight_q           Records of each queue handed off and without a write result
+cand_q             Offer of each queue
+mask_q             Queues above the last pick
+rec_q              Record, job id and interrupt group offered to ``mrn_cpl``
+failed_q           A failed write of the queue since its last hand-off
+done_ok_o          Write result without error, passed to the job table
+done_err_o         Write result with error, passed to the job table
+done_entry_o       Entry of the write result
+================== ==============================================================
+
 The record fields are given below.
 
 =========== ===================================================================
@@ -344,19 +379,22 @@ Metric      Engine metric for a decode that ends OK or CRC_FAIL, else 0
 Cycles      Cycles of the engine or encoder report, 0 for a job never dispatched
 =========== ===================================================================
 
-``cpl.irq_group`` carries the captured IRQ_GROUP. On ``done`` without error
-the head entry is freed and the head moves on. mrn_cpl answers a queue's
-records in the order it accepted them.
+``cpl.irq_group`` carries the captured IRQ_GROUP. mrn_cpl answers a queue's
+records in the order it accepted them. The retire point updates its lists in
+the cycle of the answer, and the job table takes the answer a cycle later
+from a register. On ``done`` without error the head moves on and the entry
+is freed, so it can be allocated again two cycles after the answer.
 
-On ``done_err`` the entry returns to DONE, the send pointer goes back to the
-head, and the queue is paused with CPL_STOPPED set. mrn_cpl fails every
-later record of the queue until it accepts the failed record again, so the
-records that were in flight behind it come back with ``done_err`` as well.
-Those rewind the send pointer again but stop nothing, so a resume is not
-undone by them. After the resume the head is offered again only once no
-record of the queue is in flight, the record register included. A record
-chosen in the cycle of the failure, from an offer registered before it,
-still leaves and fails in mrn_cpl.
+On ``done_err`` the send pointer goes back to the head, the queue is paused
+with CPL_STOPPED set, and the entry returns to DONE a cycle later. mrn_cpl
+fails every later record of the queue until it accepts the failed record
+again, so the records that were in flight behind it come back with
+``done_err`` as well. Those rewind the send pointer again but stop nothing,
+so a resume is not undone by them. After the resume the head is offered
+again only once no record of the queue is in flight, the record register
+included. A record picked in the cycle of the failure, from an offer
+registered before it, still leaves and fails in mrn_cpl.
+
 7. Queue status
 ===============
 
