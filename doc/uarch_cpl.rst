@@ -39,22 +39,32 @@ irq_err_o     output             Error interrupt
 ==========================
 
 ``cpl.ready`` is high while a slot is free and ``rst_ni`` is high. At
-acceptance the record address CQ_BASE + 16 * (ring_idx mod S) is formed from
-the queue's current CQ_BASE and RING_SIZE. The slot offset is below 1 KiB, so
-a 6-bit add and an increment of the upper base bits are enough. Word 3 and
-bit 31 of word 0 are written as 0 whatever the retire point supplies.
+acceptance the record is written into its slot, and its ring slot
+(ring_idx mod S) is formed from the queue's current RING_SIZE. The queue,
+interrupt group, CQ_BASE, ring slot and status of the record are registered,
+together with a flag that the record's address starts a 4 KB page, which an
+8-bit add of the slot to CQ_BASE bits [11:4] gives. The run decision is made
+in the next cycle from these registers, and the full address CQ_BASE + 16 *
+slot is formed there for a record that starts a run. Word 3 and bit 31 of
+word 0 are written as 0 whatever the retire point supplies.
 
-An open run collects the accepted records that continue it. A record
-continues the run when it has the run's queue and interrupt group, its
-address is 16 above the previous record's, and that address does not start a
-4 KB page. A record that wraps the ring fails the address test, so the ring
-end also splits a run. The run is closed and placed in the burst queue when a
-record does not continue it, when it reaches 16 records, or in a cycle
-without acceptance in which no earlier burst waits for its request. A lone
-record therefore waits one cycle behind an idle write channel, and a run
-keeps growing for as long as the channel is busy, also with gaps between its
-records. A burst entry holds the address, the
-length and the number of records of each status.
+An open run collects the records that continue it. A record continues the
+run when it has the run's queue, interrupt group and CQ_BASE, its slot
+follows the run's last slot, and its address does not start a 4 KB page. The
+slot after the last one of the ring is one past the ring mask and never
+matches, so the ring end also splits a run. The run is closed and placed in
+the burst queue in the cases below.
+
+* A record does not continue it.
+* It reaches 16 records.
+* A cycle has no record in the decision register and none accepted, and no
+  earlier burst waits for its request.
+
+Records that arrive on consecutive cycles, or with gaps of one cycle, form
+one burst whatever the write channel does. A run keeps growing with longer
+gaps for as long as an earlier burst waits for its request. A lone record
+waits two cycles behind an idle write channel. A burst entry holds the
+address, the length and the number of records of each status.
 
 Five pointers move over the slots and bursts in order: acceptance, write
 request (per burst), write data (per beat), write response (per burst) and
@@ -66,14 +76,18 @@ request has been accepted, with ``wr.dat_last`` on the last one.
 
 The write client answers requests in order, so ``wr.rsp_valid`` belongs to
 the oldest burst without a response, one cycle after its B handshake. The
+length and status counts of that burst and the queue, group and index of its
+first record are read into registers a cycle ahead, from the burst and slot
+that the response pointers will name. A response comes at least three
+cycles after its burst was queued, so these copies are always current. The
 burst is complete when the response has no error and its first record's
 index equals the queue's CQ_PROD. In that cycle CQ_PROD advances by the
 burst's length, the burst's group counts the records, and the statistics of
-its queue add its status counts. A burst that fails, and every later burst of
-the same queue that was already issued, leaves CQ_PROD where it is, because
-its first index no longer matches. Those records are written to memory but
-are not complete, and the retire point rewrites them from the first one
-after a resume.
+its queue add its status counts. A burst that fails, and every later burst
+of the same queue that was already issued, leaves CQ_PROD where it is,
+because its first index no longer matches. Those records are written to
+memory but are not complete, and the retire point rewrites them from the
+first one after a resume.
 
 The done pointer then walks the answered records at one a cycle and pulses
 ``cpl.done`` with the record's job id and ``done_err`` set when its burst
@@ -152,7 +166,8 @@ a_slots_bound         at most DEPTH records are held
 a_no_overflow         no acceptance into a full slot ring
 a_ptr_order           done, response, data and acceptance pointers in order
 a_burst_order         burst response, data, request and queue pointers in order
-a_run_covers          every accepted record is in a queued burst or the open run
+a_run_covers          every accepted record is in a queued burst, the open run
+                      or the decision register
 a_rsp_has_data        a response only for a burst whose beats were all sent
 a_done_only_after_rsp no done pulse for a record without a response
 a_log_bound           the log holds at most eight entries
@@ -183,9 +198,10 @@ every clock edge and with every statistics read. The testbench checks every
 record address and data beat and that every burst holds consecutive records
 of one queue inside a 4 KB page. It runs a 64-entry ring across a 4 KB page
 with records back to back, random statuses, a group change, one failed burst
-and random acknowledges, then an 8-entry ring across its end, and records
-with gaps behind a held write channel, which must leave as one burst after
-the first. Further cases
+and random acknowledges, then an 8-entry ring across its end. Six records
+two cycles apart behind a held write channel must leave as one burst after
+the first, and six records one cycle apart must leave as one burst with the
+write channel free. Further cases
 are a timer expiry, records held without a timer until the threshold, busy
 and AXI error events against random STAT_CLEAR writes, failed and retried
 records, interrupt clear and reset in mid-traffic. The random job reports

@@ -27,10 +27,7 @@ module mrn_cpl
 
   // verilog_format: off
   localparam int unsigned CQ_BYTES_LOG = 4;
-  localparam int unsigned CQ_BYTES     = 1 << CQ_BYTES_LOG;
   localparam int unsigned SLOT_W       = 6;
-  localparam int unsigned LOW_W        = SLOT_W + 1;
-  localparam int unsigned HIGH_LSB     = CQ_BYTES_LOG + SLOT_W;
   localparam int unsigned PAGE_LSB     = 12;
   localparam int unsigned BURST_W      = $clog2(MAX_BURST + 1);
   localparam int unsigned STATUSES     = 5;
@@ -67,24 +64,20 @@ module mrn_cpl
   assign cpl.ready = rst_ni && (used != (PTR_W + 1)'(DEPTH));
   assign accept    = cpl.valid && cpl.ready;
 
-  // ring address, the slot offset is below 1 KiB so only a carry reaches
-  // the upper base bits
+  // ring slot and its place in the 4 KB page, the full address is formed a
+  // stage later
   logic  [                QID_W-1:0] acc_queue;
   logic  [AXI_ADDR_W-1:CQ_BYTES_LOG] acc_base;
   logic  [               SLOT_W-1:0] acc_mask;
   logic  [               SLOT_W-1:0] acc_slot;
-  logic  [                LOW_W-1:0] acc_low;
-  logic  [    AXI_ADDR_W-1:HIGH_LSB] acc_high;
-  logic  [           AXI_ADDR_W-1:0] acc_addr;
+  logic  [PAGE_LSB-1:CQ_BYTES_LOG]   acc_page;
   slot_t                             acc_entry;
 
   assign acc_queue = cpl.rec.queue[QID_W-1:0];
   assign acc_base  = cq.cq_base[acc_queue][AXI_ADDR_W-1:CQ_BYTES_LOG];
   assign acc_mask  = ~({SLOT_W{1'b1}} << cq.ring_log2[acc_queue]);
   assign acc_slot  = cpl.rec.ring_idx[SLOT_W-1:0] & acc_mask;
-  assign acc_low   = {1'b0, acc_base[HIGH_LSB-1:CQ_BYTES_LOG]} + {1'b0, acc_slot};
-  assign acc_high  = acc_base[AXI_ADDR_W-1:HIGH_LSB] + (AXI_ADDR_W - HIGH_LSB)'(acc_low[SLOT_W]);
-  assign acc_addr  = {acc_high, acc_low[SLOT_W-1:0], CQ_BYTES_LOG'(0)};
+  assign acc_page  = acc_base[PAGE_LSB-1:CQ_BYTES_LOG] + (PAGE_LSB - CQ_BYTES_LOG)'(acc_slot);
 
   always_comb begin
     acc_entry           = '0;
@@ -102,40 +95,77 @@ module mrn_cpl
   // ===========================================================================
   // Burst forming
   // ===========================================================================
-  // An open run grows while accepted records continue it: same queue and
-  // group, the next 16-byte address, no 4 KB page or ring end in between
-  // (the ring end breaks the address step). The run is closed by a record that
-  // does not continue it, by its sixteenth record, or by a cycle without
-  // acceptance in which no earlier burst waits for its request. A lone record
-  // therefore waits one cycle at most behind an idle write channel, and a run
-  // keeps growing for as long as the channel is busy.
-  logic                           run_open_q;
-  logic          [     QID_W-1:0] run_queue_q;
-  logic          [     GRP_W-1:0] run_group_q;
-  logic          [AXI_ADDR_W-1:0] run_addr_q;
-  logic          [AXI_ADDR_W-1:0] run_next_q;
-  logic          [   BURST_W-1:0] run_length_q;
-  status_count_t                  run_counts_q;
-
-  logic                           extend;
-  logic                           close_old;
-  logic                           burst_waiting;
-  logic                           close_full;
-  logic          [  STATUSES-1:0] acc_status;
-  status_count_t                  grown_counts;
-  burst_t                         push_burst;
+  // Each accepted record is registered with its address before the run
+  // decision, which then compares registers only. An open run grows while
+  // records continue it: same queue and group, the next 16-byte address, no
+  // 4 KB page or ring end in between (the ring end breaks the address step).
+  // The run is closed by a record that does not continue it, by its
+  // sixteenth record, or by a cycle with no record in either stage while no
+  // earlier burst waits for its request. Records that arrive with gaps of
+  // one cycle therefore still form one burst, and a run keeps growing for as
+  // long as the write channel is busy.
+  logic                                   rec_valid_q;
+  logic          [             QID_W-1:0] rec_queue_q;
+  logic          [             GRP_W-1:0] rec_group_q;
+  logic          [AXI_ADDR_W-1:CQ_BYTES_LOG] rec_base_q;
+  logic          [            SLOT_W-1:0] rec_slot_q;
+  logic                                   rec_page_start_q;
+  logic          [          STATUSES-1:0] rec_status_q;
+  logic          [          STATUSES-1:0] acc_status;
+  logic          [        AXI_ADDR_W-1:0] rec_addr;
 
   always_comb begin
-    for (int unsigned s = 0; s < STATUSES; s++) begin
-      acc_status[s]   = (cpl.rec.status == 3'(s));
-      grown_counts[s] = run_counts_q[s] + BURST_W'(acc_status[s]);
+    for (int unsigned s = 0; s < STATUSES; s++) acc_status[s] = (cpl.rec.status == 3'(s));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) rec_valid_q <= 1'b0;
+    else rec_valid_q <= accept;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      rec_queue_q      <= acc_queue;
+      rec_group_q      <= cpl.irq_group;
+      rec_base_q       <= acc_base;
+      rec_slot_q       <= acc_slot;
+      rec_page_start_q <= (acc_page == '0);
+      rec_status_q     <= acc_status;
     end
   end
 
-  assign extend = run_open_q && (acc_queue == run_queue_q) && (cpl.irq_group == run_group_q) &&
-                  (acc_addr == run_next_q) && (acc_addr[PAGE_LSB-1:CQ_BYTES_LOG] != '0);
-  assign close_old = run_open_q && (accept ? !extend : !burst_waiting);
-  assign close_full = accept && extend && (run_length_q == BURST_W'(MAX_BURST - 1));
+  assign rec_addr = {rec_base_q + (AXI_ADDR_W - CQ_BYTES_LOG)'(rec_slot_q), CQ_BYTES_LOG'(0)};
+
+  // A record continues the run when its slot follows the run's last one
+  // under the same CQ_BASE. The slot after the ring end is one past the
+  // mask, so a wrap never matches.
+  logic                                   run_open_q;
+  logic          [             QID_W-1:0] run_queue_q;
+  logic          [             GRP_W-1:0] run_group_q;
+  logic          [AXI_ADDR_W-1:CQ_BYTES_LOG] run_base_q;
+  logic          [              SLOT_W:0] run_slot_next_q;
+  logic          [        AXI_ADDR_W-1:0] run_addr_q;
+  logic          [           BURST_W-1:0] run_length_q;
+  status_count_t                          run_counts_q;
+
+  logic                                   extend;
+  logic                                   close_old;
+  logic                                   burst_waiting;
+  logic                                   close_full;
+  status_count_t                          grown_counts;
+  burst_t                                 push_burst;
+
+  always_comb begin
+    for (int unsigned s = 0; s < STATUSES; s++) begin
+      grown_counts[s] = run_counts_q[s] + BURST_W'(rec_status_q[s]);
+    end
+  end
+
+  assign extend = run_open_q && (rec_queue_q == run_queue_q) && (rec_group_q == run_group_q) &&
+                  (rec_base_q == run_base_q) && ({1'b0, rec_slot_q} == run_slot_next_q) &&
+                  !rec_page_start_q;
+  assign close_old = run_open_q && (rec_valid_q ? !extend : (!accept && !burst_waiting));
+  assign close_full = rec_valid_q && extend && (run_length_q == BURST_W'(MAX_BURST - 1));
 
   always_comb begin
     push_burst.addr   = run_addr_q;
@@ -149,22 +179,23 @@ module mrn_cpl
     if (!rst_ni) begin
       run_open_q <= 1'b0;
     end else begin
-      run_open_q <= accept ? !close_full : (run_open_q && !close_old);
+      run_open_q <= rec_valid_q ? !close_full : (run_open_q && !close_old);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && !extend) begin
-      run_queue_q  <= acc_queue;
-      run_group_q  <= cpl.irq_group;
-      run_addr_q   <= acc_addr;
+    if (rec_valid_q && !extend) begin
+      run_queue_q  <= rec_queue_q;
+      run_group_q  <= rec_group_q;
+      run_base_q   <= rec_base_q;
+      run_addr_q   <= rec_addr;
       run_length_q <= BURST_W'(1);
-      for (int unsigned s = 0; s < STATUSES; s++) run_counts_q[s] <= BURST_W'(acc_status[s]);
-    end else if (accept) begin
+      for (int unsigned s = 0; s < STATUSES; s++) run_counts_q[s] <= BURST_W'(rec_status_q[s]);
+    end else if (rec_valid_q) begin
       run_length_q <= run_length_q + 1'b1;
       run_counts_q <= grown_counts;
     end
-    if (accept) run_next_q <= acc_addr + AXI_ADDR_W'(CQ_BYTES);
+    if (rec_valid_q) run_slot_next_q <= {1'b0, rec_slot_q} + 1'b1;
   end
 
   // ===========================================================================
@@ -224,16 +255,37 @@ module mrn_cpl
   logic          [  DEPTH-1:0] failed_q;
   status_count_t               rsp_counts;
 
-  assign rsp_length = burst_q[burst_rsp_q[PTR_W-1:0]].length;
-  assign rsp_queue  = slot_q[rsp_ptr_q[PTR_W-1:0]].rec.queue[QID_W-1:0];
-  assign rsp_group  = slot_q[rsp_ptr_q[PTR_W-1:0]].group;
-  assign rsp_index  = slot_q[rsp_ptr_q[PTR_W-1:0]].rec.ring_idx;
-  assign rsp        = rst_ni && wr.rsp_valid;
-  assign rsp_ok     = rsp && !wr.rsp_err && (rsp_index == cq_prod_q[rsp_queue]);
+  assign rsp    = rst_ni && wr.rsp_valid;
+  assign rsp_ok = rsp && !wr.rsp_err && (rsp_index == cq_prod_q[rsp_queue]);
 
-  always_comb begin
-    for (int unsigned s = 0; s < STATUSES; s++) begin
-      rsp_counts[s] = burst_q[burst_rsp_q[PTR_W-1:0]].counts[s*BURST_W+:BURST_W];
+  // The burst that the next response answers, and its first record, are
+  // read into registers a cycle ahead. A response comes at least three
+  // cycles after its burst was queued, so the copy is always current.
+  logic [  PTR_W:0] rsp_ptr_next;
+  logic [  PTR_W:0] burst_rsp_next;
+  logic [PTR_W-1:0] rsp_slot;
+  logic [PTR_W-1:0] rsp_entry;
+
+  assign rsp_ptr_next   = rsp_ptr_q + (rsp ? (PTR_W + 1)'(rsp_length) : '0);
+  assign burst_rsp_next = burst_rsp_q + (PTR_W + 1)'(rsp);
+  assign rsp_slot       = rsp_ptr_next[PTR_W-1:0];
+  assign rsp_entry      = burst_rsp_next[PTR_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_length <= '0;
+      rsp_queue  <= '0;
+      rsp_group  <= '0;
+      rsp_index  <= '0;
+      for (int unsigned s = 0; s < STATUSES; s++) rsp_counts[s] <= '0;
+    end else begin
+      rsp_length <= burst_q[rsp_entry].length;
+      rsp_queue  <= slot_q[rsp_slot].rec.queue[QID_W-1:0];
+      rsp_group  <= slot_q[rsp_slot].group;
+      rsp_index  <= slot_q[rsp_slot].rec.ring_idx;
+      for (int unsigned s = 0; s < STATUSES; s++) begin
+        rsp_counts[s] <= burst_q[rsp_entry].counts[s*BURST_W+:BURST_W];
+      end
     end
   end
 
@@ -257,8 +309,8 @@ module mrn_cpl
         if (dat_final) burst_dat_q <= burst_dat_q + 1'b1;
       end
       if (rsp) begin
-        rsp_ptr_q   <= rsp_ptr_q + (PTR_W + 1)'(rsp_length);
-        burst_rsp_q <= burst_rsp_q + 1'b1;
+        rsp_ptr_q   <= rsp_ptr_next;
+        burst_rsp_q <= burst_rsp_next;
       end
     end
   end

@@ -26,6 +26,7 @@ module mrn_cpl_chk
   input logic                             accept,
   input logic                             push,
   input logic                             close_full,
+  input logic                             rec_valid_q,
   input logic                             run_open_q,
   input logic            [   BURST_W-1:0] run_length_q,
   input logic                             rsp,
@@ -115,7 +116,8 @@ module mrn_cpl_chk
   a_ptr_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_used <= dat_used && dat_used <= used);
 
-  // every accepted slot is in a queued burst or in the open run
+  // every accepted slot is in a queued burst, in the open run or waiting for
+  // the run decision
   logic [PTR_W:0] burst_slots_q;
 
   always_ff @(posedge clk_i) begin
@@ -125,7 +127,8 @@ module mrn_cpl_chk
 
   a_run_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    acc_ptr_q - burst_slots_q == (run_open_q ? (PTR_W + 1)'(run_length_q) : '0));
+    acc_ptr_q - burst_slots_q ==
+      (run_open_q ? (PTR_W + 1)'(run_length_q) : '0) + (PTR_W + 1)'(rec_valid_q));
 
   a_burst_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
