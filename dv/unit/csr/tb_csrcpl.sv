@@ -1052,7 +1052,8 @@ module tb_csrcpl;
         bursts_seen, max_burst, m_signals, m_timer_signals, m_ack_meets);
     end
 
-    // records with gaps keep one run open while the write channel is held
+    // records two cycles apart keep one run open while the write channel is
+    // held, after the first one has left alone
     check_write("RING_SIZE gaps", qreg(0, Q_RING_SIZE), 32'd6, 1'b0);
     check_write("doorbell gaps", qreg(0, Q_SQ_PROD), 32'd6, 1'b0);
     fetch(0, 6);
@@ -1061,7 +1062,7 @@ module tb_csrcpl;
     for (int i = 0; i < 6; i++) begin
       post(0, i, 0, i, 16'h680 + i, 32'h2800_0000, 6);
       posted++;
-      @(negedge clk);
+      repeat (2) @(negedge clk);
     end
     repeat (4) @(negedge clk);
     hold_req = 1'b0;
@@ -1071,6 +1072,24 @@ module tb_csrcpl;
       errors++;
     end
     check_write("CQ_CONS gaps", qreg(0, Q_CQ_CONS), 32'd6, 1'b0);
+
+    // records one cycle apart form one burst with the write channel free
+    check_write("doorbell short gaps", qreg(0, Q_SQ_PROD), 32'd12, 1'b0);
+    fetch(0, 6);
+    max_burst   = 0;
+    bursts_seen = 0;
+    for (int i = 6; i < 12; i++) begin
+      post(0, i, 0, i % JOB_ENTRIES, 16'h690 + i, 32'h2800_0000, 6);
+      posted++;
+      @(negedge clk);
+    end
+    wait_done(posted);
+    if (max_burst != 6 || bursts_seen != 1) begin
+      $error("records one cycle apart: %0d bursts, longest %0d, expected one of 6", bursts_seen,
+             max_burst);
+      errors++;
+    end
+    check_write("CQ_CONS short gaps", qreg(0, Q_CQ_CONS), 32'd12, 1'b0);
 
     // timer and threshold of group 0 on queue 2
     repeat (50) @(negedge clk);
