@@ -248,6 +248,14 @@ eligible queues the highest priority wins, round robin within a priority. A
 queue that has been eligible and unserved for more than AGE_LIMIT cycles is
 promoted above every priority until it is served, oldest first.
 
+The tag reads of an aborting queue (section 17.2) come ahead of this order.
+While a queue is aborting, has accepted descriptors left to read and its
+completion stream is not stopped, it takes every free job-table entry, and
+no other queue is fetched, promoted queues included. Other queues keep
+counting their age meanwhile, so a queue that was promoted is served first
+once the tag reads end. The hold starts and ends one cycle after the state
+that causes it.
+
 7. Contexts and generations
 ===========================
 
@@ -704,11 +712,23 @@ SQ_CONS equal to SQ_PROD. An abort settles within 3,000 cycles of its APB
 write. While the queue's completion stream is stopped by a failed record
 write, the abort reads no further descriptors.
 
+The tag reads come ahead of every other queue's fetch (section 6.2): while
+the aborting queue has accepted descriptors left and its completion stream
+runs, each job-table entry that is freed goes to its tag reads, so jobs of
+other queues, whatever their priority or age, cannot keep the entries the
+abort needs. The 3,000-cycle limit holds under any traffic on other queues
+(measured from the APB write of the abort to the write response of the last
+ABORTED record, for a full 64-entry ring at the build's largest L and
+100-cycle memory latency).
+
 The tag reads of consecutive descriptors are merged into reads of up to four
 descriptors (128 bytes), which never pass the end of the ring. Each job of
 such a read captures its context and GEN as section 7.2 gives, with t the
 cycle of the second R beat of its own descriptor. A tag read is not checked
-against section 8.3, and a tag read with an error response gives TAG 0.
+against section 8.3. An error response on a beat of a tag read gives TAG 0
+in the record of the descriptor that beat carried, and only in that record:
+the other descriptors of a merged read keep their tags. Every record of the
+read has status ABORTED.
 
 A COMB_FIRST job of a combining queue that is aborted before it holds its
 buffer's lock (a job still waiting, or one whose descriptor the abort read)
@@ -717,7 +737,10 @@ record when it has no owner then, and otherwise when its owner releases it,
 whatever that owner's status. The aborted job's record has COMB_VALID 0, and
 so has the record of an owner whose release applies the clear. A COMB_FIRST
 job aborted while it holds the lock clears contents-valid at its release,
-as section 16 gives.
+as section 16 gives. A COMB_FIRST descriptor whose COMB_BUF is NB or above
+(possible only for a tag read, which is not checked against rule 6) names
+no buffer and clears none. Its record has status ABORTED and COMB_VALID 0,
+like every other job the abort returns.
 
 17.3 Engine offline
 -------------------
@@ -736,8 +759,18 @@ job reads the same current slot again and writes the same other slot, so the
 rerun gives the same sums. Nothing of the recalled run reaches its record. A
 job that fails before decoding (BAD_DESC in construction, AXI_ERR in rate
 recovery) ends with its record as usual, also while its engine is offline.
-A decode already running finishes normally. An engine put back online before
-a job's input buffer is complete decodes that job.
+A combining job whose rate-recovery report is AXI_ERR (its write-back got an
+error response after its LLRs were handed over) and whose engine is offline
+when its input buffer is complete is not decoded again: it retires with
+AXI_ERR, and releases its buffer's lock without a flip (section 16, a job
+that ends otherwise). A decode already running finishes normally. An engine
+put back online before a job's input buffer is complete decodes that job.
+
+An engine takes one job at a time. A job whose input buffer is complete
+while its engine still decodes an earlier job waits for that decode to end.
+Its recall, or its decode, is then decided by ENG_CTRL as it is in the cycle
+that decode ends: an engine put back online before then decodes the job and
+recalls nothing, and an engine taken offline before then recalls it.
 
 Jobs of one queue are dispatched in index order, except that a recalled job
 is dispatched again after younger jobs of its queue that left before the
@@ -794,6 +827,14 @@ The outcomes below apply when two requests meet on one resource.
   one cycle: the job goes to engine e and is recalled (section 17.3).
 * An abort and a recalled job of the same queue: the recalled job is not
   dispatched again and retires with ABORTED, releasing its lock with no
-  flip.
+  flip. This holds also when the abort's APB write and the recall fall in
+  one cycle: the abort wins.
+* An aborting queue's tag reads and other queues' fetches: the tag reads go
+  first, promoted queues included (sections 6.2 and 17.2).
+* A recall and a rate-recovery report of AXI_ERR for the same job: the job
+  retires with AXI_ERR and is not decoded again (section 17.3).
+* ENG_CTRL changes while a job waits behind a running decode: the value in
+  the cycle the decode ends decides between its decode and its recall
+  (section 17.3).
 * The abort clear of a COMB_FIRST job (section 17.2) and an owned buffer: the
   clear waits for the owner's release and is applied there.

@@ -87,6 +87,17 @@ SQ_PROD differs from SQ_CONS, a job-table entry is free and the read tracker
 has room. Class room and the two-job limit do not apply, because such a job
 retires at its capture.
 
+While any queue has such tag reads left, no other queue is eligible
+(``abort_hold_q``), so every entry that is freed goes to the tag reads and
+higher priorities cannot keep the entries the abort needs (review case V1).
+The hold is the OR of the queues' tag-read states registered once, so it
+starts and ends one cycle late; the reduction stays off the pick path. A
+stopped completion stream ends the hold, so the other queues run while the
+abort waits for a resume (review case S3).
+
+The decode room is formed for every possible count of online engines from
+the waiting count alone, and ``eng_offline`` only selects one of them.
+
 3.2 Arbitration
 ---------------
 
@@ -98,7 +109,21 @@ age exceeds AGE_LIMIT (not 0) is promoted until it is served or stops
 waiting, and promoted eligible queues go ahead of every level in the order
 they were promoted, lower index first on the same cycle. Class room does not
 stop the age counter, so a low-priority queue that keeps losing the room to
-higher priorities is still promoted.
+higher priorities is still promoted. The tag reads of an aborting queue go
+ahead of promoted queues (3.1), which keep their promotion and count on.
+
+The searches are trees: the oldest promoted queue is the one promoted
+eligible queue with no older one, found for every queue in parallel; the top
+level is a one-hot vector that selects its queues and pointer by AND-OR; the
+round robin takes the lowest set bit of the level's queues at or above the
+pointer, else of all of them, each by a prefix OR in log2(NQ) levels. The
+grant leaves as a one-hot vector and as its index. Per-queue state (SQ_CONS,
+the descriptor address, the waiting count) is updated from the one-hot
+grant, and the facts of the pick that the fetch and the job table need
+(aborting, class, last slot of the ring) are formed per queue from registers
+and selected by AND-OR. A queue is not kept from promotion by a grant in the
+same cycle (the age block clears it instead), so the promotion order is off
+the grant path.
 
 3.3 Reads and capture
 ---------------------
@@ -132,7 +157,10 @@ the same cycle. A capture is never delayed.
 
 The checks of rules 1 to 6 are made on the second beat and the captured
 context. A read with ``dat_err`` on either beat gives AXI_ERR with TAG 0, and
-the descriptor is not checked. The results are given below.
+the descriptor is not checked. The error flag is kept per descriptor and
+cleared at each descriptor's second beat, so in a grouped tag read only the
+descriptor that an errored beat carried gets TAG 0, and the others keep
+their tags (review case V8). The results are given below.
 
 ============================== ============ ============= ==============
 Case                           Status       Log code      Queue
@@ -152,8 +180,10 @@ descriptor address, and is pushed one cycle after the capture. A combining
 job is a decode job whose captured context has COMB_EN set.
 
 A rule 8 refusal is logged as well, with the address rebuilt from SQ_BASE and
-the entry's index. It is held in a register for the cycles in which the
-fetch logs an entry. A refusal comes at most every three cycles and a fetch
+the entry's index. The entry is formed every cycle in two register stages
+from the entry in the acquire pipeline, which is fixed two cycles before its
+answer, and taken at the refusal. It is held in a register for the cycles in
+which the fetch logs an entry. A refusal comes at most every three cycles and a fetch
 entry at most every two, so the register is free again before the next
 refusal.
 
@@ -206,21 +236,29 @@ buffer completes while it is offline.
 5.3 Recall
 ----------
 
-``rel_valid`` with ``rel_recall`` returns the job in that buffer to WAIT. The
-entry keeps its allocation age, snapshot, generation and combining lock, so
-it is placed among the waiting jobs by fetch order and is the head of its
-queue again. Both report flags are cleared, and the status goes back to OK
-unless the job was aborted, which discards a rate-recovery error of the
-recalled run. The recalled job counts again in its queue's waiting count and
-in the class count it was fetched under, so fetch eligibility sees it. Up to
+``rel_valid`` with ``rel_recall`` returns the job in that buffer to WAIT when
+its status is still OK. The entry keeps its allocation age, snapshot,
+generation and combining lock, so it is placed among the waiting jobs by
+fetch order and is the head of its queue again. Both report flags are
+cleared. The recalled job counts again in its queue's waiting count and in
+the class count it was fetched under, so fetch eligibility sees it. Up to
 one recall per engine is taken in a cycle.
+
+A job whose status is no longer OK at the recall is not run again. That is
+a combining job whose rate-recovery report was an error (a failed write-back,
+review case V3), or a job of a queue aborted before the recall. It moves to
+DONE with its status, is not counted as waiting, and releases its lock at
+its record with no flip. An abort command in the recall cycle itself finds
+the job's status still OK, so the recall returns it to WAIT, the abort mark
+of the same cycle makes it ABORTED (the mark is the last write to the
+status), and the abort drop moves it to DONE: the abort wins (review case
+V7, assertions ``a_abort_recall_no_dispatch`` and ``a_abort_recall_status``).
 
 Rate recovery reports a combining job before it completes the engine's input
 buffer, so the report of the recalled run has always arrived when the engine
 recalls the job (``a_recall_reports``). No report of the old run can reach
-the job after it waits again, and the next run needs both reports anew. A
-recalled job of an aborted queue is moved to DONE as any aborted waiting job
-and releases its lock with no flip.
+the job after it waits again, and the next run needs both reports anew, so
+the status of a job that waits again is OK.
 
 An acquire that started before an older job of the same queue was recalled
 completes, so the younger job may hold its lock while it waits behind the
@@ -271,7 +309,11 @@ write carries the same value and releases nothing. A job refused with
 ``acq_bad`` found its buffer valid, so its record has COMB_VALID 1.
 
 An aborted COMB_FIRST job that holds no lock raises ``inv_valid`` with its
-buffer at its first record hand-off. The lock table clears contents-valid at
+buffer at its first record hand-off, when COMB_BUF is below the build's
+buffer count. A tag read is not checked against rule 6, so its COMB_BUF may
+name no buffer of the build; such a job raises nothing and its record has
+COMB_VALID 0, as has every job whose COMB_BUF is outside the build (a flag
+kept per entry from the capture, review case V4). The lock table clears contents-valid at
 once when the buffer has no owner and is not granted in that cycle, and
 otherwise marks the buffer. The owner's release then leaves contents-valid
 clear and answers ``rel_valid_after`` 0. The job's own record has
@@ -288,8 +330,9 @@ An entry with an acquire in the pipeline waits for its answer first, and a
 lock it was granted is released at its record with no flip. Aborted jobs
 already dispatched retire when their units report.
 
-While the queue is aborting, the remaining descriptors are fetched (3.1),
-each capture gets ABORTED, and the job goes straight to DONE. The aborting
+While the queue is aborting, the remaining descriptors are fetched (3.1)
+ahead of every other queue, each capture gets ABORTED, and the job goes
+straight to DONE. The aborting
 state ends when SQ_CONS equals SQ_PROD and no job of the queue is in the
 table. ``ctl.abort_q`` and ``q_aborting`` show it. A resume during the abort
 clears a stopped completion stream but not the pause. Tag reads are grouped
@@ -300,7 +343,10 @@ build's largest L, with 100-cycle memory latency. A round is one use of a
 job-table entry by a tag read: the grouped read returns after about 110
 cycles and the record write after about 130 more, so a round takes about
 250 cycles. Records leave in index order, so every entry waits for the
-oldest job of the queue, which is the one still in a unit.
+oldest job of the queue, which is the one still in a unit. Other queues are
+not fetched while the tag reads last (3.1), so the entries their jobs hold
+at the command come to the tag reads as those jobs retire, which the first
+rounds overlap with the units' drop.
 
 =================================== ============ ============
 Step                                Large        Small
@@ -393,53 +439,56 @@ already in the request register, because SQ_CONS has moved for it.
 
 The bound checker ``mrn_sched_chk`` holds the concurrent assertions below.
 
-===================== =========================================================
-Assertion             Property
-===================== =========================================================
-a_req_hold            A read request holds address and length until accepted
-a_req_len             Every read asks for one to four descriptors
-a_dat_ready           Descriptor data is always accepted
-a_capture_now         ``cap_valid`` equals the second beat of a descriptor
-a_desc_whole          A read ends on the second beat of a descriptor
-a_job_hold            A dispatched job holds until accepted
-a_cpl_hold            A record holds until accepted
-a_disp_online         A decode job goes to an engine online at its choice
-a_disp_buffer_free    A decode job goes to a free input buffer
-a_disp_once           An entry is dispatched once until it retires
-a_disp_window         A dispatched job lies between retired and issued indexes
-a_disp_order          Jobs of one queue are dispatched in index order, a
-                      recalled job excepted
-a_rel_reserved        A buffer release matches a reservation
-a_eng_report          An engine report names a job waiting for it
-a_recall_offline      A recall comes from an offline engine
-a_recall_reports      A recalled job still owes its engine report and no
-                      rate-recovery report
-a_recall_not_busy     A recall comes from an engine that is not decoding
-a_enc_report          An encoder report names a job waiting for it
-a_rrec_report         A rate-recovery report names a combining job waiting
-a_rec_order           Records of a queue come in index order, restarting at
-                      a failed record
-a_rec_accepted        A record belongs to an accepted job
-a_rec_once            A record is not handed off again while in flight
-a_rec_resend_alone    A failed record is sent again only when no record of
-                      its queue is in flight
-a_rec_after_reports   A record waits for every report of its job
-a_done_sent           A write result belongs to a record in flight
-a_done_order          Write results of a queue come in index order
-a_done_after_fail     Every result of a queue after a failure fails until
-                      the failed record is sent again
-a_commit_stall        A capture refused while another queue commits counts
-                      at most 16 cycles in a row
-a_abort_no_dispatch   No job of a queue that was aborting at the choice is
-                      dispatched
-a_abort_paused        A queue is paused when its abort ends
-a_acq_single          One acquire request at a time
-a_rel_held            A release names a buffer held by a grant
-a_disp_locked         A combining job is dispatched only while it owns the
-                      lock of its buffer
-a_inv_not_rel         An abort invalidate and a release never share a cycle
-a_rule8_log_free      A rule 8 entry never meets a full log register
-===================== =========================================================
+=========================== =========================================================
+Assertion                   Property
+=========================== =========================================================
+a_req_hold                  A read request holds address and length until accepted
+a_req_len                   Every read asks for one to four descriptors
+a_dat_ready                 Descriptor data is always accepted
+a_capture_now               ``cap_valid`` equals the second beat of a descriptor
+a_desc_whole                A read ends on the second beat of a descriptor
+a_job_hold                  A dispatched job holds until accepted
+a_cpl_hold                  A record holds until accepted
+a_disp_online               A decode job goes to an engine online at its choice
+a_disp_buffer_free          A decode job goes to a free input buffer
+a_disp_once                 An entry is dispatched once until it retires
+a_disp_window               A dispatched job lies between retired and issued indexes
+a_disp_order                Jobs of one queue are dispatched in index order, a
+                            recalled job excepted
+a_rel_reserved              A buffer release matches a reservation
+a_eng_report                An engine report names a job waiting for it
+a_recall_offline            A recall comes from an offline engine
+a_recall_reports            A recalled job still owes its engine report and no
+                            rate-recovery report
+a_recall_not_busy           A recall comes from an engine that is not decoding
+a_enc_report                An encoder report names a job waiting for it
+a_rrec_report               A rate-recovery report names a combining job waiting
+a_rec_order                 Records of a queue come in index order, restarting at
+                            a failed record
+a_rec_accepted              A record belongs to an accepted job
+a_rec_once                  A record is not handed off again while in flight
+a_rec_resend_alone          A failed record is sent again only when no record of
+                            its queue is in flight
+a_rec_after_reports         A record waits for every report of its job
+a_done_sent                 A write result belongs to a record in flight
+a_done_order                Write results of a queue come in index order
+a_done_after_fail           Every result of a queue after a failure fails until
+                            the failed record is sent again
+a_commit_stall              A capture refused while another queue commits counts
+                            at most 16 cycles in a row
+a_abort_no_dispatch         No job of a queue that was aborting at the choice is
+                            dispatched
+a_abort_paused              A queue is paused when its abort ends
+a_abort_recall_no_dispatch  A job recalled in the cycle of its queue's abort
+                            command is not dispatched again
+a_abort_recall_status       Such a job's record is ABORTED
+a_acq_single                One acquire request at a time
+a_rel_held                  A release names a buffer held by a grant
+a_disp_locked               A combining job is dispatched only while it owns the
+                            lock of its buffer
+a_inv_not_rel               An abort invalidate and a release never share a cycle
+a_rule8_log_free            A rule 8 entry never meets a full log register
+=========================== =========================================================
 
 The unit testbench in ``dv/unit/sched`` drives the block with a register
 stand-in that commits contexts and injects double errors, a descriptor memory
@@ -450,9 +499,24 @@ pauses, resumes and takes engines offline. A reference model in the
 testbench predicts every read address, capture, dispatched job and record,
 and every error log entry, and checks the waiting-job limits per queue and
 per class. Each run resets the block in mid-traffic and rings
-a doorbell in the first cycle after reset. The unit testbench issues no
-abort, so grouped tag reads and the abort invalidate are exercised only by
-the top-level tests.
+a doorbell in the first cycle after reset. After the drain, each run aborts one
+queue with a full 64-entry ring of combining decodes at priority 0 while
+every other queue is committed to a higher priority and keeps its ring full
+(review case V1). The testbench checks that no other queue's SQ_CONS moves
+while the aborting queue has tag reads left and its completion stream runs,
+and that the abort settles within 3,000 cycles. The engines are taken
+offline once a job of the aborting queue waits in an input buffer, and the
+abort command is driven in the cycle of that job's recall (V7); a run
+without such a recall aborts after 3,000 cycles and says so. A grouped tag
+read gets an error on the beats of at most one of its descriptors, whose
+record alone must have TAG 0 (V8). About one in seven descriptors of the
+aborting queue is a COMB_FIRST decode whose COMB_BUF is above the build's
+buffers on the small build, which must raise no invalidate and show
+COMB_VALID 0 (V4). A recalled combining job whose rate-recovery report was
+AXI_ERR must retire AXI_ERR without a second dispatch and release its lock
+with no flip (V3). The run fails when no tag-read cycle was checked, when
+no grouped read had a one-descriptor error, or, on the small build, when no
+aborted COMB_FIRST record named a buffer outside the build.
 
 The engine stand-ins take a job as complete in its input buffer after a
 random delay. An offline engine recalls it, once rate recovery has reported

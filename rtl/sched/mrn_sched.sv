@@ -104,6 +104,7 @@ module mrn_sched
   logic [NQ-1:0]        eligible;
   logic                 grant_valid;
   logic [QW-1:0]        grant_queue;
+  logic [NQ-1:0]        grant_oh;
   logic                 pick;
   logic                 group_open;
   logic [QW-1:0]        group_queue;
@@ -115,12 +116,33 @@ module mrn_sched
     end
   end
 
-  assign dec_room = 32'(dec_pend) < DEC_PER_ENG * 32'(online_count);
+  // The room for each possible count of online engines is formed from the
+  // waiting count alone, and the count of this cycle only selects it.
+  logic [NE:0] dec_room_by;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= NE; k++) dec_room_by[k] = 32'(dec_pend) < DEC_PER_ENG * k;
+  end
+
+  assign dec_room = dec_room_by[online_count];
   assign enc_room = 32'(enc_pend) < ENC_PEND_MAX;
 
   // An aborting queue reads its remaining descriptors for their tags only.
   // Those jobs retire at capture, so neither class room nor the queue limit
   // holds them back, but a stopped completion stream does.
+  //
+  // While some queue has tag reads left, it takes every free job-table entry
+  // ahead of the other queues, promoted ones included, so that the abort
+  // does not wait for entries that higher priorities keep. The hold is seen
+  // one cycle late (abort_hold_q) to keep the reduction over the queues off
+  // the pick path; it starts and ends one cycle after the tag reads.
+  logic abort_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) abort_hold_q <= 1'b0;
+    else abort_hold_q <= (abort_read != '0);
+  end
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       waiting[q]    = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
@@ -128,8 +150,8 @@ module mrn_sched
                       !lock_wait[q];
       abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && (qctl.ring_log2[q] != '0) &&
                       (qctl.sq_prod[q] != sq_cons_q[q]);
-      eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room)) ||
-                       abort_read[q]) && free_valid && fetch_room &&
+      eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
+                        !abort_hold_q) || abort_read[q]) && free_valid && fetch_room &&
                       (!group_open || (group_queue == QW'(q)));
     end
   end
@@ -145,10 +167,34 @@ module mrn_sched
     .age_limit_i   (qctl.age_limit),
     .take_i        (fetch_take),
     .grant_valid_o (grant_valid),
-    .grant_queue_o (grant_queue)
+    .grant_queue_o (grant_queue),
+    .grant_oh_o    (grant_oh)
   );
 
   assign pick = grant_valid && fetch_take;
+
+  // Per-queue facts of the pick, formed from registers and selected by the
+  // one-hot grant with AND-OR: aborting, class, and whether the descriptor
+  // sits in the last slot of the ring.
+  logic [NQ-1:0] ring_end_vec;
+  logic          pick_abort;
+  logic          pick_dec;
+  logic          pick_ring_end;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      logic [5:0] mask;
+      mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
+      ring_end_vec[q] = ((sq_cons_q[q][5:0] & mask) == mask);
+    end
+  end
+
+  assign pick_abort    = |(grant_oh & aborting_q);
+  always_comb begin
+    pick_dec = 1'b0;
+    for (int unsigned q = 0; q < NQ; q++) pick_dec = pick_dec | (grant_oh[q] && qctl.q_is_decode[q]);
+  end
+  assign pick_ring_end = |(grant_oh & ring_end_vec);
 
   // ===========================================================================
   // Descriptor address per queue
@@ -170,7 +216,7 @@ module mrn_sched
         logic [5:0] slot;
         mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
         slot = sq_cons_q[q][5:0] & mask;
-        if (pick && (grant_queue == QW'(q))) begin
+        if (pick && grant_oh[q]) begin
           desc_addr_q[q] <= (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
         end else begin
           desc_addr_q[q] <= qctl.sq_base[q][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot);
@@ -200,13 +246,13 @@ module mrn_sched
     .pick_queue_i  (grant_queue),
     .pick_idx_i    (sq_cons_q[grant_queue]),
     .pick_entry_i  (free_entry),
-    .pick_abort_i  (aborting_q[grant_queue]),
+    .pick_abort_i  (pick_abort),
+    .pick_ring_end_i (pick_ring_end),
     .take_o        (fetch_take),
     .room_o        (fetch_room),
     .group_open_o  (group_open),
     .group_queue_o (group_queue),
     .pick_addr_i   (pick_addr),
-    .ring_log2_i   (qctl.ring_log2),
     .req_valid_o   (desc_rd.req_valid),
     .req_ready_i   (desc_rd.req_ready),
     .req_addr_o    (desc_rd.req_addr),
@@ -257,8 +303,9 @@ module mrn_sched
     .rst_ni            (rst_ni),
     .alloc_i           (pick),
     .alloc_queue_i     (grant_queue),
+    .alloc_oh_i        (grant_oh),
     .alloc_idx_i       (sq_cons_q[grant_queue]),
-    .alloc_dec_i       (qctl.q_is_decode[grant_queue]),
+    .alloc_dec_i       (pick_dec),
     .free_valid_o      (free_valid),
     .free_entry_o      (free_entry),
     .cap_fire_i        (cap_fire),
@@ -329,17 +376,33 @@ module mrn_sched
   // A rule 8 entry waits in a register while the fetch logs in the same
   // cycle. Refusals come at most one every three cycles and fetch entries at
   // most one every two, so the register is always free again in time.
+  //
+  // The entry is formed every cycle from the entry in the acquire pipeline,
+  // in two register stages (queue, slot and base, then the address), and
+  // taken at the refusal. The acquire entry is set two cycles before its
+  // answer and the queue's ring is fixed while it holds a job, so the entry
+  // formed from it is ready in the answer cycle, and neither the ring
+  // registers nor the address adder lie on the refusal path.
   logic                  rule8_valid_q;
   err_entry_t            rule8_entry_q;
+  err_entry_t            rule8_next_q;
   logic [QW-1:0]         rule8_queue;
-  logic [5:0]            rule8_slot;
+  logic [QW-1:0]         rule8_queue_q;
+  logic [5:0]            rule8_slot_q;
+  logic [AXI_ADDR_W-1:5] rule8_base_q;
+  logic [TAG_W-1:0]      rule8_tag_q;
   logic [AXI_ADDR_W-1:0] rule8_addr;
 
   assign rule8_queue = ent_queue[bad_log_entry];
-  assign rule8_slot  = ent_rec[bad_log_entry].ring_idx[5:0] &
-                       6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
-  assign rule8_addr  = {qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(rule8_slot),
-                        5'd0};
+  assign rule8_addr  = {rule8_base_q + (AXI_ADDR_W - 5)'(rule8_slot_q), 5'd0};
+
+  always_ff @(posedge clk_i) begin
+    rule8_queue_q <= rule8_queue;
+    rule8_tag_q   <= ent_rec[bad_log_entry].tag;
+    rule8_slot_q  <= ent_rec[bad_log_entry].ring_idx[5:0] &
+                     6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
+    rule8_base_q  <= qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5];
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -352,13 +415,12 @@ module mrn_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (bad_log) begin
-      rule8_entry_q       <= '0;
-      rule8_entry_q.code  <= ERR_BAD_DESC;
-      rule8_entry_q.queue[QW-1:0] <= rule8_queue;
-      rule8_entry_q.info  <= ent_rec[bad_log_entry].tag;
-      rule8_entry_q.addr  <= rule8_addr;
-    end
+    rule8_next_q       <= '0;
+    rule8_next_q.code  <= ERR_BAD_DESC;
+    rule8_next_q.queue[QW-1:0] <= rule8_queue_q;
+    rule8_next_q.info  <= rule8_tag_q;
+    rule8_next_q.addr  <= rule8_addr;
+    if (bad_log) rule8_entry_q <= rule8_next_q;
   end
 
   assign err.valid = fetch_err_valid || rule8_valid_q;
@@ -420,7 +482,7 @@ module mrn_sched
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         if (qctl.ring_clear[q]) sq_cons_q[q] <= '0;
-        else if (pick && (grant_queue == QW'(q))) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
+        else if (pick && grant_oh[q]) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
 
         if (qctl.cmd_abort[q]) aborting_q[q] <= 1'b1;
         else if (abort_end[q]) aborting_q[q] <= 1'b0;

@@ -19,7 +19,8 @@ module mrn_sched_arb
   input  logic          take_i,
 
   output logic          grant_valid_o,
-  output logic [QW-1:0] grant_queue_o
+  output logic [QW-1:0] grant_queue_o,
+  output logic [NQ-1:0] grant_oh_o
 );
 
   localparam int unsigned NUM_LEVELS = 4;
@@ -32,35 +33,40 @@ module mrn_sched_arb
   logic [NQ-1:0] promote_now;
   logic [NQ-1:0] promoted_elig;
   logic [NQ-1:0] level_mask [NUM_LEVELS];
+  logic [NUM_LEVELS-1:0] level_any;
+  logic [NUM_LEVELS-1:0] level_top;
+  logic [NQ-1:0] top_mask;
+  logic [QW-1:0] top_ptr;
+  logic [NQ-1:0] ptr_ge;
+  logic [NQ-1:0] mask_hi;
+  logic [NQ-1:0] first_hi;
+  logic [NQ-1:0] first_any;
+  logic [NQ-1:0] rr_oh;
+  logic [NQ-1:0] oldest_oh;
+  logic [NQ-1:0] grant_oh;
   logic [NQ-1:0] served;
   logic          pick_promoted;
-  logic [QW-1:0] oldest_queue;
   logic [1:0]    top_level;
   logic [QW-1:0] rr_queue;
 
   // ---------------------------------------------------------------------------
-  // Round-robin pick, first set bit at or above ptr
+  // Search helpers, built as trees
   // ---------------------------------------------------------------------------
-  function automatic logic [QW-1:0] rr_pick(logic [NQ-1:0] mask, logic [QW-1:0] ptr);
-    logic [QW-1:0] first_any;
-    logic [QW-1:0] first_hi;
-    logic          found_any;
-    logic          found_hi;
-    first_any = '0;
-    first_hi  = '0;
-    found_any = 1'b0;
-    found_hi  = 1'b0;
-    for (int unsigned i = 0; i < NQ; i++) begin
-      if (mask[i] && !found_any) begin
-        first_any = QW'(i);
-        found_any = 1'b1;
-      end
-      if (mask[i] && !found_hi && (i >= 32'(ptr))) begin
-        first_hi = QW'(i);
-        found_hi = 1'b1;
-      end
-    end
-    return found_hi ? first_hi : first_any;
+  // Lowest set bit of a vector as a one-hot vector: a prefix OR of the lower
+  // bits in log2(NQ) levels, so the depth does not grow with the queue count.
+  function automatic logic [NQ-1:0] first_one(logic [NQ-1:0] v);
+    logic [NQ-1:0] below;
+    below = v << 1;
+    for (int unsigned d = 1; d < NQ; d = d * 2) below = below | (below << d);
+    return v & ~below;
+  endfunction
+
+  // index of a one-hot vector, an OR per index bit
+  function automatic logic [QW-1:0] encode(logic [NQ-1:0] oh);
+    logic [QW-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < NQ; i++) idx = idx | (oh[i] ? QW'(i) : '0);
+    return idx;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -68,45 +74,63 @@ module mrn_sched_arb
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      promote_now[q] = waiting_i[q] && !promoted_q[q] && !served[q] &&
+      // A queue served in this cycle is not promoted (the age block below
+      // clears it), and the promotion order it may write is never read for a
+      // queue that is not promoted, so the grant stays off this term.
+      promote_now[q] = waiting_i[q] && !promoted_q[q] &&
                        (age_limit_i != '0) && (age_q[q] > age_limit_i);
     end
   end
 
   assign promoted_elig = promoted_q & eligible_i;
 
-  // oldest promoted queue, exactly one has no older promoted queue
+  // oldest promoted queue: exactly one has no older promoted queue, so every
+  // bit is found in parallel
   always_comb begin
-    oldest_queue = '0;
     for (int unsigned a = 0; a < NQ; a++) begin
-      if (promoted_elig[a] && ((promoted_elig & older_q[a]) == '0)) oldest_queue = QW'(a);
+      oldest_oh[a] = promoted_elig[a] && ((promoted_elig & older_q[a]) == '0);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Priority levels
   // ---------------------------------------------------------------------------
+  // The top level is found as a one-hot vector, and its queues and pointer
+  // are selected by AND-OR. The round robin takes the lowest eligible queue
+  // at or above the pointer, else the lowest one.
   always_comb begin
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
       for (int unsigned q = 0; q < NQ; q++) begin
         level_mask[l][q] = eligible_i[q] && (prio_i[q] == 2'(l));
       end
+      level_any[l] = (level_mask[l] != '0);
     end
+    for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+      level_top[l] = level_any[l] && ((level_any >> (l + 1)) == '0);
+    end
+    top_mask  = '0;
+    top_ptr   = '0;
     top_level = '0;
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-      if (level_mask[l] != '0) top_level = 2'(l);
+      top_mask  = top_mask | (level_top[l] ? level_mask[l] : '0);
+      top_ptr   = top_ptr | (level_top[l] ? rr_ptr_q[l] : '0);
+      top_level = top_level | (level_top[l] ? 2'(l) : 2'd0);
     end
+    for (int unsigned q = 0; q < NQ; q++) ptr_ge[q] = (QW'(q) >= top_ptr);
+    mask_hi   = top_mask & ptr_ge;
+    first_hi  = first_one(mask_hi);
+    first_any = first_one(top_mask);
+    rr_oh     = (mask_hi != '0) ? first_hi : first_any;
   end
 
-  assign rr_queue      = rr_pick(level_mask[top_level], rr_ptr_q[top_level]);
   assign pick_promoted = (promoted_elig != '0);
+  assign grant_oh      = pick_promoted ? oldest_oh : rr_oh;
+  assign rr_queue      = encode(rr_oh);
   assign grant_valid_o = (eligible_i != '0);
-  assign grant_queue_o = pick_promoted ? oldest_queue : rr_queue;
+  assign grant_oh_o    = grant_oh;
+  assign grant_queue_o = encode(grant_oh);
 
-  always_comb begin
-    served = '0;
-    if (grant_valid_o && take_i) served[grant_queue_o] = 1'b1;
-  end
+  assign served = (grant_valid_o && take_i) ? grant_oh : '0;
 
   // ---------------------------------------------------------------------------
   // Age counters and promotion order

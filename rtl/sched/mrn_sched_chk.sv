@@ -53,6 +53,7 @@ module mrn_sched_chk
 
   // abort and combining locks
   input  logic [NUM_QUEUES-1:0] q_aborting,
+  input  logic [NUM_QUEUES-1:0] cmd_abort,
   input  logic [NUM_QUEUES-1:0] q_paused,
   input  logic                  acq_valid,
   input  logic [JOB_ID_W-1:0]   acq_job_id,
@@ -111,6 +112,8 @@ module mrn_sched_chk
   logic [JOB_ID_W-1:0]   acq_id_q;
   logic [JOB_ID_W-1:0]   buf_job     [NE][2];
   logic [JE-1:0]         recalled;
+  logic [JE-1:0]         abort_recall;
+  logic [QID_W-1:0]      job_queue   [JE];
   logic                  beat_odd;
 
   assign job_fire  = job_valid && job_ready;
@@ -244,6 +247,14 @@ module mrn_sched_chk
   a_abort_no_dispatch : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_new |-> !aborting_prev[job.queue]);
 
+  // An abort command and the recall of a job of its queue in one cycle: the
+  // abort wins, so the job is not dispatched again and retires ABORTED.
+  a_abort_recall_no_dispatch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_fire |-> !abort_recall[job.job_id]);
+
+  a_abort_recall_status : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire && abort_recall[cpl_job_id] |-> cpl_rec.status == ST_ABORTED);
+
   for (genvar q = 0; q < NQ; q++) begin : g_abort
     a_abort_paused : assert property (@(posedge clk_i) disable iff (!rst_ni)
       $fell(q_aborting[q]) |-> q_paused[q]);
@@ -314,6 +325,7 @@ module mrn_sched_chk
       rrec_pend   <= '0;
       dispatched  <= '0;
       recalled    <= '0;
+      abort_recall <= '0;
       disp_seen   <= '0;
       stall_count <= '0;
       job_taken_q <= 1'b1;
@@ -348,6 +360,7 @@ module mrn_sched_chk
       offline_q   <= eng_offline;
       if (job_fire) begin
         dispatched[job.job_id] <= 1'b1;
+        job_queue[job.job_id]  <= job.queue;
         if (op_is_decode(job.op)) buf_job[job.engine][job.ibuf] <= job.job_id;
         main_pend[job.job_id]  <= 1'b1;
         rrec_pend[job.job_id]  <= op_is_decode(job.op) && job.ctx.comb_en;
@@ -361,6 +374,7 @@ module mrn_sched_chk
           dispatched[buf_job[e][rel_buf[e]]] <= 1'b0;
           main_pend[buf_job[e][rel_buf[e]]]  <= 1'b0;
           recalled[buf_job[e][rel_buf[e]]]   <= 1'b1;
+          if (cmd_abort[job_queue[buf_job[e][rel_buf[e]]]]) abort_recall[buf_job[e][rel_buf[e]]] <= 1'b1;
         end
         if (eng_valid[e]) main_pend[eng_id[e]] <= 1'b0;
       end
@@ -394,6 +408,7 @@ module mrn_sched_chk
         if (!cpl_done_err) begin
           dispatched[cpl_done_id] <= 1'b0;
           recalled[cpl_done_id]   <= 1'b0;
+          abort_recall[cpl_done_id] <= 1'b0;
           retire_next[sent_queue[cpl_done_id]] <= retire_next[sent_queue[cpl_done_id]] + 1'b1;
         end
       end
@@ -439,6 +454,7 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .cpl_done_id  (cpl.done_job_id),
   .cpl_done_err (cpl.done_err),
   .q_aborting   (qctl.q_aborting),
+  .cmd_abort    (qctl.cmd_abort),
   .q_paused     (qctl.q_paused),
   .acq_valid    (lock.acq_valid),
   .acq_job_id   (lock.acq_job_id),

@@ -22,14 +22,12 @@ module mrn_sched_fetch
   input  logic [RIDX_W-1:0]     pick_idx_i,
   input  logic [JOB_ID_W-1:0]   pick_entry_i,
   input  logic                  pick_abort_i,
+  input  logic                  pick_ring_end_i,
   input  logic [AXI_ADDR_W-1:0] pick_addr_i,
   output logic                  take_o,
   output logic                  room_o,
   output logic                  group_open_o,
   output logic [QW-1:0]         group_queue_o,
-
-  // rings
-  input  logic [2:0]            ring_log2_i [NQ],
 
   // descriptor read channel
   output logic                  req_valid_o,
@@ -61,7 +59,6 @@ module mrn_sched_fetch
   output err_entry_t            err_entry_o
 );
 
-  localparam int unsigned SLOT_W   = 6;
   localparam int unsigned PEND_W   = QW + JOB_ID_W + RIDX_W + AXI_ADDR_W;
   localparam int unsigned GROUP_W  = $clog2(GROUP_MAX + 1);
 
@@ -73,8 +70,6 @@ module mrn_sched_fetch
   } pend_t;
 
   logic                  req_valid_q;
-  logic [SLOT_W-1:0]     slot_mask;
-  logic [SLOT_W-1:0]     slot;
   logic [AXI_ADDR_W-1:0] req_addr_q;
   logic [GROUP_W-1:0]    req_count_q;
   logic                  group_q;
@@ -108,13 +103,12 @@ module mrn_sched_fetch
   // ===========================================================================
   // Request register
   // ===========================================================================
-  assign slot_mask = SLOT_W'(~(~7'd0 << ring_log2_i[pick_queue_i]));
-  assign slot      = pick_idx_i[SLOT_W-1:0] & slot_mask;
-
   // Abort reads of one queue are gathered into one request of up to
   // GROUP_MAX descriptors. The group stays open while the queue is picked
   // again in the next cycle, and closes at the end of the ring or when full.
-  assign ring_end   = (slot == slot_mask);
+  // Whether the picked descriptor sits in the last slot of its ring is
+  // formed per queue from registers and only selected by the pick.
+  assign ring_end   = pick_ring_end_i;
   assign group_full = group_q ? (32'(req_count_q) + 2 > GROUP_MAX) : (GROUP_MAX < 2);
 
   assign take_o        = !req_valid_q || req_ready_i;

@@ -21,6 +21,7 @@ module mrn_sched_table
   // allocation at fetch pick
   input  logic                alloc_i,
   input  logic [QW-1:0]       alloc_queue_i,
+  input  logic [NQ-1:0]       alloc_oh_i,
   input  logic [RIDX_W-1:0]   alloc_idx_i,
   input  logic                alloc_dec_i,
   output logic                free_valid_o,
@@ -136,6 +137,7 @@ module mrn_sched_table
   logic [CBUF_W-1:0]   cbuf_q      [JE];
   logic                cfirst_q    [JE];
   logic                clast_q     [JE];
+  logic [JE-1:0]       cbuf_ok_q;
   logic [JE-1:0]       locked_q;
   logic [JE-1:0]       cvalid_q;
   logic [JE-1:0]       cfinal_q;
@@ -409,10 +411,12 @@ module mrn_sched_table
 
   // An aborted COMB_FIRST job that never held its lock still ends the old
   // sequence. The lock table clears contents-valid at once, or at the owner's
-  // release when the buffer is owned.
+  // release when the buffer is owned. A COMB_BUF at or above the build's
+  // buffer count (a tag read is not checked) names no buffer and clears
+  // nothing.
   assign inv_valid_o = send_i && !sent_q[send_entry_i] && !locked_q[send_entry_i] &&
                        comb_need[send_entry_i] && cfirst_q[send_entry_i] &&
-                       aborted[send_entry_i];
+                       aborted[send_entry_i] && cbuf_ok_q[send_entry_i];
   assign inv_buf_o   = cbuf_q[send_entry_i];
 
   // A rule 8 refusal is logged, and its record shows the buffer valid as the
@@ -423,10 +427,11 @@ module mrn_sched_table
   // COMB_VALID is fixed at the first hand-off, or at a rule 8 refusal, and
   // kept for a record sent again after a failed write. A job that releases
   // nothing takes the buffer's contents-valid as the lock table shows it
-  // then, and an aborted COMB_FIRST job takes 0.
+  // then, and an aborted COMB_FIRST job takes 0, as does a job whose COMB_BUF
+  // names no buffer of the build.
   logic send_cvalid;
 
-  assign send_cvalid = !inv_valid_o && rel_valid_after_i;
+  assign send_cvalid = !inv_valid_o && cbuf_ok_q[send_entry_i] && rel_valid_after_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -532,8 +537,16 @@ module mrn_sched_table
   // Recall from an offline engine
   // ===========================================================================
   // The engine names a recalled job by its input buffer. The job keeps its
-  // entry, age, generation and lock, and waits again.
+  // entry, age, generation and lock, and waits again (recall_hit). A job
+  // whose status is no longer OK at the recall, because rate recovery
+  // reported an error for it or its queue was aborted, is not run again: it
+  // is done with that status (recall_end) and releases its lock with no
+  // flip. Rate recovery reports a combining job before its buffer completes,
+  // so the report is in the status when the recall comes. An abort command
+  // in the recall cycle marks the job after the recall has returned it to
+  // waiting, and the abort drop then moves it to DONE.
   logic [JE-1:0]     recall_hit;
+  logic [JE-1:0]     recall_end;
   logic [NE-1:0]     recall_fire;
   logic [PEND_W-1:0] recall_queue_count [NQ];
   logic [PEND_W-1:0] recall_dec_count;
@@ -541,12 +554,15 @@ module mrn_sched_table
 
   always_comb begin
     recall_hit       = '0;
+    recall_end       = '0;
     recall_dec_count = '0;
     recall_enc_count = '0;
     for (int unsigned q = 0; q < NQ; q++) recall_queue_count[q] = '0;
     for (int unsigned e = 0; e < NE; e++) begin
       recall_fire[e] = rel_valid_i[e] && rel_recall_i[e];
-      if (recall_fire[e]) begin
+      if (recall_fire[e] && (status_q[buf_entry_q[e][rel_buf_i[e]]] != ST_OK)) begin
+        recall_end[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
+      end else if (recall_fire[e]) begin
         recall_hit[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
         recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] =
           recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] + 1'b1;
@@ -639,8 +655,8 @@ module mrn_sched_table
           E_RUN: begin
             if (main_hit[i]) need_main_q[i] <= 1'b0;
             if (rrec_hit[i]) need_rrec_q[i] <= 1'b0;
-            if (recall_hit[i]) begin
-              state_q[i]     <= E_WAIT;
+            if (recall_hit[i] || recall_end[i]) begin
+              state_q[i]     <= recall_end[i] ? E_DONE : E_WAIT;
               need_main_q[i] <= 1'b0;
               need_rrec_q[i] <= 1'b0;
             end else if (!(need_main_q[i] && !main_hit[i]) &&
@@ -681,6 +697,7 @@ module mrn_sched_table
         op_dec_q[i] <= op_is_decode(cap_job_i.op);
         comb_q[i]   <= cap_job_i.ctx.comb_en;
         cbuf_q[i]   <= cap_job_i.comb_buf;
+        cbuf_ok_q[i] <= 32'(cap_job_i.comb_buf) < NUM_COMB_BUFS;
         cfirst_q[i] <= cap_job_i.comb_first;
         clast_q[i]  <= cap_job_i.comb_last;
         status_q[i] <= cap_status_i;
@@ -691,9 +708,6 @@ module mrn_sched_table
         cycles_q[i] <= main_cycles[i];
       end
       if (lock_bad && (acq_entry_q == JW'(i))) status_q[i] <= status_merge(status_q[i], ST_BAD_DESC);
-
-      // The recalled run is discarded, a rate-recovery error in it included.
-      if (recall_hit[i] && !aborted[i]) status_q[i] <= ST_OK;
 
       // An abort marks every job of the queue whose record was never handed
       // off, and wins over a capture or report in the same cycle.
@@ -739,7 +753,33 @@ module mrn_sched_table
   // Occupancy counters
   // ===========================================================================
   // A bad capture, a dispatch, a drop and the recalls can fall in one cycle,
-  // and all are counted.
+  // and all are counted. The allocation is the late term (it comes from the
+  // fetch pick), so each count is formed without it and with it, and the
+  // pick only selects.
+  logic [PEND_W-1:0] q_pend_base [NQ];
+  logic [PEND_W-1:0] dec_pend_base;
+  logic [PEND_W-1:0] enc_pend_base;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      q_pend_base[q] = q_pend_q[q]
+                     - PEND_W'(job_new_q && (queue_q[job_entry_q] == QW'(q)))
+                     - PEND_W'(bad_cap_q && (queue_q[bad_entry_q] == QW'(q)))
+                     - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
+                     + recall_queue_count[q];
+    end
+    dec_pend_base = dec_pend_q
+                  - PEND_W'(job_new_q && cnt_dec_q[job_entry_q])
+                  - PEND_W'(bad_cap_q && cnt_dec_q[bad_entry_q])
+                  - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
+                  + recall_dec_count;
+    enc_pend_base = enc_pend_q
+                  - PEND_W'(job_new_q && !cnt_dec_q[job_entry_q])
+                  - PEND_W'(bad_cap_q && !cnt_dec_q[bad_entry_q])
+                  - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
+                  + recall_enc_count;
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NQ; q++) q_pend_q[q] <= '0;
@@ -747,25 +787,10 @@ module mrn_sched_table
       enc_pend_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        q_pend_q[q] <= q_pend_q[q]
-                     + PEND_W'(alloc_i && (alloc_queue_i == QW'(q)))
-                     - PEND_W'(job_new_q && (queue_q[job_entry_q] == QW'(q)))
-                     - PEND_W'(bad_cap_q && (queue_q[bad_entry_q] == QW'(q)))
-                     - PEND_W'(drop_fire && (queue_q[drop_entry] == QW'(q)))
-                     + recall_queue_count[q];
+        q_pend_q[q] <= (alloc_i && alloc_oh_i[q]) ? q_pend_base[q] + 1'b1 : q_pend_base[q];
       end
-      dec_pend_q <= dec_pend_q
-                  + PEND_W'(alloc_i && alloc_dec_i)
-                  - PEND_W'(job_new_q && cnt_dec_q[job_entry_q])
-                  - PEND_W'(bad_cap_q && cnt_dec_q[bad_entry_q])
-                  - PEND_W'(drop_fire && cnt_dec_q[drop_entry])
-                  + recall_dec_count;
-      enc_pend_q <= enc_pend_q
-                  + PEND_W'(alloc_i && !alloc_dec_i)
-                  - PEND_W'(job_new_q && !cnt_dec_q[job_entry_q])
-                  - PEND_W'(bad_cap_q && !cnt_dec_q[bad_entry_q])
-                  - PEND_W'(drop_fire && !cnt_dec_q[drop_entry])
-                  + recall_enc_count;
+      dec_pend_q <= (alloc_i && alloc_dec_i) ? dec_pend_base + 1'b1 : dec_pend_base;
+      enc_pend_q <= (alloc_i && !alloc_dec_i) ? enc_pend_base + 1'b1 : enc_pend_base;
     end
   end
 

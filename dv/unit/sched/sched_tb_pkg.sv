@@ -177,6 +177,20 @@ package sched_tb_pkg;
     int          abort_settle;
     int          inv_expected;
     int          inv_seen;
+    // review cases V1, V3, V4, V7 and V8
+    bit          abort_load;
+    bit          load_committed;
+    bit          abort_recall_arm;
+    int          abort_recall_since;
+    bit          abort_timed;
+    int          abort_recall_timed;
+    bit          abort_offline;
+    bit          hold_hist [2];
+    int          hold_prev_cons [NQ];
+    int          hold_checks;
+    int          recall_ended;
+    int          inv_outside;
+    int          group_one_err;
     bit          lk_inv_pend [NUM_COMB_BUFS];
     bit          s_aborting  [NQ];
     int          busy_mismatch;
@@ -350,7 +364,7 @@ package sched_tb_pkg;
     // =========================================================================
     // Firmware
     // =========================================================================
-    function void submit(int q);
+    function void submit(int q, bit first_outside = 1'b0);
       job_item it;
       desc_t   d;
       int      slot;
@@ -372,6 +386,12 @@ package sched_tb_pkg;
       d.in_addr    = $urandom;
       d.out_addr   = {$urandom, 4'h0} >> 4 << 4;
       if (chance(bad_rate)) d.out_addr[3:0] = 4'(urand(1, 15));
+      // a COMB_FIRST descriptor whose COMB_BUF lies above the build's buffers
+      if (first_outside && NUM_COMB_BUFS < 64) begin
+        d.op         = 4'h9;
+        d.comb_first = 1'b1;
+        d.comb_buf   = 6'(urand(NUM_COMB_BUFS, 63));
+      end
       d.word3      = $urandom;
       d.word6      = $urandom;
       d.word7      = $urandom;
@@ -423,8 +443,8 @@ package sched_tb_pkg;
         if (churn_on && cycle >= quiet_until[q] && ($urandom % 3000) == 0) begin
           quiet_until[q] = cycle + 600;
         end
-        if (submit_on && cycle >= quiet_until[q] && outstanding[q] < (1 << ring_log2[q]) &&
-            chance(6)) begin
+        if (((submit_on && cycle >= quiet_until[q]) || (abort_load && q != abort_q)) &&
+            outstanding[q] < (1 << ring_log2[q]) && chance(6)) begin
           submit(q);
         end
 
@@ -469,7 +489,7 @@ package sched_tb_pkg;
         for (int e = 0; e < NE; e++) eng_offline[e] = chance(40);
         offline_until = cycle + urand(50, 800);
       end else if (!churn_on) begin
-        for (int e = 0; e < NE; e++) eng_offline[e] = 1'b0;
+        for (int e = 0; e < NE; e++) eng_offline[e] = abort_offline;
       end
       abort_firmware();
     endfunction
@@ -517,6 +537,7 @@ package sched_tb_pkg;
           // in consecutive slots of the ring.
           int count;
           int ready_at;
+          int err_k;
           count    = s_req_len / DESC_BYTES;
           ready_at = cycle + urand(2, 40);
           slot     = fetch_next[q] % (1 << ring_log2[q]);
@@ -532,6 +553,10 @@ package sched_tb_pkg;
           if (s_req_addr != sq_base[q] + 32'(32 * slot)) begin
             fail($sformatf("queue %0d read %h, expected slot %0d", q, s_req_addr, slot));
           end
+          // a grouped read gets an error on the beats of at most one of its
+          // descriptors, so that the other records keep their tags (V8)
+          err_k = (count > 1 && chance(40)) ? urand(0, count - 1) : -1;
+          if (err_k >= 0) group_one_err++;
           for (int k = 0; k < count; k++) begin
             if (items[q][fetch_next[q]] == null || fetch_next[q] == sq_prod[q]) begin
               fail($sformatf("queue %0d read beyond SQ_PROD", q));
@@ -541,7 +566,7 @@ package sched_tb_pkg;
             fetch_next[q] = (fetch_next[q] + 1) % 128;
             rd_addr.push_back(s_req_addr + 32'(32 * k));
             rd_ready_at.push_back(ready_at + k);
-            rd_err.push_back(chance(err_rate));
+            rd_err.push_back(count > 1 ? (k == err_k) : chance(err_rate));
             rd_last.push_back(k == count - 1);
           end
         end
@@ -837,6 +862,8 @@ package sched_tb_pkg;
         exp_comb_valid = it.comb_valid;
         if (!it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en && !it.lock_held && !it.lock_bad) begin
           exp_comb_valid = it.inv_due ? 1'b0 : s_cpl_rec.comb_valid;
+          // a COMB_BUF above the build's buffers names no buffer
+          if (int'(it.desc.comb_buf) >= NUM_COMB_BUFS) exp_comb_valid = 1'b0;
         end
 
         // The first record of the aborted queue after the command may have
@@ -851,9 +878,14 @@ package sched_tb_pkg;
           abort_first_rec = 1'b0;
           abort_records++;
           if (it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en &&
-              it.desc.comb_first && !it.lock_held && !it.inv_due) begin
+              it.desc.comb_first && !it.lock_held && !it.inv_due &&
+              int'(it.desc.comb_buf) < NUM_COMB_BUFS) begin
             fail($sformatf("queue %0d record %0d: aborted COMB_FIRST job without an invalidate",
                            q, it.idx));
+          end
+          if (it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en &&
+              it.desc.comb_first && int'(it.desc.comb_buf) >= NUM_COMB_BUFS) begin
+            inv_outside++;
           end
         end
         if (s_cpl_rec.tag != exp_tag || int'(s_cpl_rec.status) != exp_status ||
@@ -976,7 +1008,10 @@ package sched_tb_pkg;
             found = it;
           end
         end
-        if (found == null || rel_valid) begin
+        if (inv_buf >= NUM_COMB_BUFS) begin
+          fail($sformatf("invalidate of buffer %0d, outside the build's %0d buffers", inv_buf,
+                         NUM_COMB_BUFS));
+        end else if (found == null || rel_valid) begin
           fail($sformatf("invalidate of buffer %0d with no aborted COMB_FIRST record due", inv_buf));
         end else begin
           found.inv_due = 1'b1;
@@ -1146,6 +1181,12 @@ package sched_tb_pkg;
     function void recall(int e);
       unit_job uj;
       uj = eng_fifo[e].pop_front();
+      if (abort_recall_arm && !abort_seen && int'(uj.job.queue) == abort_q &&
+          !items[uj.job.queue][uj.job.ring_idx].aborted) begin
+        abort_cmd[abort_q] = 1'b1;
+        abort_timed        = 1'b1;
+        abort_recall_timed++;
+      end
       eng_rel[e]     = 1'b1;
       eng_recall[e]  = 1'b1;
       eng_rel_buf[e] = uj.job.ibuf;
@@ -1166,6 +1207,17 @@ package sched_tb_pkg;
     endfunction
 
     function void recall_book(job_item it);
+      // A job whose rate-recovery report failed, or whose queue was aborted
+      // before the recall, is not run again: it retires with that status,
+      // keeps its lock to the record and releases it with no flip (V3).
+      if (it.aborted || (it.need_rrec && it.rrec_done && it.rrec_status != ST_OK)) begin
+        it.main_done   = 1'b1;
+        it.main_status = ST_OK;
+        it.metric      = '0;
+        it.cycles      = '0;
+        recall_ended++;
+        return;
+      end
       it.dispatched  = 1'b0;
       it.presented   = 1'b0;
       it.main_done   = 1'b0;
@@ -1273,7 +1325,7 @@ package sched_tb_pkg;
               uj.started  = 1'b1;
               uj.ready_at = cycle + urand(1, 60);
             end else if (!it.need_rrec || it.rrec_done) begin
-              if (chance(85)) recall(e);
+              if (chance(85) || abort_recall_arm) recall(e);
               else failed_early = 1'b1;
             end
           end
@@ -1395,8 +1447,10 @@ package sched_tb_pkg;
       abort_ctx.is_decode = 1'b1;
       abort_ctx.comb_en   = 1'b1;
       abort_ctx.list_log2 = 2'(urand(0, 1));
+      abort_ctx.prio      = 2'd0;
       abort_at            = -1;
       abort_first_rec = 1'b1;
+      abort_load      = 1'b1;
     endfunction
 
     function void abort_firmware();
@@ -1404,7 +1458,18 @@ package sched_tb_pkg;
       q = abort_q;
       if (q < 0) return;
       abort_cmd[q] = 1'b0;
+      abort_offline = abort_recall_arm && !abort_seen;
       if (abort_seen) return;
+      // every other queue at a higher priority, committed once
+      if (!load_committed) begin
+        load_committed = 1'b1;
+        for (int r = 0; r < NQ; r++) begin
+          if (r == q || ring_apply[r] || ring_clear[r]) continue;
+          shadow_ctx[r]      = active_ctx[r];
+          shadow_ctx[r].prio = 2'(urand(1, 3));
+          commit_now[r]      = 1'b1;
+        end
+      end
       if (abort_at < 0) begin
         if (cycle < ring_settle[q]) begin
           // wait for the ring change
@@ -1423,13 +1488,59 @@ package sched_tb_pkg;
           fw_paused[q]  = 1'b0;
           hold_check[q] = 1'b0;
         end else if (outstanding[q] < (1 << ring_log2[q])) begin
-          submit(q);
+          submit(q, chance(15));
         end else begin
           abort_at = cycle + urand(0, 300);
         end
-      end else if (cycle >= abort_at) begin
+      end else if (!abort_recall_arm && cycle >= abort_at) begin
+        // The engines go offline once a job of the queue waits in an input
+        // buffer, and the abort command is driven in the cycle of its recall
+        // (drive_units). Without such a job the abort comes after a while.
+        if (queue_in_engine(q)) begin
+          abort_recall_arm   = 1'b1;
+          abort_recall_since = cycle;
+          abort_offline      = 1'b1;
+        end else if (cycle >= abort_at + 3000) begin
+          $display("[%0d] abort of queue %0d without a job in an engine", cycle, q);
+          abort_cmd[q] = 1'b1;
+        end
+      end else if (abort_recall_arm && cycle >= abort_recall_since + 3000) begin
+        $display("[%0d] abort of queue %0d without a recall of its job", cycle, q);
         abort_cmd[q] = 1'b1;
       end
+    endfunction
+
+    function bit queue_in_engine(int q);
+      for (int e = 0; e < NE; e++) begin
+        foreach (eng_fifo[e][k]) begin
+          if (int'(eng_fifo[e][k].job.queue) == q && !eng_fifo[e][k].started) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // V1: while the aborting queue has descriptors left and its completion
+    // stream runs, it takes every free job-table entry, so no other queue's
+    // SQ_CONS moves. The scheduler sees that state one cycle late and the
+    // pick shows in SQ_CONS one cycle after, so the check looks two samples
+    // back.
+    function void check_abort_hold();
+      int  q;
+      bit  cond;
+      q = abort_q;
+      cond = q >= 0 && abort_seen && !abort_ended && s_aborting[q] && !s_q_cpl_stopped[q] &&
+             s_sq_cons[q] != sq_prod[q];
+      if (hold_hist[0] && hold_hist[1]) begin
+        hold_checks++;
+        for (int r = 0; r < NQ; r++) begin
+          if (r != q && s_sq_cons[r] != hold_prev_cons[r] && !ring_clear[r]) begin
+            fail($sformatf("queue %0d fetched while aborting queue %0d had tag reads left", r, q));
+          end
+        end
+      end
+      hold_hist[1] = hold_hist[0];
+      hold_hist[0] = cond;
+      for (int r = 0; r < NQ; r++) hold_prev_cons[r] = s_sq_cons[r];
     endfunction
 
     // Jobs are marked after the sampled cycle of the command, because a
@@ -1464,7 +1575,9 @@ package sched_tb_pkg;
       if (s_aborting[q]) abort_live = 1'b1;
       if (!abort_live || s_aborting[q]) return;
       abort_ended  = 1'b1;
+      abort_load   = 1'b0;
       abort_settle = cycle - abort_start;
+      if (abort_settle > 3000) fail($sformatf("abort of queue %0d settled after %0d cycles", q, abort_settle));
       if (outstanding[q] != 0) fail($sformatf("abort of queue %0d ended with %0d jobs", q, outstanding[q]));
       if (s_sq_cons[q] != sq_prod[q]) fail($sformatf("abort of queue %0d ended before SQ_PROD", q));
       if (!s_q_paused[q]) fail($sformatf("abort of queue %0d ended without PAUSED", q));

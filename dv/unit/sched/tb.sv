@@ -258,6 +258,7 @@ module tb;
     env.apply_commits();
     env.mark_abort();
     env.check_abort_end();
+    env.check_abort_hold();
     env.cycle++;
   endtask
 
@@ -339,6 +340,24 @@ module tb;
     $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, %0d grouped tag reads of up to %0d, %0d invalidates, ended after %0d cycles",
              env.abort_q, 1 << env.ring_log2[env.abort_q], env.abort_records, env.abort_groups,
              env.abort_group_max, env.inv_seen, env.abort_settle);
+    $display("sched unit: abort settle %0d cycles with every other queue loaded, %0d cycles checked for other fetches during its tag reads",
+             env.abort_settle, env.hold_checks);
+    $display("sched unit: abort driven in the cycle of a recall of its job: %0d, recalled jobs retired without a rerun: %0d",
+             env.abort_recall_timed, env.recall_ended);
+    $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
+             env.group_one_err, env.inv_outside);
+    if (env.hold_checks == 0) begin
+      $error("no cycle of the abort's tag reads was checked");
+      total_errors++;
+    end
+    if (NUM_COMB_BUFS < 64 && env.inv_outside == 0) begin
+      $error("no aborted COMB_FIRST record with a COMB_BUF outside the build");
+      total_errors++;
+    end
+    if (env.abort_groups > 0 && env.group_one_err == 0) begin
+      $error("no grouped tag read with an error on one descriptor");
+      total_errors++;
+    end
     if (total_errors != 0) $fatal(1, "sched unit: FAILED");
     $display("1 passed, 0 failed");
     $finish;
