@@ -721,6 +721,15 @@ abort needs. The 3,000-cycle limit holds under any traffic on other queues
 ABORTED record, for a full 64-entry ring at the build's largest L and
 100-cycle memory latency).
 
+A decode job of the queue that waits in an engine's input buffer when the
+abort comes, with its rate recovery done, is not decoded: the engine skips
+it once it is free. Its record does not wait for that: it may be written
+before the engine reaches the job, with status ABORTED and a cycle count of
+0, so that a decode of another queue on that engine does not hold the
+abort's records back. Nothing of such a job is written after its record.
+The queue stays ABORTING, and its jobs count as in flight, until the engine
+has skipped the job.
+
 The tag reads of consecutive descriptors are merged into reads of up to four
 descriptors (128 bytes), which never pass the end of the ring. Each job of
 such a read captures its context and GEN as section 7.2 gives, with t the

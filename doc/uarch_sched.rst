@@ -204,6 +204,7 @@ WAIT    Captured and checked, waiting for dispatch
 RUN     Dispatched, waiting for its reports
 DONE    Status final, waiting for its turn at the retire point
 SENT    Record handed to mrn_cpl, waiting for the write result
+OWED    Record written, engine report of an early record still owed
 ======= ==========================================================
 
 The full ``job_t`` snapshot is written into a one-read one-write RAM at
@@ -328,7 +329,23 @@ ABORTED as its status, which no later capture or report overrides. An
 aborted waiting entry is not dispatched and is moved to DONE, one a cycle.
 An entry with an acquire in the pipeline waits for its answer first, and a
 lock it was granted is released at its record with no flip. Aborted jobs
-already dispatched retire when their units report.
+already dispatched retire when their units report, except the early record
+below.
+
+An aborted decode job in RUN whose rate-recovery report has arrived (or
+that is not combining) and whose engine input buffer is not yet released
+will only be skipped by its engine, with no decode and no payload write. It
+may wait there behind a whole decode and payload write of another queue
+(about 2,000 cycles at L = 4 on the small build), which held every record of
+the aborting queue back. Such an entry moves to DONE at once with its engine
+report owed (``owe_q``). Its record is ABORTED with a cycle count of 0, its
+lock is released with no flip at the record as usual (rate recovery is done
+with the buffer), and after the write result the entry waits in OWED until
+the engine report or a recall, and is only then freed. The engine report
+does not change the entry after it left RUN. The queue's ``q_idle`` and
+``q_paused`` stay clear and its abort does not end while it has an owed
+entry (``owed_o``), so the engine still sees the queue aborting when it
+reaches the job and skips it. An owed entry counts for ``eng_idle``.
 
 While the queue is aborting, the remaining descriptors are fetched (3.1)
 ahead of every other queue, each capture gets ABORTED, and the job goes
@@ -356,6 +373,16 @@ Records of the jobs in the table    130          130
 Tag reads, rounds x 250             3 x 250      7 x 250
 Estimate                            1,280        2,280
 =================================== ============ ============
+
+Measured on the small build with the abort test's settings and every other
+queue loaded with full rings of encodes and decodes at priority 3 (a local
+copy of the abort test, not in the tree): 38,831 cycles before the tag reads
+took entries first, 4,196 with it, of which about 2,050 were the aborted
+queue's oldest job waiting in the engine behind another queue's decode, and
+2,839 with the early record. Rounds are about 230 cycles with 5 to 7
+entries free for the tag reads. The figure is close to the limit; more
+margin needs tag reads that hold no job-table entry, which needs the retire
+point to keep their records.
 
 The unit times come from the architecture's rate-recovery figure of about 500
 cycles a job, of which a drop saves about half, and they assume the engine
@@ -469,7 +496,9 @@ a_rec_accepted              A record belongs to an accepted job
 a_rec_once                  A record is not handed off again while in flight
 a_rec_resend_alone          A failed record is sent again only when no record of
                             its queue is in flight
-a_rec_after_reports         A record waits for every report of its job
+a_rec_after_reports         A record waits for every report of its job, except an
+                            ABORTED record, which may leave before the engine
+                            report (early record, 5.6)
 a_done_sent                 A write result belongs to a record in flight
 a_done_order                Write results of a queue come in index order
 a_done_after_fail           Every result of a queue after a failure fails until
@@ -504,10 +533,14 @@ queue with a full 64-entry ring of combining decodes at priority 0 while
 every other queue is committed to a higher priority and keeps its ring full
 (review case V1). The testbench checks that no other queue's SQ_CONS moves
 while the aborting queue has tag reads left and its completion stream runs,
-and that the abort settles within 3,000 cycles. The engines are taken
-offline once a job of the aborting queue waits in an input buffer, and the
-abort command is driven in the cycle of that job's recall (V7); a run
-without such a recall aborts after 3,000 cycles and says so. A grouped tag
+and that the abort settles within 3,000 cycles. On two seeds in three the
+engines are taken offline once a job of the aborting queue waits in an input
+buffer, and the abort command is driven in the cycle of that job's recall
+(V7); a run without such a recall aborts after 3,000 cycles and says so. On
+the third, other queues' decodes are long and the abort comes while a job of
+the queue waits in an input buffer behind one with its rate recovery done,
+so that its record leaves before the engine report, with a cycle count of 0
+(early record, 5.6); the run prints how many records did. A grouped tag
 read gets an error on the beats of at most one of its descriptors, whose
 record alone must have TAG 0 (V8). About one in seven descriptors of the
 aborting queue is a COMB_FIRST decode whose COMB_BUF is above the build's

@@ -82,6 +82,7 @@ module mrn_sched
   logic [NQ-1:0]     lock_wait;
   logic [NQ-1:0]     stop;
   logic [PEND_W-1:0] inflight      [NQ];
+  logic [NQ-1:0]     owed;
 
   logic              cap_pause;
   logic [QW-1:0]     cap_queue;
@@ -118,10 +119,11 @@ module mrn_sched
 
   // The room for each possible count of online engines is formed from the
   // waiting count alone, and the count of this cycle only selects it.
-  logic [NE:0] dec_room_by;
+  // (counts above NE never occur, their entries only fill the table)
+  logic [2**ENG_CNT_W-1:0] dec_room_by;
 
   always_comb begin
-    for (int unsigned k = 0; k <= NE; k++) dec_room_by[k] = 32'(dec_pend) < DEC_PER_ENG * k;
+    for (int unsigned k = 0; k < 2**ENG_CNT_W; k++) dec_room_by[k] = 32'(dec_pend) < DEC_PER_ENG * k;
   end
 
   assign dec_room = dec_room_by[online_count];
@@ -367,7 +369,8 @@ module mrn_sched
     .q_pend_o          (q_pend),
     .lock_wait_o       (lock_wait),
     .dec_pend_o        (dec_pend),
-    .enc_pend_o        (enc_pend)
+    .enc_pend_o        (enc_pend),
+    .owed_o            (owed)
   );
 
   // ===========================================================================
@@ -468,7 +471,7 @@ module mrn_sched
   // paused, because an abort always ends paused.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      abort_end[q] = aborting_q[q] && !qctl.cmd_abort[q] && (inflight[q] == '0) &&
+      abort_end[q] = aborting_q[q] && !qctl.cmd_abort[q] && (inflight[q] == '0) && !owed[q] &&
                      (qctl.sq_prod[q] == sq_cons_q[q]);
     end
   end
@@ -503,8 +506,8 @@ module mrn_sched
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       qctl.sq_cons[q]       = sq_cons_q[q];
-      qctl.q_idle[q]        = (inflight[q] == '0);
-      qctl.q_paused[q]      = paused_q[q] && (inflight[q] == '0);
+      qctl.q_idle[q]        = (inflight[q] == '0) && !owed[q];
+      qctl.q_paused[q]      = paused_q[q] && (inflight[q] == '0) && !owed[q];
       qctl.q_cpl_stopped[q] = cpl_stopped_q[q];
     end
   end

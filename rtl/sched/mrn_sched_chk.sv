@@ -233,8 +233,11 @@ module mrn_sched_chk
   a_done_after_fail : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_done && failed[sent_queue[cpl_done_id]] |-> cpl_done_err);
 
+  // An aborted decode job waiting in an engine input buffer may leave its
+  // record before the engine skips and reports it.
   a_rec_after_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> !main_pend[cpl_job_id] && !rrec_pend[cpl_job_id]);
+    cpl_fire |-> !rrec_pend[cpl_job_id] &&
+                 (!main_pend[cpl_job_id] || (cpl_rec.status == ST_ABORTED)));
 
   a_done_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_done |-> sent[cpl_done_id]);

@@ -28,6 +28,7 @@ module mrn_sched_prop
   input job_t                   job,
   input logic [NUM_ENGINES-1:0] rel_valid,
   input logic [NUM_ENGINES-1:0] rel_buf,
+  input logic [NUM_ENGINES-1:0] rel_recall,
 
   // reports
   input logic                   enc_valid,
@@ -68,6 +69,9 @@ module mrn_sched_prop
   // Reference state
   // ===========================================================================
   logic [JE-1:0]     in_use;
+  logic [JE-1:0]     eng_owe;
+  logic [JE-1:0]     rec_done;
+  logic [JE-1:0]     eng_clear;
   logic [QW-1:0]     entry_queue  [JE];
   logic [RIDX_W-1:0] entry_idx    [JE];
   logic [JE-1:0]     sent;
@@ -168,6 +172,32 @@ module mrn_sched_prop
   assign rel_hold_buf     = hold_buf[send_entry];
   assign comb_dispatch    = job_fire && op_is_decode(job.op) && job.ctx.comb_en;
 
+  // An aborted job may leave its record before its engine report, so its id
+  // stays in use until both are done.
+  always_comb begin
+    eng_clear = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (eng_valid[e]) eng_clear[eng_id[e]] = 1'b1;
+      if (rel_valid[e] && rel_recall[e]) eng_clear[buf_job[e][rel_buf[e]]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      eng_owe  <= '0;
+      rec_done <= '0;
+    end else begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        if (eng_clear[i]) begin
+          eng_owe[i]  <= 1'b0;
+          rec_done[i] <= 1'b0;
+        end
+      end
+      if (job_fire && op_is_decode(job.op)) eng_owe[job.job_id] <= 1'b1;
+      if (done_ok && eng_owe[cpl_done_id] && !eng_clear[cpl_done_id]) rec_done[cpl_done_id] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       in_use   <= '0;
@@ -201,6 +231,10 @@ module mrn_sched_prop
         accept_next[pick_queue] <= accept_next[pick_queue] + 1'b1;
       end
 
+      for (int unsigned i = 0; i < JE; i++) begin
+        if (rec_done[i] && eng_clear[i]) in_use[i] <= 1'b0;
+      end
+
       // locks
       if (acq_wait && acq_done && acq_granted) holds[acq_id_q] <= 1'b1;
       if (lock_rel) holds[send_entry] <= 1'b0;
@@ -224,7 +258,7 @@ module mrn_sched_prop
           late[done_queue]      <= done_send_late || done_offer_late;
         end
         if (!cpl_done_err) begin
-          in_use[cpl_done_id]     <= 1'b0;
+          if (!eng_owe[cpl_done_id] || eng_clear[cpl_done_id]) in_use[cpl_done_id] <= 1'b0;
           retire_next[done_queue] <= retire_next[done_queue] + 1'b1;
         end
       end

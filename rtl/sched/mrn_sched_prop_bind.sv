@@ -18,6 +18,7 @@ bind mrn_sched mrn_sched_prop u_sched_prop (
   .job          (job.job),
   .rel_valid    (rel_valid),
   .rel_buf      (rel_buf),
+  .rel_recall   (rel_recall),
   .enc_valid    (rpt_enc.valid),
   .enc_id       (rpt_enc.job_id),
   .rrec_valid   (rpt_rrec.valid),

@@ -101,7 +101,10 @@ module mrn_sched_table
   output logic [PEND_W-1:0]   q_pend_o     [NQ],
   output logic [NQ-1:0]       lock_wait_o,
   output logic [PEND_W-1:0]   dec_pend_o,
-  output logic [PEND_W-1:0]   enc_pend_o
+  output logic [PEND_W-1:0]   enc_pend_o,
+
+  // queues with a job whose record has left before its engine report
+  output logic [NQ-1:0]       owed_o
 );
 
   typedef enum logic [2:0] {
@@ -110,7 +113,8 @@ module mrn_sched_table
     E_WAIT  = 3'd2,
     E_RUN   = 3'd3,
     E_DONE  = 3'd4,
-    E_SENT  = 3'd5
+    E_SENT  = 3'd5,
+    E_OWED  = 3'd6
   } ent_state_e;
 
   // ---------------------------------------------------------------------------
@@ -142,6 +146,8 @@ module mrn_sched_table
   logic [JE-1:0]       cvalid_q;
   logic [JE-1:0]       cfinal_q;
   logic [JE-1:0]       sent_q;
+  logic [JE-1:0]       hold_buf_q;
+  logic [JE-1:0]       owe_q;
 
   logic [1:0]          resv_q      [NE];
   logic                job_new_q;
@@ -179,6 +185,7 @@ module mrn_sched_table
   // The next free entry is chosen a cycle ahead from the entries free after
   // this cycle, so the fetch pick does not wait for the entry states.
   logic [JE-1:0] free_vec;
+  logic [JE-1:0] owe_clear;
   logic [JE-1:0] free_next;
   logic          free_valid_q;
   logic [JW-1:0] free_entry_q;
@@ -188,7 +195,9 @@ module mrn_sched_table
     for (int unsigned i = 0; i < JE; i++) begin
       free_vec[i]  = (state_q[i] == E_FREE);
       free_next[i] = (free_vec[i] && !(alloc_i && (free_entry_q == JW'(i)))) ||
-                     ((state_q[i] == E_SENT) && done_ok_i && (done_entry_i == JW'(i)));
+                     ((state_q[i] == E_SENT) && done_ok_i && (done_entry_i == JW'(i)) &&
+                      !(owe_q[i] && !owe_clear[i])) ||
+                     ((state_q[i] == E_OWED) && owe_clear[i]);
     end
     free_next_entry = '0;
     for (int unsigned i = JE; i > 0; i--) begin
@@ -547,6 +556,9 @@ module mrn_sched_table
   // waiting, and the abort drop then moves it to DONE.
   logic [JE-1:0]     recall_hit;
   logic [JE-1:0]     recall_end;
+  logic [JE-1:0]     rel_hit;
+  logic [JE-1:0]     recall_any;
+  logic [JE-1:0]     early;
   logic [NE-1:0]     recall_fire;
   logic [PEND_W-1:0] recall_queue_count [NQ];
   logic [PEND_W-1:0] recall_dec_count;
@@ -555,6 +567,12 @@ module mrn_sched_table
   always_comb begin
     recall_hit       = '0;
     recall_end       = '0;
+    rel_hit          = '0;
+    recall_any       = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (rel_valid_i[e]) rel_hit[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
+      if (rel_valid_i[e] && rel_recall_i[e]) recall_any[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
+    end
     recall_dec_count = '0;
     recall_enc_count = '0;
     for (int unsigned q = 0; q < NQ; q++) recall_queue_count[q] = '0;
@@ -588,6 +606,7 @@ module mrn_sched_table
     eng_owed_o = '0;
     for (int unsigned i = 0; i < JE; i++) begin
       if ((state_q[i] == E_RUN) && need_main_q[i] && op_dec_q[i]) eng_owed_o[eng_of_q[i]] = 1'b1;
+      if (owe_q[i]) eng_owed_o[eng_of_q[i]] = 1'b1;
     end
   end
 
@@ -619,6 +638,41 @@ module mrn_sched_table
       merged[i]   = status_q[i];
       if (main_hit[i]) merged[i] = status_merge(merged[i], main_status[i]);
       if (rrec_hit[i]) merged[i] = status_merge(merged[i], rrec_status_i);
+    end
+  end
+
+  // ===========================================================================
+  // Early record of an aborted job waiting in an engine input buffer
+  // ===========================================================================
+  // An aborted decode job whose input buffer the engine has not released yet
+  // and whose rate-recovery report has arrived will only be skipped by the
+  // engine: no decode and no payload write follow. It may wait there behind
+  // a decode of another queue, so its record does not wait for the engine:
+  // the entry moves to DONE with the engine report owed (owe_q), and is freed
+  // only once the engine has reported it, after its record's write result.
+  // The queue stays aborting and not idle while such a report is owed.
+  always_comb begin
+    owed_o = '0;
+    for (int unsigned i = 0; i < JE; i++) begin
+      early[i]     = (state_q[i] == E_RUN) && aborted[i] && op_dec_q[i] && need_main_q[i] &&
+                     !need_rrec_q[i] && hold_buf_q[i] && !rel_hit[i] && !main_hit[i] &&
+                     !rrec_hit[i];
+      owe_clear[i] = main_hit[i] || recall_any[i];
+      if (owe_q[i]) owed_o[queue_q[i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_buf_q <= '0;
+      owe_q      <= '0;
+    end else begin
+      for (int unsigned i = 0; i < JE; i++) begin
+        if (rel_hit[i]) hold_buf_q[i] <= 1'b0;
+        if (early[i]) owe_q[i] <= 1'b1;
+        else if (owe_clear[i]) owe_q[i] <= 1'b0;
+      end
+      if (disp_fire && op_dec_q[disp_entry]) hold_buf_q[disp_entry] <= 1'b1;
     end
   end
 
@@ -659,6 +713,9 @@ module mrn_sched_table
               state_q[i]     <= recall_end[i] ? E_DONE : E_WAIT;
               need_main_q[i] <= 1'b0;
               need_rrec_q[i] <= 1'b0;
+            end else if (early[i]) begin
+              state_q[i]     <= E_DONE;
+              need_main_q[i] <= 1'b0;
             end else if (!(need_main_q[i] && !main_hit[i]) &&
                          !(need_rrec_q[i] && !rrec_hit[i])) begin
               state_q[i] <= E_DONE;
@@ -668,8 +725,14 @@ module mrn_sched_table
             if (send_i && (send_entry_i == JW'(i))) state_q[i] <= E_SENT;
           end
           E_SENT: begin
-            if (done_ok_i && (done_entry_i == JW'(i))) state_q[i] <= E_FREE;
-            else if (done_err_i && (done_entry_i == JW'(i))) state_q[i] <= E_DONE;
+            if (done_ok_i && (done_entry_i == JW'(i))) begin
+              state_q[i] <= (owe_q[i] && !owe_clear[i]) ? E_OWED : E_FREE;
+            end else if (done_err_i && (done_entry_i == JW'(i))) begin
+              state_q[i] <= E_DONE;
+            end
+          end
+          E_OWED: begin
+            if (owe_clear[i]) state_q[i] <= E_FREE;
           end
           default: state_q[i] <= E_FREE;
         endcase
@@ -718,16 +781,37 @@ module mrn_sched_table
     end
   end
 
-  // same_q marks the entries of one queue, set for both directions at allocation
+  // same_q marks the entries of one queue, set for both directions one cycle
+  // after the allocation, to keep the queue compares off the pick path. A
+  // new entry is younger than every entry in use and waits for its capture,
+  // so no dispatch choice reads its row or column before then. A stale
+  // column written in the cycle of a second allocation is rewritten by that
+  // allocation's own update in the next cycle.
+  logic          same_upd_q;
+  logic [JW-1:0] same_entry_q;
+  logic [QW-1:0] same_queue_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      same_upd_q   <= 1'b0;
+      same_entry_q <= '0;
+      same_queue_q <= '0;
+    end else begin
+      same_upd_q   <= alloc_i;
+      same_entry_q <= free_entry_o;
+      same_queue_q <= alloc_queue_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < JE; i++) same_q[i] <= '0;
-    end else if (alloc_i) begin
+    end else if (same_upd_q) begin
       for (int unsigned i = 0; i < JE; i++) begin
-        if (free_entry_o == JW'(i)) begin
-          for (int unsigned j = 0; j < JE; j++) same_q[i][j] <= (queue_q[j] == alloc_queue_i);
+        if (same_entry_q == JW'(i)) begin
+          for (int unsigned j = 0; j < JE; j++) same_q[i][j] <= (queue_q[j] == same_queue_q);
         end else begin
-          same_q[i][free_entry_o] <= (queue_q[i] == alloc_queue_i);
+          same_q[i][same_entry_q] <= (queue_q[i] == same_queue_q);
         end
       end
     end

@@ -59,6 +59,7 @@ package sched_tb_pkg;
     bit          aborted;
     bit          inv_due;
     bit          rec_sent;
+    bit          owed;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -179,6 +180,7 @@ package sched_tb_pkg;
     int          inv_seen;
     // review cases V1, V3, V4, V7 and V8
     bit          abort_load;
+    bit          abort_on_recall;
     bit          load_committed;
     bit          abort_recall_arm;
     int          abort_recall_since;
@@ -191,6 +193,9 @@ package sched_tb_pkg;
     int          recall_ended;
     int          inv_outside;
     int          group_one_err;
+    int          owed_cnt [NQ];
+    int          early_records;
+    int          early_seen;
     bit          lk_inv_pend [NUM_COMB_BUFS];
     bit          s_aborting  [NQ];
     int          busy_mismatch;
@@ -386,6 +391,9 @@ package sched_tb_pkg;
       d.in_addr    = $urandom;
       d.out_addr   = {$urandom, 4'h0} >> 4 << 4;
       if (chance(bad_rate)) d.out_addr[3:0] = 4'(urand(1, 15));
+      // the aborting queue of a plain abort keeps off the shared buffers, so
+      // that its jobs reach the engines
+      if (q == abort_q && !abort_on_recall) d.comb_buf = 6'(urand(4, NUM_COMB_BUFS - 1));
       // a COMB_FIRST descriptor whose COMB_BUF lies above the build's buffers
       if (first_outside && NUM_COMB_BUFS < 64) begin
         d.op         = 4'h9;
@@ -847,7 +855,8 @@ package sched_tb_pkg;
         int          exp_status;
         bit          exp_comb_valid;
         if (!it.read_err && !it.bad && !it.lock_bad && !(it.aborted && !it.dispatched) &&
-            (!it.main_done || (it.need_rrec && !it.rrec_done))) begin
+            (!it.main_done || (it.need_rrec && !it.rrec_done)) &&
+            !(it.aborted && it.desc.op[3] && (!it.need_rrec || it.rrec_done))) begin
           fail($sformatf("queue %0d record %0d before its reports", q, it.idx));
         end
         exp_status = it.final_status();
@@ -855,6 +864,14 @@ package sched_tb_pkg;
         exp_metric = (it.dispatched && it.desc.op[3] &&
                       (exp_status == ST_OK || exp_status == ST_CRC_FAIL)) ? it.metric : 16'd0;
         exp_cycles = it.dispatched ? it.cycles : 32'd0;
+        // An aborted decode job waiting in an engine may leave its record
+        // before the engine reports it, with no cycle count. Whether it did
+        // depends on the cycle of the report, so both counts are taken.
+        if (it.aborted && it.dispatched && it.desc.op[3] && s_cpl_rec.cycles == 0 &&
+            (!it.main_done || it.cycles != 0)) begin
+          early_records++;
+          exp_cycles = 32'd0;
+        end
 
         // A combining job that released nothing shows its buffer as the lock
         // table had it at the hand-off, which the testbench does not see, so
@@ -1072,6 +1089,7 @@ package sched_tb_pkg;
       it = items[q][idx];
       if (it == null || !it.captured) return 0;
       if (it.read_err || it.bad || it.lock_bad) return 1;
+      if (it.aborted && it.dispatched && it.desc.op[3] && (!it.need_rrec || it.rrec_done)) return 1;
       return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
     endfunction
 
@@ -1115,6 +1133,10 @@ package sched_tb_pkg;
         if (eng_hs[e]) begin
           job_item it;
           it = items[eng_rpt_job[e].queue][eng_rpt_job[e].ring_idx];
+          if (it.owed) begin
+            it.owed = 1'b0;
+            owed_cnt[it.queue]--;
+          end
           it.main_done   = 1'b1;
           it.main_status = eng_rpt_status[e];
           it.metric      = eng_rpt_metric[e];
@@ -1165,6 +1187,10 @@ package sched_tb_pkg;
           if (idx != retire_next[q]) fail($sformatf("queue %0d record %0d written ahead of %0d", q,
                                                     idx, retire_next[q]));
           items[q][retire_next[q]].done = 1'b1;
+          if (items[q][retire_next[q]].dispatched && !items[q][retire_next[q]].main_done) begin
+            items[q][retire_next[q]].owed = 1'b1;
+            owed_cnt[q]++;
+          end
           retire_next[q] = (retire_next[q] + 1) % 128;
           outstanding[q]--;
           completed++;
@@ -1211,6 +1237,10 @@ package sched_tb_pkg;
       // before the recall, is not run again: it retires with that status,
       // keeps its lock to the record and releases it with no flip (V3).
       if (it.aborted || (it.need_rrec && it.rrec_done && it.rrec_status != ST_OK)) begin
+        if (it.owed) begin
+          it.owed = 1'b0;
+          owed_cnt[it.queue]--;
+        end
         it.main_done   = 1'b1;
         it.main_status = ST_OK;
         it.metric      = '0;
@@ -1269,7 +1299,7 @@ package sched_tb_pkg;
       end
       for (int q = 0; q < NQ; q++) begin
         int inflight;
-        inflight = (s_sq_cons[q] - retire_next[q] + 128) % 128;
+        inflight = (s_sq_cons[q] - retire_next[q] + 128) % 128 + owed_cnt[q];
         if (s_q_idle[q] != (inflight == 0)) begin
           fail($sformatf("queue %0d idle %0d with %0d in flight", q, s_q_idle[q], inflight));
         end
@@ -1323,7 +1353,9 @@ package sched_tb_pkg;
           if (!uj.started && cycle >= uj.ready_at) begin
             if (!eng_offline[e]) begin
               uj.started  = 1'b1;
-              uj.ready_at = cycle + urand(1, 60);
+              // long decodes of other queues while an abort runs, so that
+              // aborted jobs wait behind them in the input buffers
+              uj.ready_at = cycle + ((abort_load && !abort_on_recall) ? urand(100, 500) : urand(1, 60));
             end else if (!it.need_rrec || it.rrec_done) begin
               if (chance(85) || abort_recall_arm) recall(e);
               else failed_early = 1'b1;
@@ -1492,6 +1524,15 @@ package sched_tb_pkg;
         end else begin
           abort_at = cycle + urand(0, 300);
         end
+      end else if (!abort_on_recall && cycle >= abort_at) begin
+        // while a job of the queue waits in an input buffer behind another
+        // decode, its rate-recovery report in
+        if (queue_in_engine(q, 1'b1)) begin
+          abort_cmd[q] = 1'b1;
+        end else if (cycle >= abort_at + 3000) begin
+          $display("[%0d] abort of queue %0d without a job behind a decode", cycle, q);
+          abort_cmd[q] = 1'b1;
+        end
       end else if (!abort_recall_arm && cycle >= abort_at) begin
         // The engines go offline once a job of the queue waits in an input
         // buffer, and the abort command is driven in the cycle of its recall
@@ -1510,9 +1551,12 @@ package sched_tb_pkg;
       end
     endfunction
 
-    function bit queue_in_engine(int q);
+    function bit queue_in_engine(int q, bit reported = 1'b0);
       for (int e = 0; e < NE; e++) begin
         foreach (eng_fifo[e][k]) begin
+          job_item it;
+          it = items[eng_fifo[e][k].job.queue][eng_fifo[e][k].job.ring_idx];
+          if (reported && (k == 0 || (it.need_rrec && !it.rrec_done))) continue;
           if (int'(eng_fifo[e][k].job.queue) == q && !eng_fifo[e][k].started) return 1;
         end
       end
@@ -1610,7 +1654,7 @@ package sched_tb_pkg;
     function bit drained();
       if (rd_addr.size() > 0) return 0;
       for (int q = 0; q < NQ; q++) begin
-        if (outstanding[q] != 0 || fetch_next[q] != sq_prod[q]) return 0;
+        if (outstanding[q] != 0 || fetch_next[q] != sq_prod[q] || owed_cnt[q] != 0) return 0;
       end
       return 1;
     endfunction

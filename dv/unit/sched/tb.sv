@@ -266,6 +266,11 @@ module tb;
     if (env != null && rst_n) sample();
   end
 
+  // early records of aborted jobs taken by the job table
+  always @(posedge clk) begin
+    if (env != null && rst_n && (u_dut.u_table.early != '0)) env.early_seen++;
+  end
+
   always @(negedge clk) begin
     if (env != null) drive();
   end
@@ -323,6 +328,10 @@ module tb;
       env.fail("traffic did not drain");
     end
     // abort of one queue with a full ring, then drain again
+    // Two seeds in three time the abort command to a recall of one of the
+    // queue's jobs (V7), the third aborts while other queues' long decodes
+    // hold the queue's jobs in the engines' input buffers.
+    env.abort_on_recall = (seed % 3 != 2);
     env.start_abort();
     while (!env.abort_ended && env.cycle < RUN_CYCLES + 2 * DRAIN_CYCLES) @(posedge clk);
     if (!env.abort_ended) env.fail("abort did not end");
@@ -344,6 +353,8 @@ module tb;
              env.abort_settle, env.hold_checks);
     $display("sched unit: abort driven in the cycle of a recall of its job: %0d, recalled jobs retired without a rerun: %0d",
              env.abort_recall_timed, env.recall_ended);
+    $display("sched unit: records of aborted jobs that left before their engine report: %0d (%0d taken by the table)",
+             env.early_records, env.early_seen);
     $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
              env.group_one_err, env.inv_outside);
     if (env.hold_checks == 0) begin
