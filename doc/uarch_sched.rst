@@ -379,7 +379,8 @@ queue loaded with full rings of encodes and decodes at priority 3 (a local
 copy of the abort test, not in the tree): 38,831 cycles before the tag reads
 took entries first, 4,196 with it, of which about 2,050 were the aborted
 queue's oldest job waiting in the engine behind another queue's decode, and
-2,839 with the early record. Rounds are about 230 cycles with 5 to 7
+2,839 with the early record. The large build with all 15 other queues
+loaded measured 2,128 cycles without the early record. Rounds are about 230 cycles with 5 to 7
 entries free for the tag reads. The figure is close to the limit; more
 margin needs tag reads that hold no job-table entry, which needs the retire
 point to keep their records.
