@@ -11,6 +11,7 @@ module tb_top;
   import mrn_tests_recfg_pkg::*;
   import mrn_tests_list_pkg::*;
   import mrn_tests_irq_pkg::*;
+  import mrn_tests_cov_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -125,6 +126,7 @@ module tb_top;
     if (test == null) test = mrn_recfg_test_select(name);
     if (test == null) test = mrn_list_test_select(name);
     if (test == null) test = mrn_irq_test_select(name);
+    if (test == null) test = mrn_cov_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);

@@ -1,0 +1,225 @@
+// =============================================================================
+// mrn_tests_cov_pkg.sv
+// Directed tests for cover points
+// =============================================================================
+
+package mrn_tests_cov_pkg;
+  import mrn_cfg_pkg::*;
+  import mrn_tb_pkg::*;
+  import mrn_tb_env_pkg::*;
+  import mrn_tests_pkg::*;
+  import mrn_tests_recfg_pkg::*;
+  import mrn_tests_irq_pkg::*;
+
+  // ===========================================================================
+  // Aborted jobs of every operation
+  // ===========================================================================
+  class test_cov_abort_ops extends mrn_recfg_test;
+    task abort_after(int q, int delay);
+      int unsigned abort_cycle;
+      env.clocks(delay);
+      abort_queue(q, abort_cycle);
+      wait_queue(q, 40000);
+      resume_after_abort(q);
+    endtask
+
+    virtual task body();
+      int enc_q = 0;
+      int dec_q = (NUM_QUEUES > 1) ? 1 : 0;
+      env.setup_queue(enc_q, 5, enc_ctx());
+      env.setup_queue(dec_q, 5, dec_ctx(MAX_LIST_LOG2, 0));
+
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < 6; i++) begin
+          env.queue_job(enc_job(enc_q, OP_ENC_BCH, 32, 864));
+          env.queue_job(enc_job(enc_q, OP_ENC_UCI, 60 + 40 * i, 900));
+        end
+        env.doorbell(enc_q);
+        abort_after(enc_q, 20 + 150 * round);
+
+        for (int i = 0; i < 6; i++)
+          env.queue_job(dec_job(dec_q, OP_DEC_DCI, 40 + 8 * i, 432, 3.0));
+        env.doorbell(dec_q);
+        abort_after(dec_q, 20 + 300 * round);
+      end
+
+      // traffic after the aborts
+      repeat (3) env.submit(enc_job(enc_q, OP_ENC_BCH, 32, 864));
+      repeat (3) env.submit(enc_job(enc_q, OP_ENC_UCI, 100, 700));
+      repeat (3) env.submit(dec_job(dec_q, OP_DEC_DCI, 56, 432, 3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Abort swept across the places a job can be
+  // ===========================================================================
+  // Long and short decodes alternate, so a short one that finishes first waits
+  // at the retire point behind a long one on the other engine.
+  class test_cov_abort_place extends mrn_recfg_test;
+    virtual task body();
+      int unsigned abort_cycle;
+      int          delays[] = '{0, 10, 30, 60, 100, 160, 250, 400, 600, 900, 1300, 1800, 2500};
+      env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0));
+
+      foreach (delays[d]) begin
+        for (int i = 0; i < 4; i++)
+          env.queue_job(i % 2 == 0 ? dec_job(0, OP_DEC_UCI, 117, 1024, 3.0) :
+                                     dec_job(0, OP_DEC_UCI, 12, 24, 6.0));
+        env.doorbell(0);
+        env.clocks(delays[d]);
+        abort_queue(0, abort_cycle);
+        wait_queue(0, 40000);
+        resume_after_abort(0);
+      end
+
+      // records held at the write response, so finished jobs wait to retire
+      if (NUM_QUEUES > 1) begin
+        env.setup_queue(1, 5, enc_ctx());
+        env.axi.hold_b[0] = 1;
+        for (int i = 0; i < 14; i++) env.queue_job(enc_job(1, OP_ENC_DCI, 40, 216));
+        env.doorbell(1);
+        env.clocks(1500);
+        abort_queue(1, abort_cycle);
+        env.clocks(50);
+        env.axi.hold_b[0] = 0;
+        wait_queue(1, 40000);
+        resume_after_abort(1);
+        repeat (2) env.submit(enc_job(1, OP_ENC_DCI, 40, 216));
+      end
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Engine offline swept across construction, rate recovery and input buffer
+  // ===========================================================================
+  class test_cov_recall_place extends mrn_recfg_test;
+    virtual task body();
+      int delays[] = '{0, 8, 16, 30, 50, 80, 120, 180, 260, 400, 600, 900};
+      env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0));
+
+      foreach (delays[d]) begin
+        int mask = (d % 2 == 0) ? env.all_engines() : 1;
+        for (int i = 0; i < 3; i++) env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024 + 512 * i, 3.0));
+        env.doorbell(0);
+        env.clocks(delays[d]);
+        env.engines_offline(mask);
+        env.clocks(600);
+        env.engines_offline(0);
+        env.wait_done(100000);
+      end
+      repeat (2) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 3.0));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // ENC_UCI bus errors and BAD_DESC rule 4 on every operation
+  // ===========================================================================
+  class test_cov_uci_err extends mrn_test;
+    virtual task body();
+      mrn_tb_job job;
+      int        dec_q        = (NUM_QUEUES > 1) ? 1 : 0;
+      int        operations[] = '{OP_ENC_DCI, OP_ENC_BCH, OP_ENC_UCI};
+      env.setup_queue(0, 4, enc_ctx());
+      env.clear_log();
+
+      // payload read and codeword write errors
+      job = enc_job(0, OP_ENC_UCI, 100, 700);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.in_addr, job.in_addr, RESP_SLVERR, 1'b1, 1'b0);
+      job = enc_job(0, OP_ENC_UCI, 15, 300);
+      env.queue_job(job);
+      job.exp_axi_err = 1;
+      env.axi.add_err_range(job.out_addr, job.out_addr, RESP_DECERR, 1'b0, 1'b1);
+      env.doorbell(0);
+      env.wait_done(100000);
+      env.expect_log(LOG_AXI_READ, "ENC_UCI payload read SLVERR");
+
+      // unaligned output
+      foreach (operations[i]) begin
+        job = enc_job(0, operations[i], operations[i] == OP_ENC_BCH ? 32 : 40,
+                      operations[i] == OP_ENC_BCH ? 864 : 216);
+        job.misalign_out = 1;
+        env.submit(job);
+      end
+      if (dec_q != 0) begin
+        env.setup_queue(dec_q, 4, dec_ctx(0, 0));
+        job = dec_job(dec_q, OP_DEC_DCI, 40, 216);
+        job.misalign_out = 1;
+        env.submit(job);
+      end
+      env.wait_done(100000);
+      env.expect_log(LOG_BAD_DESC, "BAD_DESC rule 4");
+
+      repeat (3) env.submit(enc_job(0, OP_ENC_UCI, 100, 700));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Coalescing on the upper interrupt groups
+  // ===========================================================================
+  class test_cov_irq_groups extends mrn_irq_test;
+    virtual task body();
+      attach();
+      for (int q = 0; q < IRQ_GROUPS; q++) env.setup_queue(q, 5, enc_ctx(0, q));
+      env.apb.write(REG_IRQ_ENABLE, model.group_mask());
+
+      for (int g = 0; g < IRQ_GROUPS; g++) begin
+        set_coal(g, 1, 0);
+        run_jobs(g, 2, "threshold 1");
+        ack(32'h1 << g);
+        set_coal(g, 4, 0);
+        run_jobs(g, 4, "threshold 4");
+        ack(32'h1 << g);
+        set_coal(g, 8, 400);
+        run_jobs(g, 2, "timer");
+        env.clocks(500);
+        ack(32'h1 << g);
+      end
+      tb_info(summary());
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Record bursts of every length
+  // ===========================================================================
+  // Record write responses are held while a run of encodes finishes, so the
+  // records collect and leave in bursts when the responses are let go.
+  class test_cov_bursts extends mrn_test;
+    virtual task body();
+      env.setup_queue(0, 6, enc_ctx());
+      for (int count = 1; count <= 20; count++) begin
+        env.axi.hold_b[0] = 1;
+        for (int i = 0; i < count; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+        env.doorbell(0);
+        env.clocks(300 + 60 * count);
+        env.axi.hold_b[0] = 0;
+        env.wait_done(100000);
+      end
+      env.axi.set_backpressure(30, 80);
+      for (int count = 1; count <= 16; count++) begin
+        for (int i = 0; i < count; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+        env.doorbell(0);
+        env.wait_done(100000);
+      end
+      env.axi.set_backpressure(2, 20);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+  function automatic mrn_test mrn_cov_test_select(string name);
+    case (name)
+      "cov_abort_ops":   begin test_cov_abort_ops   t = new(); return t; end
+      "cov_abort_place": begin test_cov_abort_place t = new(); return t; end
+      "cov_recall_place": begin test_cov_recall_place t = new(); return t; end
+      "cov_uci_err":     begin test_cov_uci_err     t = new(); return t; end
+      "cov_irq_groups":  begin test_cov_irq_groups  t = new(); return t; end
+      "cov_bursts":      begin test_cov_bursts      t = new(); return t; end
+      default:           return null;
+    endcase
+  endfunction
+
+endpackage
