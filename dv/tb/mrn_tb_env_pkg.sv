@@ -29,6 +29,7 @@ package mrn_tb_env_pkg;
     int queue;
     int bad_rule;
     int err_kind;
+    bit record_failed[int];
 
     covergroup cg_job;
       cp_op: coverpoint op {
@@ -86,7 +87,13 @@ package mrn_tb_env_pkg;
       this.queue     = job.q;
       this.bad_rule  = job.exp_bad_rule;
       this.err_kind  = job.desc_err ? 1 : (job.exp_axi_err ? (op_decode(job.op) ? 2 : 3) : 0);
+      if (record_failed.exists(128 * job.q + job.idx)) err_kind = 4;
       cg_job.sample();
+    endfunction
+
+    // record writes with an error response
+    function void record_write_failed(int q, int idx);
+      record_failed[128 * q + idx] = 1;
     endfunction
   endclass
 
@@ -410,6 +417,7 @@ package mrn_tb_env_pkg;
       burst = bursts[q].pop_front();
       if (burst.stale) return;
       if (resp != RESP_OKAY) begin
+        cov.record_write_failed(q, cpl_next[q]);
         for (int i = 0; i < bursts[q].size(); i++) bursts[q][i].stale = 1;
         aw_next[q] = cpl_next[q];
         return;
