@@ -12,13 +12,15 @@ VLT_WAIVERS := lint/waivers.vlt
 
 .PHONY: ci lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
 
+# The Verilator runs of test collect the coverage data, so the coverage step of
+# ci only reports on them.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j $(JOBS) test
 	$(MAKE) mutants
 	$(MAKE) formal
-	$(MAKE) coverage
+	$(MAKE) coverage-report
 
 # ------------------------------------------------------------------------------
 # Lint
@@ -100,12 +102,11 @@ synth-unit:
 	done
 
 # ------------------------------------------------------------------------------
-# Line and branch coverage of the RTL and the cover points, large build
+# Line and branch coverage of the RTL and the cover points, both builds
 # ------------------------------------------------------------------------------
 coverage:
 	$(MAKE) -j $(JOBS) coverage-top
-	python3 scripts/coverage.py $(TB_BUILD)/cov/merged.dat --min 90 \
-	  --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt
+	$(MAKE) coverage-report
 
 # ------------------------------------------------------------------------------
 # Proofs at two queues and two engines, each an unbounded proof unless its

@@ -11,6 +11,10 @@ import sys
 from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+BUILDS = ("large", "small")
+
+# Generate indices of the engines, so a cover point of either engine counts once
+ENGINE = re.compile(r"g_engine(\[\d+\]|__BRA__\d+__KET__)")
 
 
 def read_points(path):
@@ -31,17 +35,24 @@ def read_points(path):
     return points
 
 
-def read_exclusions(path):
+# Lines are "[build] pattern reason"; a line without a build holds for both.
+def read_rules(path, build):
     rules = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
+            scope, _, rest = line.partition(" ")
+            if scope in BUILDS:
+                line = rest.strip()
+            else:
+                scope = None
             pattern, _, reason = line.partition(" ")
             if not reason.strip():
-                sys.exit(f"coverage: {path}:{number}: exclusion without a reason")
-            rules.append(pattern)
+                sys.exit(f"coverage: {path}:{number}: line without a reason")
+            if scope is None or scope == build:
+                rules.append(pattern)
     return rules
 
 
@@ -60,14 +71,15 @@ def excluded(rules, name, line):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
+    parser.add_argument("--build", required=True, choices=BUILDS)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--root", default="rtl/")
     args = parser.parse_args()
 
-    rules = read_exclusions(args.exclude)
-    known = set(read_exclusions(args.known))
+    rules = read_rules(args.exclude, args.build)
+    known = set(read_rules(args.known, args.build))
     code = defaultdict(int)
     bins = defaultdict(int)
     for fields, count in read_points(args.data):
@@ -86,9 +98,15 @@ def main():
             key = (fields.get("page"), fields.get("h"))
             if not excluded(rules, "cover:" + key[1], ""):
                 bins[key] += count
+        elif kind == "user":
+            name = ENGINE.sub("g_engine", fields.get("h", "")) + "." + fields.get("o", "")
+            if not excluded(rules, "cover:" + name, ""):
+                bins[("property", name)] += count
 
     if not code:
         sys.exit("coverage: no line or branch points under " + args.root)
+    if not any(key[0] == "property" for key in bins):
+        sys.exit("coverage: no cover properties in " + args.data)
 
     failed = False
     for kind in ("line", "branch"):
@@ -98,18 +116,22 @@ def main():
         met = share >= args.min
         verdict = "met" if met else ("MISSED, a known issue" if kind in known else "MISSED")
         failed |= (not met and kind not in known) or (met and kind in known)
-        print(f"coverage {kind}: {hit} of {len(keys)} points, {share:.1f} % "
+        print(f"coverage {args.build} {kind}: {hit} of {len(keys)} points, {share:.1f} % "
               f"(limit {args.min:.0f} %, {verdict})")
         if met and kind in known:
-            print(f"coverage {kind}: met, so its known-issue line must go")
+            print(f"coverage {args.build} {kind}: met, so its known-issue line must go")
 
     missing = sorted(key[1] for key, count in bins.items() if count == 0)
-    print(f"coverage cover points: {len(bins) - len(missing)} of {len(bins)} bins hit")
+    properties = [key for key in bins if key[0] == "property"]
+    print(f"coverage {args.build} cover points: {len(bins) - len(missing)} of {len(bins)} bins "
+          f"hit, {len(properties)} of them cover properties")
     for name in missing:
         print(f"  bin not hit: {name}")
     if missing and "cover" in known:
-        print("coverage cover points: bins missed, a known issue")
-    failed |= (bool(missing) and "cover" not in known) or not bins
+        print(f"coverage {args.build} cover points: bins missed, a known issue")
+    if not missing and "cover" in known:
+        print(f"coverage {args.build} cover points: every bin hit, so its known-issue line must go")
+    failed |= (bool(missing) != ("cover" in known)) or not bins
 
     per_file = defaultdict(lambda: [0, 0])
     for key, count in code.items():

@@ -6,7 +6,8 @@
 TB_BUILD      := build/tb
 TB_FILES      := dv/tb/tb.f
 TB_CHK        := rtl/mrn_chk.f
-TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f)
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/coverage/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv \
+                   rtl/*.f rtl/*/*.f)
 TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 TB_KNOWN      := dv/tests/known_issues.txt
 TB_SEED       ?= 1
@@ -25,17 +26,23 @@ TB_TESTS_RECFG := eng_offline_dispatch eng_offline_lock eng_offline_all eng_offl
 TB_TESTS_LIST  := list_rand_short list_rand_mid list_rand_long list_tie list_alt_nl list_rep_sat \
                   list_commit_fetch
 TB_TESTS_IRQ   := axi_limits irq_coal stat_counters
-TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ)
+TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov_irq_groups \
+                  cov_bursts
+TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV)
 
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \
-                 -CFLAGS "-std=c++17 -O1" -j 4
-TB_VLT_COV    ?=
+                 -CFLAGS "-std=c++17 -O1" -j $(TB_VLT_JOBS)
+TB_VLT_JOBS   ?= 2
+
+# Verilator runs always collect line, branch and cover-point data, so the test
+# runs are also the coverage runs and no test is run twice.
+TB_VLT_COV    ?= --coverage-line --coverage-user
 
 TB_RESULTS    := $(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),$(foreach t,$(TB_TESTS),\
                    $(TB_BUILD)/$(b)/$(s)/$(t).res)))
 
-.PHONY: test-top tb-selftest tb-force coverage-top
+.PHONY: test-top tb-selftest tb-force coverage-top coverage-report
 
 # ------------------------------------------------------------------------------
 # Summary line, where known issues are run and reported but do not fail the target
@@ -80,6 +87,7 @@ $(TB_BUILD)/$(1)/vlt/Vtb_top: $(TB_SOURCES) $(TB_FILES) $(TB_MODEL)
 
 $(TB_BUILD)/$(1)/vlt/%.res: $(TB_BUILD)/$(1)/vlt/Vtb_top tb-force
 	@mkdir -p $$(@D)
+	@rm -f $$(@D)/$$*.dat
 	@if test -x $(TB_BUILD)/$(1)/vlt/Vtb_top && \
 	    timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/vlt/Vtb_top +SEED=$(TB_SEED) +TEST=$$* \
 	    +verilator+seed+$(TB_SEED) +verilator+error+limit+1000 $$(if $$(filter rand_init,$$*),+verilator+rand+reset+2) \
@@ -93,12 +101,27 @@ endef
 $(foreach b,$(TB_BUILDS),$(eval $(call TB_SIM_RULE,$(b))))
 
 # ------------------------------------------------------------------------------
-# Line, branch and cover-point data of the large build, one file a test
+# Line, branch and cover-point figures of each build from its Verilator runs
 # ------------------------------------------------------------------------------
+# A test whose run left no data file fails the report, known issue or not.
 coverage-top:
-	$(MAKE) TB_BUILD=$(TB_BUILD)/cov TB_BUILDS=large TB_SIMS=vlt \
-	  TB_VLT_COV="--coverage-line --coverage-user" test-top
-	verilator_coverage --write $(TB_BUILD)/cov/merged.dat $(TB_BUILD)/cov/large/vlt/*.dat
+	$(MAKE) TB_SIMS=vlt test-top
+
+coverage-report:
+	@failed=0; \
+	for build in $(TB_BUILDS); do \
+	  files=""; \
+	  for test in $(TB_TESTS); do \
+	    dat=$(TB_BUILD)/$$build/vlt/$$test.dat; \
+	    if test -s $$dat; then files="$$files $$dat"; \
+	    else echo "coverage $$build: no data from $$test"; failed=1; fi; \
+	  done; \
+	  verilator_coverage --write $(TB_BUILD)/$$build/merged.dat $$files || { failed=1; continue; }; \
+	  echo "coverage $$build"; \
+	  python3 scripts/coverage.py $(TB_BUILD)/$$build/merged.dat --build $$build --min 90 \
+	    --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt || failed=1; \
+	done; \
+	test $$failed -eq 0
 
 # ------------------------------------------------------------------------------
 # Self-test of the AXI memory slave, needs no design
