@@ -200,13 +200,38 @@ pause_commit         Pause, commit of a smaller L and resume on a combining queu
                      new generation and may be at most 16 cycles later
 ==================== ==============================================================
 
+4.3 Cover point tests
+---------------------
+
+The tests below exist to reach cover points that the other tests leave open.
+Their records and output buffers are checked by the scoreboard like those of
+every other test.
+
+================ ==================================================================
+Test             Stimulus and check
+================ ==================================================================
+cov_abort_ops    Rings of ENC_BCH, ENC_UCI and DEC_DCI jobs aborted after 20 to
+                 920 cycles, resumed and followed by more jobs
+cov_abort_place  Long and short decodes aborted after 0 to 2,500 cycles, then a
+                 ring of encodes aborted while their record writes wait for
+                 their responses
+cov_recall_place Every engine or engine 0 taken offline 0 to 900 cycles after a
+                 doorbell of three decodes, and back online 600 cycles later
+cov_uci_err      ENC_UCI with SLVERR on the payload read and DECERR on the
+                 codeword write, and an unaligned OUT_ADDR on every operation
+cov_irq_groups   Threshold 1, threshold 4 and the timer on every interrupt group
+cov_bursts       Runs of 1 to 20 encodes with record write responses held, then
+                 runs of 1 to 16 under heavy backpressure
+================ ==================================================================
+
 5. Cover points
 ===============
 
 The covergroup ``cg_job`` of the scoreboard samples every completion. Its
 points are the operation, the status, the rate-matching mode, the list size,
 the queue, the BAD_DESC rule and the error kind, with the crosses of operation
-and rate-matching mode and of operation and status.
+and rate-matching mode and of operation and status. The error kind of a job
+whose record write had an error response is the record write.
 
 The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
 case with its group. Its bins are listed below.
@@ -231,6 +256,48 @@ with a count above zero. Its bins are the five STAT_CPL statuses (OK,
 CRC_FAIL, ABORTED, BAD_DESC, AXI_ERR), the engine busy count, STAT_AXI_RD,
 STAT_AXI_WR, STAT_AXI_CPL, the corrected and uncorrectable counts of
 ECC_COUNT, and a STAT_CLEAR in the cycle of a record count.
+
+The cover properties below watch the interfaces between units inside
+``mrn_top``. ``mrn_cov_top`` is bound into ``mrn_top`` and follows every job
+from its descriptor read, by its job-table index, through dispatch,
+construction, rate recovery, the engine input buffer, the engine and its
+report, to the hand-off of its record. ``mrn_cov_sel`` is bound into each
+``mrn_sel``.
+
+======================= ===================================================
+Cover property          Case
+======================= ===================================================
+mrn_cov_abort_fetch_c   CMD abort while a descriptor read of the queue is
+                        open
+mrn_cov_abort_cons_c    CMD abort while a job of the queue is in
+                        construction
+mrn_cov_abort_rrec_c    CMD abort while a job of the queue is in rate
+                        recovery
+mrn_cov_abort_ibuf_c    CMD abort while a job of the queue waits in an
+                        engine input buffer
+mrn_cov_abort_run_c     CMD abort while an engine decodes a job of the
+                        queue
+mrn_cov_abort_enc_c     CMD abort while the encoder holds a job of the
+                        queue
+mrn_cov_abort_retire_c  CMD abort while a job of the queue has reported and
+                        waits for its record hand-off
+mrn_cov_recall_cons_c   Recall of a job whose engine went offline while the
+                        job was in construction
+mrn_cov_recall_rrec_c   Recall of a job whose engine went offline while the
+                        job was in rate recovery
+mrn_cov_recall_ibuf_c   Recall of a job whose engine went offline while the
+                        job waited in its input buffer
+mrn_cov_commit_cap_c    CMD commit of a queue in the cycle of a capture on
+                        that queue
+mrn_cov_burst_c         A record burst of n beats, one property for each n
+                        from 1 to 16
+mrn_cov_tie_pass_c      A decode reports OK after its last step left two
+                        live paths with the smallest metric
+======================= ===================================================
+
+Whether a survivor passes its CRC is not seen on any interface, so
+``mrn_cov_tie_pass_c`` covers tied survivors at a passing result rather than
+two passing survivors with one metric.
 
 6. Proofs and coverage
 ======================
@@ -261,13 +328,17 @@ sched_cover    Reachability of a retired record, a resend, a    15 cycles
                engines reserved
 ============== ================================================ ==============
 
-``make coverage`` builds the top-level testbench of the large build under
-Verilator with line coverage and the covergroups, runs every top-level test
-and compares the line and branch figures of the RTL with 90 %. Simulation
-models of the macros and the checkers are excluded, and so are cover bins
-that no job can reach on the large build, each with its reason in
+Every Verilator run of a top-level test is built with line coverage and the
+covergroups and writes its own coverage file. ``make coverage-report`` merges
+the files of each build and compares the line and branch figures of the RTL
+with 90 % and checks that every cover bin and cover property is hit.
+``make coverage`` runs the Verilator tests of both builds first, and
+``make ci`` reports on the runs of its test step. Simulation models of the
+macros and the checkers are excluded, and so are cover bins that no job of a
+build can reach, each with its build and its reason in
 ``dv/coverage/exclusions.txt``. A missed figure is a failure unless
-``dv/coverage/known_misses.txt`` lists it with its reason.
+``dv/coverage/known_misses.txt`` lists it with its reason, and a listed figure
+that is met is a failure too.
 
 7. Mutants
 ==========
