@@ -10,17 +10,28 @@ BUILDS      := large small
 JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
+.PHONY: ci test-rest lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
 
-# The Verilator runs of test collect the coverage data, so the coverage step of
-# ci only reports on them.
+# ------------------------------------------------------------------------------
+# Continuous integration, sized for two cores
+# ------------------------------------------------------------------------------
+# The Verilator runs of test collect the coverage data, so the coverage step
+# only reports on them. Mutants and proofs run side by side, one worker each.
+CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1
+CI_LEAVE := TB_LEAVE='$(TB_BUILD)/small/sim/%'
+
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) -j $(JOBS) test
-	$(MAKE) mutants
-	$(MAKE) formal
+	$(MAKE) -j $(JOBS) test $(CI_SEEDS) $(CI_LEAVE)
+	$(MAKE) -j 2 mutants formal
 	$(MAKE) coverage-report
+
+# What ci leaves out: unit-test seeds after the first, and the small build's
+# top-level tests under the simulator
+test-rest:
+	$(MAKE) -j $(JOBS) test-units
+	$(MAKE) -j $(JOBS) TB_BUILDS=small TB_SIMS=sim test-top
 
 # ------------------------------------------------------------------------------
 # Lint

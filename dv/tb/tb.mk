@@ -39,8 +39,9 @@ TB_VLT_JOBS   ?= 2
 # runs are also the coverage runs and no test is run twice.
 TB_VLT_COV    ?= --coverage-line --coverage-user
 
-TB_RESULTS    := $(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),$(foreach t,$(TB_TESTS),\
-                   $(TB_BUILD)/$(b)/$(s)/$(t).res)))
+TB_LEAVE      ?=
+TB_RESULTS    := $(filter-out $(TB_LEAVE),$(foreach b,$(TB_BUILDS),$(foreach s,$(TB_SIMS),\
+                   $(foreach t,$(TB_TESTS),$(TB_BUILD)/$(b)/$(s)/$(t).res))))
 
 .PHONY: test-top tb-selftest tb-force coverage-top coverage-report
 
