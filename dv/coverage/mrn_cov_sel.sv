@@ -41,6 +41,13 @@ module mrn_cov_sel
     else if (op_valid && op_kind == DOP_END) tie_q <= tie;
   end
 
+  int unsigned tie_hits;
+
+  always_ff @(posedge clk_i)
+    if (rst_ni && rpt_valid && rpt_ready && rpt_status == ST_OK && tie_q) tie_hits <= tie_hits + 1;
+
+  final $display("COVER tie_pass %0d", tie_hits);
+
   mrn_cov_tie_pass_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   rpt_valid && rpt_ready && rpt_status == ST_OK && tie_q);

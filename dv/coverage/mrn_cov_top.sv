@@ -259,4 +259,38 @@ module mrn_cov_top
                     rec_req_valid && rec_req_ready && rec_req_beats == 11'(n));
   end
 
+  // ===========================================================================
+  // Counts in the log, for the simulator that writes no coverage file
+  // ===========================================================================
+  int unsigned hits   [11];
+  int unsigned bursts [17];
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      hits[0]  <= hits[0] + 32'(abort_in_fetch);
+      hits[1]  <= hits[1] + 32'(abort_in_cons);
+      hits[2]  <= hits[2] + 32'(abort_in_rrec);
+      hits[3]  <= hits[3] + 32'(abort_in_ibuf);
+      hits[4]  <= hits[4] + 32'(abort_in_run);
+      hits[5]  <= hits[5] + 32'(abort_in_enc);
+      hits[6]  <= hits[6] + 32'(abort_in_retire);
+      hits[7]  <= hits[7] + 32'(recall_of_cons);
+      hits[8]  <= hits[8] + 32'(recall_of_rrec);
+      hits[9]  <= hits[9] + 32'(recall_of_ibuf);
+      hits[10] <= hits[10] + 32'(commit_on_capture);
+      if (rec_req_valid && rec_req_ready && rec_req_beats <= 16)
+        bursts[rec_req_beats] <= bursts[rec_req_beats] + 1;
+    end
+  end
+
+  final begin
+    string names[11] = '{"abort_fetch", "abort_cons", "abort_rrec", "abort_ibuf", "abort_run",
+                         "abort_enc", "abort_retire", "recall_cons", "recall_rrec",
+                         "recall_ibuf", "commit_cap"};
+    string lengths = "";
+    foreach (hits[i]) $display("COVER %s %0d", names[i], hits[i]);
+    for (int n = 1; n <= 16; n++) lengths = {lengths, $sformatf(" %0d:%0d", n, bursts[n])};
+    $display("COVER bursts%s", lengths);
+  end
+
 endmodule
