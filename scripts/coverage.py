@@ -98,7 +98,7 @@ def main():
             key = (fields.get("page"), fields.get("h"))
             if not excluded(rules, "cover:" + key[1], ""):
                 bins[key] += count
-        elif kind == "user":
+        elif kind == "user" or fields.get("page", "").startswith("v_user"):
             name = ENGINE.sub("g_engine", fields.get("h", "")) + "." + fields.get("o", "")
             if not excluded(rules, "cover:" + name, ""):
                 bins[("property", name)] += count
