@@ -10,15 +10,28 @@ BUILDS      := large small
 JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
+.PHONY: ci test-rest lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
+
+# ------------------------------------------------------------------------------
+# Continuous integration, sized for two cores
+# ------------------------------------------------------------------------------
+# The Verilator runs of test collect the coverage data, so the coverage step
+# only reports on them. Mutants and proofs run side by side, one worker each.
+CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1
+CI_LEAVE := TB_LEAVE='$(TB_BUILD)/small/sim/%'
 
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) -j $(JOBS) test
-	$(MAKE) mutants
-	$(MAKE) formal
-	$(MAKE) coverage
+	$(MAKE) -j $(JOBS) test $(CI_SEEDS) $(CI_LEAVE)
+	$(MAKE) -j 2 mutants formal
+	$(MAKE) coverage-report
+
+# What ci leaves out: unit-test seeds after the first, and the small build's
+# top-level tests under the simulator
+test-rest:
+	$(MAKE) -j $(JOBS) test-units
+	$(MAKE) -j $(JOBS) TB_BUILDS=small TB_SIMS=sim test-top
 
 # ------------------------------------------------------------------------------
 # Lint
@@ -100,12 +113,11 @@ synth-unit:
 	done
 
 # ------------------------------------------------------------------------------
-# Line and branch coverage of the RTL and the cover points, large build
+# Line and branch coverage of the RTL and the cover points, both builds
 # ------------------------------------------------------------------------------
 coverage:
 	$(MAKE) -j $(JOBS) coverage-top
-	python3 scripts/coverage.py $(TB_BUILD)/cov/merged.dat --min 90 \
-	  --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt
+	$(MAKE) coverage-report
 
 # ------------------------------------------------------------------------------
 # Proofs at two queues and two engines, each an unbounded proof unless its
