@@ -17,3 +17,8 @@ SIM_ELAB       = poppy elab
 # synthesis and timing at the slow corner:
 #   $(SYNTH_RUN) FILE_LIST SDC MACRO_MODEL_LIST OUT_DIR THREADS
 SYNTH_RUN      = TMPDIR=$${TMPDIR:-/tmp} gatesyn tools/synth.tcl
+
+# router under the stock OpenROAD flow, run from the repository root:
+#   $(PNR_RUN) DESIGN_CONFIG=CONFIG WORK_HOME=DIR [VARIABLE=VALUE ...] TARGETS
+PNR_EXE        = $(shell command -v laypnr)
+PNR_RUN        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
