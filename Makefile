@@ -133,3 +133,35 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ------------------------------------------------------------------------------
+# Layout of one unit, from its synthesis netlist to the routed design
+# ------------------------------------------------------------------------------
+PNR_UNIT     ?= mrn_cons
+PNR_BUILD    ?= large
+PNR_CORES    ?= 3
+PNR_LIMIT    ?= 0
+PNR_DIR       = $(BUILD_DIR)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
+PNR_NETLIST   = $(BUILD_DIR)/synth/unit/$(PNR_BUILD)/$(PNR_UNIT)/$(PNR_UNIT)_syn.v
+PNR_REPORT    = $(PNR_DIR)/logs/ihp-sg13g2/$(PNR_UNIT)/base/6_report.log
+SYNTH_INPUTS := $(shell find rtl syn -name '*.sv' -o -name '*.svh' -o -name '*.f') \
+                syn/mrn_top.sdc tools/synth.tcl
+
+.PHONY: pnr
+
+$(BUILD_DIR)/synth/unit/%_syn.v: $(SYNTH_INPUTS)
+	$(MAKE) synth-unit SYNTH_BUILDS=$(word 1,$(subst /, ,$*)) SYNTH_UNITS=$(word 2,$(subst /, ,$*))
+
+pnr: $(PNR_NETLIST)
+	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	date +%s > $(PNR_DIR)/start.txt
+	timeout $(PNR_LIMIT) $(PNR_RUN) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+	  PNR_UNIT=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) NUM_CORES=$(PNR_CORES) \
+	  $(CURDIR)/$(PNR_REPORT) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { status=$$?; tail -n 20 $(PNR_DIR)/flow.log; \
+	       test $$status -ne 124 || echo "pnr: $(PNR_UNIT) stopped after $(PNR_LIMIT)"; exit 1; }
+	date +%s > $(PNR_DIR)/end.txt
+	python3 scripts/pnr_report.py --header $(PNR_DIR) $(PNR_UNIT) $(PNR_BUILD)
