@@ -64,4 +64,16 @@ foreach net [$block getNets] {
   }
 }
 puts $handle [format "%-16s %d" "unrouted nets" $open_nets]
+
+# supply nets
+# The check stops with an error at the first supply net that falls apart.
+puts $handle "==== power"
+set open_supplies 0
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply -error_file $::env(REPORTS_DIR)/6_grid_$supply.rpt} message]} {
+    puts "final_report.tcl: $supply: $message"
+    incr open_supplies
+  }
+}
+puts $handle [format "%-16s %d" "open supplies" $open_supplies]
 close $handle
