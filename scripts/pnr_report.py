@@ -24,8 +24,9 @@ UNIT_FIELDS = {
     "cells": int,
     "macros": int,
     "unrouted nets": int,
+    "open supplies": int,
 }
-SECTIONS = ("slack", "area", "routing")
+SECTIONS = ("slack", "area", "routing", "power")
 
 COLUMNS = (
     ("unit", "<", ""),
@@ -41,6 +42,7 @@ COLUMNS = (
     ("cells", ">", "d"),
     ("macros", ">", "d"),
     ("unrouted nets", ">", "d"),
+    ("open supplies", ">", "d"),
     ("drc", ">", "d"),
     ("antenna", ">", "d"),
     ("minutes", ">", ".1f"),
@@ -145,7 +147,7 @@ def main():
         print(" ".join(f"{name:{align}{max(WIDTH, len(name))}}" for name, align, _ in COLUMNS))
     print(" ".join(f"{row[name]:{align}{max(WIDTH, len(name))}{kind}}" for name, align, kind in COLUMNS))
 
-    failures = [f"{name} {row[name]}" for name in ("unrouted nets", "drc") if row[name] != 0]
+    failures = [f"{name} {row[name]}" for name in ("unrouted nets", "open supplies", "drc") if row[name] != 0]
     failures += [f"{name} {row[name]:.3f}" for name in ("setup slow", "setup fast", "hold slow", "hold fast")
                  if row[name] < 0]
     if failures:
