@@ -39,22 +39,32 @@ irq_err_o     output             Error interrupt
 ==========================
 
 ``cpl.ready`` is high while a slot is free and ``rst_ni`` is high. At
-acceptance the record address CQ_BASE + 16 * (ring_idx mod S) is formed from
-the queue's current CQ_BASE and RING_SIZE. The slot offset is below 1 KiB, so
-a 6-bit add and an increment of the upper base bits are enough. Word 3 and
-bit 31 of word 0 are written as 0 whatever the retire point supplies.
+acceptance the record is written into its slot, and its ring slot
+(ring_idx mod S) is formed from the queue's current RING_SIZE. The queue,
+interrupt group, CQ_BASE, ring slot and status of the record are registered,
+together with a flag that the record's address starts a 4 KB page, which an
+8-bit add of the slot to CQ_BASE bits [11:4] gives. The run decision is made
+in the next cycle from these registers, and the full address CQ_BASE + 16 *
+slot is formed there for a record that starts a run. Word 3 and bit 31 of
+word 0 are written as 0 whatever the retire point supplies.
 
-An open run collects the accepted records that continue it. A record
-continues the run when it has the run's queue and interrupt group, its
-address is 16 above the previous record's, and that address does not start a
-4 KB page. A record that wraps the ring fails the address test, so the ring
-end also splits a run. The run is closed and placed in the burst queue when a
-record does not continue it, when it reaches 16 records, or in a cycle
-without acceptance in which no earlier burst waits for its request. A lone
-record therefore waits one cycle behind an idle write channel, and a run
-keeps growing for as long as the channel is busy, also with gaps between its
-records. A burst entry holds the address, the
-length and the number of records of each status.
+An open run collects the records that continue it. A record continues the
+run when it has the run's queue, interrupt group and CQ_BASE, its slot
+follows the run's last slot, and its address does not start a 4 KB page. The
+slot after the last one of the ring is one past the ring mask and never
+matches, so the ring end also splits a run. The run is closed and placed in
+the burst queue in the cases below.
+
+* A record does not continue it.
+* It reaches 16 records.
+* A cycle has no record in the decision register and none accepted, and no
+  earlier burst waits for its request.
+
+Records that arrive on consecutive cycles, or with gaps of one cycle, form
+one burst whatever the write channel does. A run keeps growing with longer
+gaps for as long as an earlier burst waits for its request. A lone record
+waits two cycles behind an idle write channel. A burst entry holds the
+address, the length and the number of records of each status.
 
 Five pointers move over the slots and bursts in order: acceptance, write
 request (per burst), write data (per beat), write response (per burst) and
@@ -66,14 +76,18 @@ request has been accepted, with ``wr.dat_last`` on the last one.
 
 The write client answers requests in order, so ``wr.rsp_valid`` belongs to
 the oldest burst without a response, one cycle after its B handshake. The
+length and status counts of that burst and the queue, group and index of its
+first record are read into registers a cycle ahead, from the burst and slot
+that the response pointers will name. A response comes at least three
+cycles after its burst was queued, so these copies are always current. The
 burst is complete when the response has no error and its first record's
 index equals the queue's CQ_PROD. In that cycle CQ_PROD advances by the
 burst's length, the burst's group counts the records, and the statistics of
-its queue add its status counts. A burst that fails, and every later burst of
-the same queue that was already issued, leaves CQ_PROD where it is, because
-its first index no longer matches. Those records are written to memory but
-are not complete, and the retire point rewrites them from the first one
-after a resume.
+its queue add its status counts. A burst that fails, and every later burst
+of the same queue that was already issued, leaves CQ_PROD where it is,
+because its first index no longer matches. Those records are written to
+memory but are not complete, and the retire point rewrites them from the
+first one after a resume.
 
 The done pointer then walks the answered records at one a cycle and pulses
 ``cpl.done`` with the record's job id and ``done_err`` set when its burst
@@ -112,16 +126,31 @@ registered in the same way.
 specification in flip-flops. The completion counters form one register bank
 of NQ rows of five 32-bit counters. A complete burst writes one row, so five
 saturating adders serve every queue, and the 2,560 bits of the large build
-stay below the size that needs a RAM macro. The busy counters are 48 bits,
-one per engine, and add the cycle count of every job report of the engine
-(``stat.eng_report[e]`` with ``stat.eng_cycles[e]``), so a counter equals the
-sum of word 2 of the records of that engine's jobs. The three AXI error counters count the DMA's log pushes by code.
+stay below the size that needs a RAM macro. The three AXI error counters
+count the DMA's log pushes by code.
 
-A clear (``cq.stat_clear``) acts in the cycle of the APB write and loads 0
-into the adder's base, so the increment of that cycle is kept. A read
-(``cq.stat_rd``) registers the selected counter at the end of its first
-cycle, and a read of an engine's low word stores the high 16 bits of the same
-value for the high-word read.
+The busy counters are 48 bits, one per engine, and add the cycle count of
+every job report of the engine (``stat.eng_report[e]`` with
+``stat.eng_cycles[e]``), whatever the job's status and whether or not it
+wrote a payload, so a counter equals the sum of word 2 of the records of the
+jobs that engine reported. The report is registered, and each counter is
+kept as two 24-bit parts that add in consecutive cycles, with the lower
+part's carry and the upper bits of the count registered between them. A read
+takes the upper part together with the lower part of the cycle before, which
+is one consistent count. A report therefore shows in a read from the third
+cycle after it. Reports are internal and their records are written far
+later, so the lag cannot be seen at the ports. A counter that passes
+2^48 - 1 reads all ones until it is cleared.
+
+A clear (``cq.stat_clear``) of the completion and AXI counters acts in the
+cycle of the APB write and loads 0 into the adder's base, so the increment
+of that cycle is kept. The busy clear loads 0 into the lower part in that
+cycle, dropping the registered report of the cycle before, and into the
+upper part in the next cycle, so a read from the second cycle after the
+write shows the cleared count, and a report in the cycle of the write is
+kept. A read (``cq.stat_rd``) registers the selected counter at the end of
+its first cycle, and a read of an engine's low word stores the high 16 bits
+of the same value for the high-word read.
 
 7. Error log
 ============
@@ -152,7 +181,8 @@ a_slots_bound         at most DEPTH records are held
 a_no_overflow         no acceptance into a full slot ring
 a_ptr_order           done, response, data and acceptance pointers in order
 a_burst_order         burst response, data, request and queue pointers in order
-a_run_covers          every accepted record is in a queued burst or the open run
+a_run_covers          every accepted record is in a queued burst, the open run
+                      or the decision register
 a_rsp_has_data        a response only for a burst whose beats were all sent
 a_done_only_after_rsp no done pulse for a record without a response
 a_log_bound           the log holds at most eight entries
@@ -168,7 +198,9 @@ a_timer_step          a running timer counts down by one until it signals
 a_count_kept          records are held in the count until a signal
 a_cpl_count           a completion counter takes exactly its burst's count,
                       from 0 after a clear, and saturates
-a_busy_count          a busy counter takes exactly its engine's reported cycles
+a_busy_count          a busy counter reads a reference count of its engine's
+                      registered reports, from 0 after a clear, that
+                      saturates, one cycle late
 a_axi_count           an AXI error counter takes exactly its log pushes
 ===================== =====================================================
 
@@ -183,9 +215,10 @@ every clock edge and with every statistics read. The testbench checks every
 record address and data beat and that every burst holds consecutive records
 of one queue inside a 4 KB page. It runs a 64-entry ring across a 4 KB page
 with records back to back, random statuses, a group change, one failed burst
-and random acknowledges, then an 8-entry ring across its end, and records
-with gaps behind a held write channel, which must leave as one burst after
-the first. Further cases
+and random acknowledges, then an 8-entry ring across its end. Six records
+two cycles apart behind a held write channel must leave as one burst after
+the first, and six records one cycle apart must leave as one burst with the
+write channel free. Further cases
 are a timer expiry, records held without a timer until the threshold, busy
 and AXI error events against random STAT_CLEAR writes, failed and retried
 records, interrupt clear and reset in mid-traffic. The random job reports
