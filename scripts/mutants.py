@@ -5,10 +5,14 @@
 # ==============================================================================
 """Mutant table handling.
 
-draw UNIT...   add rows for the named units to dv/mutants/mutants.tsv
+draw [--since REV] UNIT[/FILE]=TEST...
+               add rows to dv/mutants/mutants.tsv; a named file gets one
+               control and one data row, and --since keeps the draw to lines
+               added or changed after that revision
 run [ID...]    apply every enabled row, or the named rows, to a copy of the
                tree and run its test, or its equivalence proof when the row
-               is listed in dv/mutants/equivalent.txt
+               is listed in dv/mutants/equivalent.txt; MRN_MUTANT_JOBS rows
+               run at once (two by default)
 """
 
 import os
@@ -28,6 +32,7 @@ WORK = os.path.join(ROOT, "build", "mutants")
 PROOF_TIMEOUT = 1800
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 PER_UNIT = 3
+JOBS = int(os.environ.get("MRN_MUTANT_JOBS", "2"))
 
 # Fault operators, tried in this order on each drawn line
 OPERATORS = [
@@ -89,16 +94,33 @@ def read_reasons(path):
     return reasons
 
 
-def candidates(unit):
+def changed_lines(path, since):
+    """Line numbers of the file that were added or changed after a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(unit, only=None, since=None):
     found = []
     unit_dir = os.path.join(ROOT, "rtl", unit)
     for name in sorted(os.listdir(unit_dir)):
         if not name.endswith(".sv") or name.endswith(("_chk.sv", "_prop.sv", "_bind.sv")):
             continue
+        if only and name != only + ".sv":
+            continue
         path = os.path.join("rtl", unit, name)
+        fresh = changed_lines(path, since) if since else None
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 if SKIP.match(text):
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 code = text.split("//")[0]
                 for pattern, replacement in OPERATORS:
@@ -115,21 +137,25 @@ def shuf(lines):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def draw(units, test_of):
+def draw(specs, since=None):
     rows = read_table()
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
-    for index, unit in enumerate(units):
-        pool = candidates(unit)
+    for index, (spec, test) in enumerate(specs):
+        unit, _, only = spec.partition("/")
+        pool = candidates(unit, only or None, since)
         keyed = {f"{p}:{n}": (p, n, t, pat, rep, k) for p, n, t, pat, rep, k in pool}
         order = shuf(list(keyed))
-        want_control = 2 if index % 2 == 0 else 1
+        want_control = 1 if only else (2 if index % 2 == 0 else 1)
+        want_total = 2 if only else PER_UNIT
         picked = [keyed[k] for k in order if keyed[k][5] == "control"][:want_control]
-        picked += [keyed[k] for k in order if keyed[k][5] == "data"][:PER_UNIT - len(picked)]
+        picked += [keyed[k] for k in order if keyed[k][5] == "data"][:want_total - len(picked)]
+        if not picked:
+            sys.exit(f"no candidate line for {spec}")
         for path, number, text, pattern, replacement, kind in picked:
             new = re.sub(pattern, replacement, text.split("//")[0], count=1).rstrip()
             rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path,
                          "line": number, "old": text.strip(), "new": new.strip(),
-                         "test": test_of[unit]})
+                         "test": test})
             next_id += 1
     write_table(rows)
 
@@ -256,7 +282,7 @@ def run(wanted):
     def one(row):
         return prove_one(row) if row["id"] in equivalent else run_one(row)
 
-    with ThreadPoolExecutor(max_workers=max(1, os.cpu_count() // 2)) as pool:
+    with ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
         results = list(pool.map(one, active))
     passed = 0
     failed = 0
@@ -287,8 +313,12 @@ def main():
     if sys.argv[1] == "run":
         return run(set(sys.argv[2:]))
     if sys.argv[1] == "draw":
-        test_of = dict(arg.split("=") for arg in sys.argv[2:])
-        draw(list(test_of), test_of)
+        args = sys.argv[2:]
+        since = None
+        if args[:1] == ["--since"]:
+            since = args[1]
+            args = args[2:]
+        draw([tuple(arg.split("=", 1)) for arg in args], since)
         return 0
     print(__doc__)
     return 2
