@@ -55,7 +55,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"valid|ready|state|busy|done|last|full|empty|req|grant|pend|stop|pause|abort|count|ptr|_q <=")
-SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|localparam|parameter|import|typedef|`)")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|localparam|parameter|import|typedef|`|logic\b|wire\b|input\b|output\b)")
 
 
 def read_table():
