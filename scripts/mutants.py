@@ -20,7 +20,7 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -282,24 +282,25 @@ def run(wanted):
     def one(row):
         return prove_one(row) if row["id"] in equivalent else run_one(row)
 
-    with ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
-        results = list(pool.map(one, active))
     passed = 0
     failed = 0
     surviving = 0
-    for row, verdict in results:
-        how = "proof" if row["id"] in equivalent else row["test"]
-        note = ""
-        if verdict in ("KILLED", "PROVED"):
-            passed += 1
-            if row["id"] in survivors:
-                note = "  (listed in survivors.txt, remove it)"
-        elif row["id"] in survivors and verdict == "SURVIVED":
-            surviving += 1
-            note = f"  KNOWN SURVIVOR: {survivors[row['id']]}"
-        else:
-            failed += 1
-        print(f"mutant {row['id']:>2} {row['unit']:<6} {how:<24} {verdict}{note}")
+    with ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
+        results = [pool.submit(one, row) for row in active]
+        for future in as_completed(results):
+            row, verdict = future.result()
+            how = "proof" if row["id"] in equivalent else row["test"]
+            note = ""
+            if verdict in ("KILLED", "PROVED"):
+                passed += 1
+                if row["id"] in survivors:
+                    note = "  (listed in survivors.txt, remove it)"
+            elif row["id"] in survivors and verdict == "SURVIVED":
+                surviving += 1
+                note = f"  KNOWN SURVIVOR: {survivors[row['id']]}"
+            else:
+                failed += 1
+            print(f"mutant {row['id']:>2} {row['unit']:<6} {how:<24} {verdict}{note}", flush=True)
     if surviving:
         print(f"{surviving} known survivors, not counted as failures")
     print(f"{passed} passed, {failed} failed")
