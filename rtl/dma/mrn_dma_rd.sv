@@ -117,6 +117,7 @@ module mrn_dma_rd
 
   logic [NUM-1:0]        buf_push;
   logic [NUM-1:0]        buf_pop;
+  logic [NUM-1:0]        buf_ready;
   logic [NUM-1:0]        buf_valid;
   logic [BUF_W-1:0]      buf_out [NUM];
 
@@ -270,15 +271,16 @@ module mrn_dma_rd
       );
 
       // The flag of a word is always written before the word leaves the RAM.
+      // The RAM frees a word as it moves to the skid buffer, ahead of the
+      // flag FIFO, so the flag FIFO is full first and gives the ready alone.
+      assign buf_ready[c]  = flag_ready;
       assign buf_valid[c]  = data_valid;
       assign buf_out[c][0] = flag_out;
 
-      // Space is reserved at issue, so neither input ready is needed.
       logic unused_flags;
-      assign unused_flags = ^{flag_valid, flag_count, data_ready, flag_ready};
+      assign unused_flags = ^{flag_valid, flag_count, data_ready};
 
     end else begin : g_flop_buffer
-      logic                                   buf_ready;
       logic [$clog2(buffer_depth(c) + 1)-1:0] buf_count;
 
       mrn_fifo #(
@@ -290,7 +292,7 @@ module mrn_dma_rd
         .rst_ni      (rst_ni),
         .flush_i     (1'b0),
         .in_valid_i  (buf_push[c]),
-        .in_ready_o  (buf_ready),
+        .in_ready_o  (buf_ready[c]),
         .in_data_i   ({rdata_i, r_err}),
         .out_valid_o (buf_valid[c]),
         .out_ready_i (buf_pop[c]),
@@ -299,7 +301,7 @@ module mrn_dma_rd
       );
 
       logic unused_count;
-      assign unused_count = ^{buf_ready, buf_count};
+      assign unused_count = ^buf_count;
     end
 
     mrn_dma_realign u_realign (
@@ -420,6 +422,6 @@ module mrn_dma_rd
   assign err_id_o    = err_id_q;
 
   logic unused;
-  assign unused = ^{grant_any, rresp_i[0], burst_last, addr_ready, addr_valid};
+  assign unused = ^{grant_any, rresp_i[0], buf_ready, burst_last, addr_ready, addr_valid};
 
 endmodule
