@@ -6,6 +6,7 @@
 MUT_BUILD := $(BUILD_DIR)/mut
 MUT_MODEL := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 MUT_CASES := $(MUT_BUILD)/construction.lst
+comma     := ,
 
 # name, file list, model sources, top, run arguments, pass marker, seeds
 define mut_test
@@ -25,7 +26,7 @@ mut-$(1):
 endef
 
 $(eval $(call mut_test,csr,dv/unit/csr/tb.f,,tb_csrcpl,,csr tb: done))
-$(eval $(call mut_test,sched,dv/unit/sched/tb.f,,tb,+seed=1,^1 passed, 0 failed))
+$(eval $(call mut_test,sched,dv/unit/sched/tb.f,,tb,+seed=1,^1 passed$(comma) 0 failed))
 $(eval $(call mut_test,dma,dv/unit/dma/tb.f,,tb,,dma tb: done))
 $(eval $(call mut_test,cons,dv/unit/cons/cons_tb.f,$(MUT_MODEL),tb,+CASES=$(abspath $(MUT_CASES)),PASS tb_cons))
 $(eval $(call mut_test,enc,dv/unit/cons/enc_tb.f,$(MUT_MODEL),tb_enc,,PASS tb_enc))
