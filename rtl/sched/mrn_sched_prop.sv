@@ -19,6 +19,7 @@ module mrn_sched_prop
   input logic [JOB_ID_W-1:0]    pick_entry,
   input logic [RIDX_W-1:0]      sq_cons     [NUM_QUEUES],
   input logic [NUM_QUEUES-1:0]  ring_clear,
+  input logic [NUM_QUEUES-1:0]  q_idle,
   input logic                   cap_fire,
   input logic [JOB_ID_W-1:0]    cap_entry,
 
@@ -130,6 +131,7 @@ module mrn_sched_prop
   logic              done_sent;
   logic [RIDX_W-1:0] done_idx;
   logic [RIDX_W-1:0] done_retire_next;
+  logic [RIDX_W-1:0] done_span;
   logic              acq_owned;
   logic              acq_holds;
   logic              rel_holds;
@@ -162,6 +164,7 @@ module mrn_sched_prop
   assign done_sent        = sent[cpl_done_id];
   assign done_idx         = entry_idx[cpl_done_id];
   assign done_retire_next = retire_next[done_queue];
+  assign done_span        = accept_next[done_queue] - retire_next[done_queue];
   assign acq_owned        = in_use[acq_job_id];
   assign acq_holds        = holds[acq_job_id];
   assign rel_holds        = holds[send_entry];
@@ -299,6 +302,23 @@ module mrn_sched_prop
 
   a_rec_retire_order : assert property (@(posedge clk_i)
     !rst_ni || !done_ok || (done_idx == done_retire_next));
+
+  // ===========================================================================
+  // One record per accepted job
+  // ===========================================================================
+  // Abort and recall included, a retire takes the oldest accepted job still
+  // owed, and an idle queue owes none. An entry is freed only by its own
+  // retire, so a job that posts no record holds its entry and its queue.
+  a_rec_one_per_job : assert property (@(posedge clk_i)
+    !rst_ni || !done_ok || (done_sent && (done_idx == done_retire_next) && (done_span != '0)));
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    logic owed;
+
+    assign owed = accept_next[q] != retire_next[q];
+
+    a_rec_none_lost : assert property (@(posedge clk_i) !rst_ni || !q_idle[q] || !owed);
+  end
 
   // ===========================================================================
   // Combining locks

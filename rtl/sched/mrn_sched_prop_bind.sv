@@ -11,6 +11,7 @@ bind mrn_sched mrn_sched_prop u_sched_prop (
   .pick_entry   (free_entry),
   .sq_cons      (sq_cons_q),
   .ring_clear   (qctl.ring_clear),
+  .q_idle       (qctl.q_idle),
   .cap_fire     (cap_fire),
   .cap_entry    (cap_entry),
   .job_valid    (job.valid),
