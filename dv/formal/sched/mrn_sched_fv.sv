@@ -20,6 +20,10 @@ module mrn_sched_fv
   input logic [NUM_QUEUES-1:0]  cmd_pause,
   input logic [NUM_QUEUES-1:0]  cmd_resume,
   input logic [NUM_QUEUES-1:0]  cmd_abort,
+  input logic [NUM_QUEUES-1:0]  base_write,
+  input logic [NUM_QUEUES-1:0]  base_in,
+  input logic [NUM_QUEUES-1:0]  size_write,
+  input logic [NUM_ENGINES-1:0] offline_in,
   input ctx_t                   cap_ctx,
   input logic [GEN_W-1:0]       cap_gen,
   input logic                   cap_ecc_dbl,
@@ -48,6 +52,7 @@ module mrn_sched_fv
   input logic [CYCLE_W-1:0]     eng_cycles   [NUM_ENGINES],
   input logic [NUM_ENGINES-1:0] rel_valid,
   input logic [NUM_ENGINES-1:0] rel_buf,
+  input logic [NUM_ENGINES-1:0] rel_recall,
   input logic [NUM_ENGINES-1:0] eng_busy,
 
   // lock table
@@ -108,39 +113,54 @@ module mrn_sched_fv
   // ===========================================================================
   // Rings and contexts
   // ===========================================================================
-  // Ring sizes, priorities and queue classes are fixed after reset. Rings of
-  // two and four descriptors keep the wrap within the proof depth.
+  // Priorities and queue classes are fixed after reset. Rings of two and
+  // four descriptors keep the wrap within the proof depth. SQ_BASE and
+  // RING_SIZE change only while the queue is idle with every descriptor
+  // consumed, as the register block refuses them otherwise, and a RING_SIZE
+  // write clears the indexes.
   logic [1:0]        prio_q      [NQ];
   logic [NQ-1:0]     is_decode_q;
   logic [NQ-1:0]     ring_big_q;
+  logic [NQ-1:0]     base_high_q;
   logic [RIDX_W-1:0] sq_prod_q   [NQ];
   logic [RIDX_W-1:0] ring_used   [NQ];
+  logic [NQ-1:0]     ring_quiet;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       prio_q      <= prio_in;
       is_decode_q <= is_decode_in;
       ring_big_q  <= ring_log2_in;
+      base_high_q <= '0;
       for (int unsigned q = 0; q < NQ; q++) sq_prod_q[q] <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        if (doorbell[q] && (ring_used[q] < (ring_big_q[q] ? RIDX_W'(3) : RIDX_W'(1)))) begin
+        if (size_write[q]) begin
+          ring_big_q[q] <= ring_log2_in[q];
+          sq_prod_q[q]  <= '0;
+        end else if (doorbell[q] && (ring_used[q] < (ring_big_q[q] ? RIDX_W'(3) : RIDX_W'(1)))) begin
           sq_prod_q[q] <= sq_prod_q[q] + 1'b1;
         end
+        if (base_write[q]) base_high_q[q] <= base_in[q];
       end
     end
   end
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     assign ring_used[q]        = sq_prod_q[q] - qctl.sq_cons[q];
-    assign qctl.sq_base[q]     = AXI_ADDR_W'(32'h1000 * (q + 1));
+    assign ring_quiet[q]       = qctl.q_idle[q] && !qctl.q_aborting[q] && (ring_used[q] == '0);
+    assign qctl.sq_base[q]     = AXI_ADDR_W'(32'h1000 * (q + 1)) | (base_high_q[q] ? 32'h8000 : '0);
     assign qctl.ring_log2[q]   = ring_big_q[q] ? 3'd2 : 3'd1;
     assign qctl.sq_prod[q]     = sq_prod_q[q];
     assign qctl.q_prio[q]      = prio_q[q];
     assign qctl.q_is_decode[q] = is_decode_q[q];
   end
 
-  assign qctl.ring_clear  = '0;
+  assume property (@(posedge clk_i) !rst_ni || ((base_write | size_write) & ~ring_quiet) == '0);
+
+  assume property (@(posedge clk_i) !rst_ni || ((base_write | size_write) & doorbell) == '0);
+
+  assign qctl.ring_clear  = size_write & {NQ{rst_ni}};
   assign qctl.age_limit   = 16'd4;
   assign qctl.cap_ctx     = cap_ctx;
   assign qctl.cap_gen     = cap_gen;
@@ -149,13 +169,23 @@ module mrn_sched_fv
   assign qctl.cmd_resume  = cmd_resume;
   assign qctl.cmd_abort   = cmd_abort;
   assign qctl.cmd_commit  = '0;
-  assign qctl.eng_offline = '0;
+
+  // ENG_CTRL
+  logic [NE-1:0] offline_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) offline_q <= '0;
+    else         offline_q <= offline_in;
+  end
+
+  assign qctl.eng_offline = offline_q;
 
   // APB commands are at least two cycles apart.
   logic command;
   logic command_q;
 
-  assign command = (cmd_pause != '0) || (cmd_resume != '0) || (cmd_abort != '0);
+  assign command = (cmd_pause != '0) || (cmd_resume != '0) || (cmd_abort != '0) ||
+                   (base_write != '0) || (size_write != '0) || (offline_in != offline_q);
 
   always_ff @(posedge clk_i) command_q <= command && rst_ni;
 
@@ -220,7 +250,10 @@ module mrn_sched_fv
   // job and at most once from rate recovery. A combining job is reported by
   // rate recovery before its engine reports it. Engines release only reserved
   // buffers, and release a job's buffer before they report the job, because
-  // the scheduler names a released buffer's job by its entry.
+  // the scheduler names a released buffer's job by its entry. An engine
+  // recalls only while offline, and only a job whose rate recovery has
+  // reported, and the recalled job is owed nothing until it is dispatched
+  // again.
   logic [JE-1:0] enc_pend;
   logic [JE-1:0] eng_pend    [NE];
   logic [JE-1:0] rrec_pend;
@@ -264,6 +297,7 @@ module mrn_sched_fv
       end
       for (int unsigned e = 0; e < NE; e++) begin
         if (eng_valid[e]) eng_pend[e][eng_id[e]] <= 1'b0;
+        if (rel_valid[e] && rel_recall[e]) eng_pend[e][buffer_job[e][rel_buf[e]]] <= 1'b0;
         if (rel_valid[e]) begin
           resv[e][rel_buf[e]]                 <= 1'b0;
           in_buffer[buffer_job[e][rel_buf[e]]] <= 1'b0;
@@ -292,20 +326,27 @@ module mrn_sched_fv
   assume property (@(posedge clk_i) !rst_ni || !rrec_valid || rrec_ok);
 
   for (genvar e = 0; e < NE; e++) begin : g_eng
-    logic eng_ok;
-    logic rel_ok;
+    logic          eng_ok;
+    logic          rel_ok;
+    logic          recall_ok;
+    logic [JW-1:0] rel_job;
 
     assign eng_ok = eng_pend[e][eng_id[e]] && !rrec_pend[eng_id[e]] && !in_buffer[eng_id[e]] &&
                     !(rrec_valid && (rrec_id == eng_id[e]));
     assign rel_ok = resv[e][rel_buf[e]];
+    assign rel_job = buffer_job[e][rel_buf[e]];
+    assign recall_ok = offline_q[e] && eng_pend[e][rel_job] && !rrec_pend[rel_job] &&
+                       !(eng_valid[e] && (eng_id[e] == rel_job));
 
     assume property (@(posedge clk_i) !rst_ni || !eng_valid[e] || eng_ok);
 
     assume property (@(posedge clk_i) !rst_ni || !rel_valid[e] || rel_ok);
 
+    assume property (@(posedge clk_i) !rst_ni || !rel_valid[e] || !rel_recall[e] || recall_ok);
+
     assign eng[e].rel_valid      = rel_valid[e];
     assign eng[e].rel_buf        = rel_buf[e];
-    assign eng[e].rel_recall     = 1'b0;
+    assign eng[e].rel_recall     = rel_recall[e];
     assign eng[e].busy           = eng_busy[e];
     assign rpt_eng[e].valid      = eng_valid[e];
     assign rpt_eng[e].job_id     = eng_id[e];
@@ -436,6 +477,25 @@ module mrn_sched_fv
   c_abort_record : cover property (@(posedge clk_i) rst_ni && cpl_fire && (cpl.rec.status == ST_ABORTED));
 
   c_both_engines : cover property (@(posedge clk_i) rst_ni && decode_record);
+
+  logic retired_q;
+  logic recalled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      retired_q  <= 1'b0;
+      recalled_q <= 1'b0;
+    end else begin
+      if (cpl_done && !cpl_done_err) retired_q <= 1'b1;
+      if ((rel_valid & rel_recall) != '0) recalled_q <= 1'b1;
+    end
+  end
+
+  c_recall : cover property (@(posedge clk_i) rst_ni && ((rel_valid & rel_recall) != '0));
+
+  c_recall_record : cover property (@(posedge clk_i) rst_ni && recalled_q && cpl_fire && (cpl.rec.status == ST_OK));
+
+  c_ring_resize : cover property (@(posedge clk_i) rst_ni && retired_q && (size_write != '0));
 
   assign cpl.ready       = cpl_ready;
   assign cpl.done        = cpl_done && rst_ni;
