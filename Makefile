@@ -108,22 +108,24 @@ coverage:
 	  --exclude dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt
 
 # ------------------------------------------------------------------------------
-# Proofs at two queues and two engines, each an unbounded proof unless its
-# file gives a depth
+# Proofs at two queues and two engines, two at a time, each under the time
+# limit of its own file
 # ------------------------------------------------------------------------------
-FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
+FORMAL_PROOFS   := $(wildcard dv/formal/*/*.sby)
+FORMAL_NAMES    := sched $(filter-out sched,$(basename $(notdir $(FORMAL_PROOFS))))
+FORMAL_BACKSTOP := 900
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  MRN_ROOT=$(CURDIR) timeout 1200 sby -f -d $(BUILD_DIR)/formal/$$name $$proof \
-	    > $(BUILD_DIR)/formal/$$name.log 2>&1; \
-	  if grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log; then echo "formal $$name: PASS"; \
-	  else echo "formal $$name: FAIL"; tail -n 3 $(BUILD_DIR)/formal/$$name.log; failed=1; fi; \
-	done; \
-	test $$failed -eq 0
+	@$(MAKE) --no-print-directory -j 2 -k $(addprefix formal-,$(FORMAL_NAMES))
+
+formal-%:
+	@proof=$$(ls dv/formal/*/$*.sby); start=$$(date +%s); \
+	MRN_ROOT=$(CURDIR) timeout $(FORMAL_BACKSTOP) sby -f -d $(BUILD_DIR)/formal/$* $$proof \
+	  > $(BUILD_DIR)/formal/$*.log 2>&1; \
+	took=$$(( $$(date +%s) - start )); \
+	if grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$*.log; then echo "formal $*: PASS in $$took s"; \
+	else echo "formal $*: FAIL after $$took s"; tail -n 3 $(BUILD_DIR)/formal/$*.log; exit 1; fi
 
 # ------------------------------------------------------------------------------
 # Mutants

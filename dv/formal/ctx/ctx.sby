@@ -6,6 +6,7 @@
 [options]
 mode bmc
 depth 16
+timeout 300
 
 [engines]
 abc bmc3

@@ -91,8 +91,18 @@ module mrn_ctx_fv
 
   assume property (@(posedge clk_i) started_q || !rst_ni);
 
-  // Error injection is left to simulation, where the same properties run in
-  // the injection test, because the decoder keeps this proof from finishing.
-  assume property (@(posedge clk_i) !(psel_i && penable_i && pwrite_i && (paddr_i[11:2] == 10'h006)));
+  // SECDED defines the outcome of one or two flipped bits only, so an
+  // ECC_INJECT write sets at most two.
+  logic inject_write;
+
+  assign inject_write = psel_i && penable_i && pwrite_i && (paddr_i[11:2] == 10'h006);
+
+  assume property (@(posedge clk_i) !inject_write || ($countones(pwdata_i[CTX_WORD_W-1:0]) <= 2));
+
+  // The decoder limits the depth of a proof with injection, so the deep proof
+  // runs without it and a shallow one with it.
+`ifndef MRN_PROOF_INJECT
+  assume property (@(posedge clk_i) !inject_write);
+`endif
 
 endmodule

@@ -6,6 +6,7 @@
 [options]
 mode cover
 depth 15
+timeout 300
 
 [engines]
 smtbmc yices
