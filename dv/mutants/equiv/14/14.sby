@@ -5,10 +5,9 @@
 
 [options]
 mode prove
-depth 2
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_pkg.sv mrn_tables_pkg.sv mrn_job_if.sv mrn_code_if.sv mrn_tbl_if.sv mrn_cons_param.sv mrn_cons_rel.sv mrn_cons_ilv.sv mrn_cons_node.sv mrn_cons.sv mutant.sv miter.sv --top miter
@@ -17,8 +16,10 @@ flatten
 memory_map
 opt
 # Registers without reset start equal in both copies, and reads outside an
-# array return zero in both.
+# array return zero in both. The AIG writer takes no x constants, so they are
+# zero in both copies as well.
 setundef -undriven -zero
+setundef -zero
 zinit -all
 
 [files]
