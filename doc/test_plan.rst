@@ -321,30 +321,86 @@ ECC_COUNT, and a STAT_CLEAR in the cycle of a record count.
 ======================
 
 The proofs below run in ``make formal`` at the formal configuration (two
-queues, two engines, four job-table entries, two combining buffers). Their
-properties are written once, as clocked expressions in checker modules that
-are also bound into every simulation. Each harness states its environment as
-assumptions.
+queues, two engines, four job-table entries, two combining buffers), two at a
+time, each under the time limit of its own file. An undecided proof or a
+time-out is a failure. Their properties are written once, as clocked
+expressions in checker modules that are also bound into every simulation.
+Each harness states its environment as assumptions.
 
-============== ================================================ ==============
-Proof          Properties                                       Depth
-============== ================================================ ==============
+============== ================================================ ============
+Proof          Properties                                       Mode
+============== ================================================ ============
 lock           Every lock answer, release and lookup of the     unbounded
-               lock table against a reference table, the abort
+               lock table against a reference table, the abort  (PDR)
                invalidate included, and release only by the
                owner
-ctx            Capture of context and GEN with a commit in the  16 cycles
-               same cycle, GEN reads, the commit pulse, and the
-               stored state; error injection is left to
-               simulation
-sched          Job-table ownership, records per queue in index  16 cycles
-               order and once each with resend after a failed
-               write, and combining lock use; the harness
-               keeps engines online and rings unchanged
-sched_cover    Reachability of a retired record, a resend, a    15 cycles
-               lock release, an ABORTED record and both
-               engines reserved
-============== ================================================ ==============
+ctx            Capture of context and GEN with a commit in the  bmc, 16
+               same cycle, GEN reads, the commit pulse and the  cycles
+               stored state, with ECC_INJECT never written
+ctx_inject     The same properties with ECC_INJECT writes of    bmc, 5
+               one or two bits                                  cycles
+sched          Job-table ownership, records per queue in index  bmc, 16
+               order and once each with resend after a failed   cycles
+               write, one record per accepted job, no job owed
+               by an idle queue, and combining lock use
+sched_cover    Reachability of a retired record, a resend, a    cover, 15
+               lock release, an ABORTED record, both engines    cycles
+               reserved, a recall, a record after a recall and
+               a ring resize after a retire
+============== ================================================ ============
+
+On the shared build machine, under a load average of about 40 on eight
+cores, ``make formal`` took 582 s. The scheduler proof took 581 s (191 s of
+processor time against its limit of 700 s), and ctx, ctx_inject, lock and
+sched_cover took 141, 67, 7 and 113 s one after another beside it.
+
+The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
+recalls, and SQ_BASE and RING_SIZE writes free. It assumes only what the
+specification allows: APB commands at least two cycles apart, a recall only
+from an offline engine and only of a job whose rate recovery has reported,
+and ring writes only while the queue is idle with every descriptor consumed,
+as the register block refuses them otherwise. A recalled job is owed no
+report until it is dispatched again.
+
+The one-record property (``a_rec_one_per_job`` and ``a_rec_none_lost``) holds
+that a retired record belongs to the oldest accepted job of its queue that is
+still owed one, and that a queue the scheduler reports idle owes none. An
+entry is freed only by its own retire, so a lost record shows as an entry
+held, and a duplicate as a retire with no job owed.
+
+The scheduler and context proofs are bounded. Two unbounded attempts were
+run on each and neither closed:
+
+=========== ================================== ======================================
+Proof       Attempt                            Outcome
+=========== ================================== ======================================
+sched       PDR                                1 property proved in 6 minutes, the
+                                               rest timing out in frames up to 12
+sched       k-induction, yices, depth 6        Base case passed, induction failed
+                                               at ``a_own_done`` from a state no
+                                               reset reaches
+ctx         PDR                                8 properties proved in 6 minutes, the
+                                               rest timing out in frames 3 to 5
+ctx         k-induction, yices, depth 3        Base case passed, induction step 1
+                                               undecided after 4 minutes
+=========== ================================== ======================================
+
+The cover proof gives the length of the scheduler's sequences at the formal
+configuration. From reset it reaches a recall and an ABORTED record at step 9,
+a retired record at step 10, a ring resize after a retire at step 11, a record
+after a recall at step 12, a lock release and both engines reserved at step
+13, and a resend after a failed write at step 14. A job from its doorbell to
+its retired record thus takes ten cycles, and the proof's 16 cycles hold each
+of these sequences, the longest with a cycle to spare. No cover shows a full
+round of the four-descriptor ring or all four job-table entries used and
+freed again within the depth, so these cases rest on simulation. The context
+harness puts no handshake on the APB inputs, so an access can complete in
+every cycle in which the register block is ready. Sixteen cycles then hold
+several rounds of shadow write, commit and capture of both queues, and the
+five cycles of the injection proof hold an ECC_INJECT write, a commit and
+captures of the stored word. The injection proof stops there because the
+SECDED decoder makes each later cycle several times slower. Later injections
+run in the simulations, where the same properties are bound.
 
 ``make coverage`` builds the top-level testbench of the large build under
 Verilator with line coverage and the covergroups, runs every top-level test
@@ -357,16 +413,58 @@ that no job can reach on the large build, each with its reason in
 7. Mutants
 ==========
 
-Thirty one-line faults, drawn once with shuf over the RTL lines of the ten
-units (half in lines the script classes as control), are listed in
-``dv/mutants/mutants.tsv``. They are deliberate test bugs, applied to a copy of
-the tree and never to the product. ``make mutants`` runs each against the unit
-run named in its row, and a row counts as killed only when that run fails,
-including by the cycle watchdog. A build failure or a wall-clock time-out is
-not a kill. Rows whose lines are gone leave the table, and later draws only
-add rows, so the table holds 30 rows after rows 4, 5, 11, 12, 21 and 23 left
-and rows 31 to 36 were drawn. Rows 14 and 35 survive their tests and are the
-two listed in ``dv/mutants/survivors.txt`` with their reasons.
+The mutants are one-line faults listed in ``dv/mutants/mutants.tsv``. They
+are deliberate test bugs, applied to a copy of the tree and never to the
+product. ``scripts/mutants.py`` draws the lines with shuf and gives each the
+first operator of its fixed list that matches. A draw can be limited to one
+file and to the lines changed after a revision, and it then takes one line
+the script classes as control and one as data. ``make mutants`` runs each
+row against the unit run named in it, two rows at a time, and a row counts
+as killed only when that run fails, including by the cycle watchdog. A build
+failure or a wall-clock time-out is not a kill. Rows whose lines are gone or
+that do not build leave the table, and later draws only add rows.
+
+The first draw gave rows 1 to 30 over the ten units, and rows 31 to 36
+followed for the new completion writer and the AXI master. Rows 37 to 56 were
+drawn in the lines changed since the first draw: recall and abort in the
+scheduler, the retire point, the abort drop of the engine, coalescing,
+statistics, the completion writer's record bursts, the list unit's 2L-to-L
+selection and least-reliable search, and the read buffers of the AXI master.
+The table holds 48 rows. Rows 4, 5, 11, 12, 21, 23 and 35 left it because
+their lines are gone, and row 38 because it does not build.
+
+Rows 7 to 9 and 37 to 56 were last run on the revision that added rows 37
+to 56, and the rows before 37 were not run again then. Rows 7 to 9 and 39 to
+44 had first counted as killed through a fault of the run itself: the comma
+in the pass marker of the scheduler run split the make arguments, so every
+scheduler row failed whatever its fault. With the marker fixed, rows 7 to 9
+and 40 to 44 are killed and row 39 survives. Of rows 37 to 56 every other row
+is killed except row 52, which first hit the run's wall-clock limit and then
+passed its test in a run of its own.
+
+Three rows are not killed, one more than the two survivors allowed. They are
+listed in ``dv/mutants/survivors.txt`` with their reasons, and the run counts
+them as known survivors.
+
+===== =================================== ========================================
+Row   Outcome                             Reason
+===== =================================== ========================================
+14    Equivalence proof undecided         ``ilv_done_q`` is cleared in the start
+      (PDR on the miter of                phase of every job before it is read,
+      ``dv/mutants/equiv/14``; the model  so its reset value never reaches a port
+      was not built within 10 minutes)
+39    Survives ``mut-sched``              The fault takes the waiting input of
+                                          the arbiter to zero for every queue
+                                          that is not aborting, so no such queue
+                                          is promoted by age. The unit test
+                                          checks the fetch order only with
+                                          AGE_LIMIT 0 and no abort running.
+52    Survives ``mut-csr``                Every slot's failed flag is written by
+                                          its burst's response before the done
+                                          pointer reaches the slot, so the reset
+                                          value of ``failed_q`` is never read. No
+                                          equivalence proof was run.
+===== =================================== ========================================
 
 8. List decoding under load
 ===========================

@@ -6,7 +6,7 @@
 [options]
 mode bmc
 depth 16
-timeout 660
+timeout 700
 
 [engines]
 abc bmc3
