@@ -355,12 +355,12 @@ processor time against its limit of 700 s), and ctx, ctx_inject, lock and
 sched_cover took 141, 67, 7 and 113 s one after another beside it.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
-recalls, and SQ_BASE and RING_SIZE writes free. It assumes only what the
-specification allows: APB commands at least two cycles apart, a recall only
-from an offline engine and only of a job whose rate recovery has reported,
-and ring writes only while the queue is idle with every descriptor consumed,
-as the register block refuses them otherwise. A recalled job is owed no
-report until it is dispatched again.
+recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
+only what the specification allows: APB commands at least two cycles apart,
+a recall only from an offline engine and only of a job whose rate recovery
+has reported, and ring writes only while the queue is idle with every
+descriptor consumed, as the register block refuses them otherwise. A
+recalled job is owed no report until it is dispatched again.
 
 The one-record property (``a_rec_one_per_job`` and ``a_rec_none_lost``) holds
 that a retired record belongs to the oldest accepted job of its queue that is
