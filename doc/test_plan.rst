@@ -439,31 +439,33 @@ to 56, and the rows before 37 were not run again then. Rows 7 to 9 and 39 to
 in the pass marker of the scheduler run split the make arguments, so every
 scheduler row failed whatever its fault. With the marker fixed, rows 7 to 9
 and 40 to 44 are killed and row 39 survives. Of rows 37 to 56 every other row
-is killed except row 52, which first hit the run's wall-clock limit and then
-passed its test in a run of its own.
+is killed except row 52.
 
-Three rows are not killed, one more than the two survivors allowed. They are
-listed in ``dv/mutants/survivors.txt`` with their reasons, and the run counts
-them as known survivors.
+Row 52 is not killed and does not survive. The completion writer's checker
+fails from the first cycles after reset (``a_burst_shape``, ``a_run_covers``,
+``a_burst_order``), but a checker failure does not end the CSR unit test,
+which then runs into the run's wall-clock limit of 900 s, and a time-out is
+no kill. The row fails ``make mutants`` until the unit test ends on a checker
+failure.
+
+Rows 14 and 39 survive and are listed in ``dv/mutants/survivors.txt`` with
+their reasons:
 
 ===== =================================== ========================================
 Row   Outcome                             Reason
 ===== =================================== ========================================
 14    Equivalence proof undecided         ``ilv_done_q`` is cleared in the start
       (PDR on the miter of                phase of every job before it is read,
-      ``dv/mutants/equiv/14``; the model  so its reset value never reaches a port
-      was not built within 10 minutes)
+      ``dv/mutants/equiv/14`` stops       so its reset value never reaches a port
+      before the solver, because the
+      AIG model still holds x
+      constants)
 39    Survives ``mut-sched``              The fault takes the waiting input of
                                           the arbiter to zero for every queue
                                           that is not aborting, so no such queue
                                           is promoted by age. The unit test
                                           checks the fetch order only with
                                           AGE_LIMIT 0 and no abort running.
-52    Survives ``mut-csr``                Every slot's failed flag is written by
-                                          its burst's response before the done
-                                          pointer reaches the slot, so the reset
-                                          value of ``failed_q`` is never read. No
-                                          equivalence proof was run.
 ===== =================================== ========================================
 
 8. List decoding under load
