@@ -271,12 +271,14 @@ module mrn_dma_rd
       );
 
       // The flag of a word is always written before the word leaves the RAM.
-      assign buf_ready[c]  = data_ready && flag_ready;
+      // The RAM frees a word as it moves to the skid buffer, ahead of the
+      // flag FIFO, so the flag FIFO is full first and gives the ready alone.
+      assign buf_ready[c]  = flag_ready;
       assign buf_valid[c]  = data_valid;
       assign buf_out[c][0] = flag_out;
 
       logic unused_flags;
-      assign unused_flags = ^{flag_valid, flag_count};
+      assign unused_flags = ^{flag_valid, flag_count, data_ready};
 
     end else begin : g_flop_buffer
       logic [$clog2(buffer_depth(c) + 1)-1:0] buf_count;
