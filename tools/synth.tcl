@@ -126,8 +126,15 @@ read_sdc $sdc_file
 # ------------------------------------------------------------------------------
 # Build
 # ------------------------------------------------------------------------------
+# SYNTH_STAGES names a folder for the inner stages that guide the equivalence
+# checker. Writing them leaves the netlist as it is.
+set synth_options [list -removed $out_dir/removed.txt]
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+
 set start [clock milliseconds]
-synthesize -removed $out_dir/removed.txt
+synthesize {*}$synth_options
 set seconds [expr {([clock milliseconds] - $start) / 1000.0}]
 
 write_netlist $out_dir/${top}_syn.v
