@@ -133,3 +133,66 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ------------------------------------------------------------------------------
+# Equivalence of each unit's netlist with its RTL, outside ci
+# ------------------------------------------------------------------------------
+# Each unit is synthesized alone with the stages that guide the checker, then
+# proved in its own folder within EQUIV_BUDGET seconds. Only an exit of 0
+# passes. The engine units in EQUIV_SMALL_UNITS run at the small build's size.
+EQUIV_UNITS       ?= mrn_csr mrn_sched mrn_dma mrn_cons mrn_rrec mrn_enc mrn_cpl mrn_sc mrn_list mrn_sel
+EQUIV_SMALL_UNITS ?=
+EQUIV_BUDGET      ?= 1800
+EQUIV_THREADS     ?= 2
+EQUIV_GOLDEN_X    ?= free
+EQUIV_DIR         := $(BUILD_DIR)/equiv
+EQUIV_RUNS        := $(foreach unit,$(EQUIV_UNITS),equiv-$(if $(filter $(unit),$(EQUIV_SMALL_UNITS)),small,large)-$(unit))
+
+.PHONY: equiv $(EQUIV_RUNS)
+
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	-@$(MAKE) --no-print-directory -k -j 2 $(EQUIV_RUNS)
+	@failed=0; \
+	printf "%-8s %-10s %-16s %10s %10s\n" build unit verdict "synth, s" "check, s" > $(EQUIV_DIR)/summary.txt; \
+	for run in $(EQUIV_RUNS); do \
+	  name=$${run#equiv-}; \
+	  if [ -f $(EQUIV_DIR)/$${name%%-*}/$${name#*-}/result.txt ]; then \
+	    cat $(EQUIV_DIR)/$${name%%-*}/$${name#*-}/result.txt >> $(EQUIV_DIR)/summary.txt; \
+	  else \
+	    printf "%-8s %-10s %-16s\n" $${name%%-*} $${name#*-} "no result" >> $(EQUIV_DIR)/summary.txt; \
+	  fi; \
+	done; \
+	cat $(EQUIV_DIR)/summary.txt; \
+	awk 'NR > 1 && $$3 != "equivalent" { bad = 1 } END { exit bad }' $(EQUIV_DIR)/summary.txt
+
+# One unit: equiv-BUILD-UNIT
+$(EQUIV_RUNS):
+	@name=$(patsubst equiv-%,%,$@); build=$${name%%-*}; unit=$${name#*-}; \
+	run=$(EQUIV_DIR)/$$build/$$unit; in=$$run/in; \
+	rm -rf $$run; mkdir -p $$in; \
+	echo "equiv $$build $$unit: synthesis"; \
+	start=$$(date +%s); \
+	SYNTH_TOP=$$unit $(EQUIV_STAGES)=$$in/stages $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc \
+	  rtl/common/macros/macros.f $$in $(SYNTH_THREADS) > $$in/report.txt 2> $$in/messages.log; \
+	status=$$?; synth_time=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then \
+	  $(EQUIV_REF) --top $$unit -o $$in/ref.v --findings $$in/findings.txt -f syn/mrn_$${build}_syn.f \
+	    > $$in/ref.log 2>&1; status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  $(call EQUIV_JOB,$$unit,clk_i,$(EQUIV_BUDGET),$(EQUIV_THREADS),$(EQUIV_GOLDEN_X)) > $$run/job.yaml; \
+	  status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  echo "equiv $$build $$unit: check"; \
+	  start=$$(date +%s); \
+	  ( cd $$run && timeout $$(( $(EQUIV_BUDGET) + 300 )) $(EQUIV_RUN) job.yaml > check.log 2>&1 ); \
+	  status=$$?; check_time=$$(( $$(date +%s) - start )); \
+	  verdict=$$($(call EQUIV_VERDICT,$$status)); \
+	else \
+	  check_time=-; verdict="not run"; \
+	fi; \
+	printf "%-8s %-10s %-16s %10s %10s\n" $$build $$unit "$$verdict" $$synth_time $$check_time \
+	  | tee $$run/result.txt; \
+	test "$$verdict" = equivalent
