@@ -1,0 +1,20 @@
+// =============================================================================
+// mrn_sched_table_view.sv
+// Job table names that the scheduler testbench prints
+// =============================================================================
+
+// The scheduler testbench prints these job table registers when traffic does
+// not drain. The netlist has no such names, so this stand-in holds them at x.
+module mrn_sched_table_view
+  import mrn_cfg_pkg::*;
+;
+
+  logic [7:0] state_q    [JOB_ENTRIES];
+  logic [7:0] queue_q    [JOB_ENTRIES];
+  logic [7:0] ring_idx_q [JOB_ENTRIES];
+  logic       op_dec_q   [JOB_ENTRIES];
+  logic [1:0] resv_q     [NUM_ENGINES];
+  logic [7:0] dec_pend_q;
+  logic [7:0] enc_pend_q;
+
+endmodule
