@@ -196,3 +196,78 @@ $(EQUIV_RUNS):
 	printf "%-8s %-10s %-16s %10s %10s\n" $$build $$unit "$$verdict" $$synth_time $$check_time \
 	  | tee $$run/result.txt; \
 	test "$$verdict" = equivalent
+
+# ------------------------------------------------------------------------------
+# Netlist simulation of the small build from unknown values, outside ci
+# ------------------------------------------------------------------------------
+# Each unit is synthesized alone and placed behind its RTL ports, then run in
+# its own unit testbench with the kit's cell models and the SRAM macro models.
+# The wrapper fails a run on an unknown control output after the first reset.
+NETSIM_DIR     := $(BUILD_DIR)/netlist
+NETSIM_BUILD   ?= small
+NETSIM_TESTS   ?= csr sched enc rrec engine top
+NETSIM_TOP     ?= enc_dci
+NETSIM_JOBS    ?= 8
+NETSIM_TIMEOUT ?= 1800
+NETSIM_MODEL   := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
+NETSIM_SOURCES := syn/mrn_syn_src.f $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
+NETSIM_GATE     = $(NETSIM_DIR)/$(1)/$(1)_gate.sv
+NETSIM_COMMA   := ,
+NETSIM_DEFINE  := +define+MRN_BUILD_$(shell echo $(NETSIM_BUILD) | tr a-z A-Z)
+NETSIM_COMMON   = $(NETSIM_DEFINE) $(NETSIM_CELLS) -f rtl/common/macros/macros.f $(NETSIM_OPTS)
+
+.PHONY: netlist-sim $(addprefix netsim-,$(NETSIM_TESTS))
+
+netlist-sim:
+	@mkdir -p $(NETSIM_DIR)
+	@rm -f $(NETSIM_DIR)/*.result
+	-@$(MAKE) --no-print-directory -k -j 2 $(addprefix netsim-,$(NETSIM_TESTS))
+	@for test in $(NETSIM_TESTS); do \
+	  if [ -f $(NETSIM_DIR)/$$test.result ]; then cat $(NETSIM_DIR)/$$test.result; \
+	  else printf "%-8s %-6s %s\n" $$test FAIL "netlist not built"; fi; \
+	done | tee $(NETSIM_DIR)/summary.txt; \
+	! grep -qv " PASS " $(NETSIM_DIR)/summary.txt
+
+# One unit's netlist behind its RTL ports
+$(NETSIM_DIR)/%_gate.sv: $(NETSIM_SOURCES) dv/netlist/gate_wrap.py
+	@unit=$(notdir $*); out=$(@D); \
+	rm -rf $$out; mkdir -p $$out; \
+	echo "netlist $(NETSIM_BUILD) $$unit: synthesis"; \
+	SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_$(NETSIM_BUILD)_syn.f syn/mrn_top.sdc \
+	  rtl/common/macros/macros.f $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
+	  || { tail -n 5 $$out/messages.log; exit 1; }; \
+	python3 dv/netlist/gate_wrap.py --unit $$unit --netlist $$out/$${unit}_syn.v \
+	  --rtl $$( [ $$unit = mrn_top ] && echo rtl/mrn_top.sv || echo rtl/$${unit#mrn_}/$$unit.sv ) \
+	  $(if $(filter %/mrn_sched,$(@D)),--instance "mrn_sched_table_view u_table ();") \
+	  --out $@ > $$out/wrap.log || { cat $$out/wrap.log; exit 1; }
+
+# run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
+define netsim_run
+	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
+	timeout $(NETSIM_TIMEOUT) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
+	then result=PASS; elif [ $$status -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
+	printf "%-8s %-6s %6d s  %s\n" $(1) $$result $$seconds "$(strip $(6))" | tee $(NETSIM_DIR)/$(1).result; \
+	test $$result = PASS
+endef
+
+netsim-csr: $(call NETSIM_GATE,mrn_csr) $(call NETSIM_GATE,mrn_cpl)
+	$(call netsim_run,csr,dv/netlist/csr_tb.f,,$^,tb_csrcpl,$(SIM_SEED) 2,csr tb: done)
+
+netsim-sched: $(call NETSIM_GATE,mrn_sched)
+	$(call netsim_run,sched,dv/netlist/sched_tb.f,,$^,tb,$(SIM_SEED) 1 +seed=1,^1 passed$(NETSIM_COMMA) 0 failed)
+
+netsim-enc: $(call NETSIM_GATE,mrn_cons) $(call NETSIM_GATE,mrn_enc)
+	$(call netsim_run,enc,dv/netlist/enc_tb.f,$(NETSIM_MODEL),$^,tb_enc,$(SIM_SEED) 4,PASS tb_enc)
+
+netsim-rrec: $(call NETSIM_GATE,mrn_rrec)
+	$(call netsim_run,rrec,dv/netlist/rrec_tb.f,$(NETSIM_MODEL),$^,tb_rrec,$(SIM_SEED) 4,PASS tb_rrec)
+
+netsim-engine: $(call NETSIM_GATE,mrn_sc) $(call NETSIM_GATE,mrn_list) $(call NETSIM_GATE,mrn_sel)
+	$(call netsim_run,engine,dv/netlist/engine_tb.f,$(NETSIM_MODEL),$^,tb,--timescale 1ns/1ps \
+	  $(SIM_SEED) 3 +jobs=$(NETSIM_JOBS),PASS test-unit-engine)
+
+netsim-top: $(call NETSIM_GATE,mrn_top)
+	$(call netsim_run,top,$(TB_FILES),$(TB_MODEL),$^,tb_top,$(SIM_SEED) 1 +SEED=1 \
+	  +TEST=$(NETSIM_TOP),TEST $(NETSIM_TOP) PASS)
