@@ -17,7 +17,7 @@ import argparse
 import re
 import sys
 
-CONTROL = re.compile(r"(^|_)(valid|p?ready|irq|req|rsp_err|arvalid|awvalid|wvalid|"
+CONTROL = re.compile(r"(^|_)(valid|p?ready|irq|irq_err|req|rsp_err|arvalid|awvalid|wvalid|"
                      r"rready|bready|pending)(_[io])?$")
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s*(\[[^\]]+\])?\s*(\\\S+|\w+)\s*;")
 

@@ -1,0 +1,13 @@
+// =============================================================================
+// dma_tb.f
+// AXI master testbench around the netlist
+// =============================================================================
+
+rtl/pkg/mrn_cfg_pkg.sv
+rtl/pkg/mrn_pkg.sv
+rtl/if/mrn_rd_if.sv
+rtl/if/mrn_wr_if.sv
+rtl/if/mrn_err_if.sv
+dv/unit/dma/dma_axi_if.sv
+dv/unit/dma/dma_tb_pkg.sv
+dv/unit/dma/tb_dma.sv
