@@ -154,7 +154,8 @@ equiv:
 	@mkdir -p $(EQUIV_DIR)
 	-@$(MAKE) --no-print-directory -k -j 2 $(EQUIV_RUNS)
 	@failed=0; \
-	printf "%-8s %-10s %-16s %10s %10s\n" build unit verdict "synth, s" "check, s" > $(EQUIV_DIR)/summary.txt; \
+	printf "%-8s %-10s %-16s %10s %10s %10s\n" build unit verdict cells "synth, s" "check, s" \
+	  > $(EQUIV_DIR)/summary.txt; \
 	for run in $(EQUIV_RUNS); do \
 	  name=$${run#equiv-}; \
 	  if [ -f $(EQUIV_DIR)/$${name%%-*}/$${name#*-}/result.txt ]; then \
@@ -193,8 +194,9 @@ $(EQUIV_RUNS):
 	else \
 	  check_time=-; verdict="not run"; \
 	fi; \
-	printf "%-8s %-10s %-16s %10s %10s\n" $$build $$unit "$$verdict" $$synth_time $$check_time \
-	  | tee $$run/result.txt; \
+	cells=$$(awk '/^cells / { print $$2; exit }' $$in/report.txt); \
+	printf "%-8s %-10s %-16s %10s %10s %10s\n" $$build $$unit "$$verdict" "$${cells:--}" $$synth_time \
+	  $$check_time | tee $$run/result.txt; \
 	test "$$verdict" = equivalent
 
 # ------------------------------------------------------------------------------
@@ -205,10 +207,11 @@ $(EQUIV_RUNS):
 # The wrapper fails a run on an unknown control output after the first reset.
 NETSIM_DIR     := $(BUILD_DIR)/netlist
 NETSIM_BUILD   ?= small
-NETSIM_TESTS   ?= csr sched enc rrec engine top
+NETSIM_TESTS   ?= csr sched dma enc rrec engine top
 NETSIM_TOP     ?= enc_dci
 NETSIM_JOBS    ?= 8
 NETSIM_TIMEOUT ?= 1800
+NETSIM_TIMEOUT_top ?= 1200
 NETSIM_MODEL   := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 NETSIM_SOURCES := syn/mrn_syn_src.f $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
 NETSIM_GATE     = $(NETSIM_DIR)/$(1)/$(1)_gate.sv
@@ -244,7 +247,7 @@ $(NETSIM_DIR)/%_gate.sv: $(NETSIM_SOURCES) dv/netlist/gate_wrap.py
 # run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
 define netsim_run
 	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
-	timeout $(NETSIM_TIMEOUT) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
+	timeout $(or $(NETSIM_TIMEOUT_$(1)),$(NETSIM_TIMEOUT)) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
 	then result=PASS; elif [ $$status -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
@@ -257,6 +260,9 @@ netsim-csr: $(call NETSIM_GATE,mrn_csr) $(call NETSIM_GATE,mrn_cpl)
 
 netsim-sched: $(call NETSIM_GATE,mrn_sched)
 	$(call netsim_run,sched,dv/netlist/sched_tb.f,,$^,tb,$(SIM_SEED) 1 +seed=1,^1 passed$(NETSIM_COMMA) 0 failed)
+
+netsim-dma: $(call NETSIM_GATE,mrn_dma)
+	$(call netsim_run,dma,dv/netlist/dma_tb.f,,$^,tb,$(SIM_SEED) 2,dma tb: done)
 
 netsim-enc: $(call NETSIM_GATE,mrn_cons) $(call NETSIM_GATE,mrn_enc)
 	$(call netsim_run,enc,dv/netlist/enc_tb.f,$(NETSIM_MODEL),$^,tb_enc,$(SIM_SEED) 4,PASS tb_enc)
