@@ -3,22 +3,15 @@
 # gate_wrap.py
 # Unit netlist behind the unit's own RTL ports
 # ==============================================================================
-"""Writes a synthesized unit so that a unit testbench can instantiate it.
-
-The netlist's modules get a prefix, and a wrapper under the unit's name takes
-the port list of the RTL module, so interface ports stay as they are. Each
-netlist port of an interface member is joined to the member by a streaming
-concatenation, which matches the netlist's packing of arrays and structs (left
-element or first member in the high bits). The wrapper also fails the run when
-a control output is x or z at any falling clock edge after the first reset.
-"""
+"""Places a unit netlist behind the port list of the unit's RTL module."""
 
 import argparse
 import re
 import sys
 
-CONTROL = re.compile(r"(^|_)(valid|p?ready|irq|irq_err|req|rsp_err|arvalid|awvalid|wvalid|"
-                     r"rready|bready|pending)(_[io])?$")
+CONTROL_WORDS = {"valid", "ready", "pready", "irq", "pending", "done", "busy", "idle",
+                 "awvalid", "wvalid", "bready", "arvalid", "rready"}
+CONTROL_LEADS = {"valid", "ready", "idle", "irq"}
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s*(\[[^\]]+\])?\s*(\\\S+|\w+)\s*;")
 
 
@@ -78,6 +71,13 @@ def top_ports(text, unit):
     return ports
 
 
+def is_control(port):
+    member = port.split(".")[-1]
+    words = re.sub(r"_[io]$", "", member).split("_")
+    return (words[-1] in CONTROL_WORDS or words[0] in CONTROL_LEADS
+            or member.endswith("rsp_err"))
+
+
 def wire_name(port):
     return "gate_" + re.sub(r"\W", "_", port)
 
@@ -103,6 +103,8 @@ def wrapper(unit, header, ports, instances):
     lines.append("  );")
     lines.append("")
 
+    # Synthesis packs an array or struct member with its left element or first
+    # field in the high bits, which is the order of a streaming concatenation.
     lines.append("  // interface members")
     for direction, width, name in ports:
         if "." not in name:
@@ -115,7 +117,8 @@ def wrapper(unit, header, ports, instances):
 
     controls = [(name, wire_name(name) if "." in name else name)
                 for direction, width, name in ports
-                if direction == "output" and CONTROL.search(name.split(".")[-1])]
+                if direction == "output" and is_control(name)]
+    # Checked at the falling edge, once a reset has been applied and released
     lines.append("  // control outputs known after reset")
     lines.append("  logic reset_seen = 1'b0;")
     lines.append("")
