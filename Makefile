@@ -276,5 +276,5 @@ netsim-engine: $(call NETSIM_GATE,mrn_sc) $(call NETSIM_GATE,mrn_list) $(call NE
 	  $(SIM_SEED) 3 +jobs=$(NETSIM_JOBS),PASS test-unit-engine)
 
 netsim-top: $(call NETSIM_GATE,mrn_top)
-	$(call netsim_run,top,$(TB_FILES),$(TB_MODEL),$^,tb_top,$(SIM_SEED) 1 +SEED=1 \
+	$(call netsim_run,top,dv/netlist/top_tb.f,$(TB_MODEL),$^,tb_top,$(SIM_SEED) 1 +SEED=1 \
 	  +TEST=$(NETSIM_TOP),TEST $(NETSIM_TOP) PASS)
