@@ -208,11 +208,10 @@ $(EQUIV_RUNS):
 # The wrapper fails a run on an unknown control output after the first reset.
 NETSIM_DIR         := $(BUILD_DIR)/netlist
 NETSIM_BUILD       ?= small
-NETSIM_TESTS       ?= csr sched dma enc rrec engine top
-NETSIM_TOP         ?= enc_dci
+NETSIM_TESTS       ?= csr sched dma enc rrec engine top-enc_dci top-dec_l1
 NETSIM_JOBS        ?= 40
 NETSIM_TIMEOUT     ?= 1800
-NETSIM_TIMEOUT_top ?= 1200
+NETSIM_TOP_LIMIT   ?= 1200
 NETSIM_MODEL       := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 NETSIM_SOURCES     := syn/mrn_syn_src.f $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
 NETSIM_GATE        =  $(NETSIM_DIR)/$(1)/$(1)_gate.sv
@@ -220,7 +219,7 @@ NETSIM_COMMA       := ,
 NETSIM_DEFINE      := +define+MRN_BUILD_$(shell echo $(NETSIM_BUILD) | tr a-z A-Z)
 NETSIM_COMMON      =  $(NETSIM_DEFINE) $(NETSIM_CELLS) -f rtl/common/macros/macros.f $(NETSIM_OPTS)
 
-.PHONY: netlist-sim $(addprefix netsim-,$(NETSIM_TESTS))
+.PHONY: netlist-sim $(addprefix netsim-,$(filter-out top-%,$(NETSIM_TESTS)))
 
 netlist-sim:
 	@mkdir -p $(NETSIM_DIR)
@@ -228,31 +227,36 @@ netlist-sim:
 	-@$(MAKE) --no-print-directory -k -j 2 $(addprefix netsim-,$(NETSIM_TESTS))
 	@for test in $(NETSIM_TESTS); do \
 	  if [ -f $(NETSIM_DIR)/$$test.result ]; then cat $(NETSIM_DIR)/$$test.result; \
-	  else printf "%-8s %-6s %s\n" $$test FAIL "netlist not built"; fi; \
+	  else printf "%-12s %-7s %s\n" $$test FAIL "netlist not built"; fi; \
 	done | tee $(NETSIM_DIR)/summary.txt; \
 	! grep -qv " PASS " $(NETSIM_DIR)/summary.txt
 
-# One unit's netlist behind its RTL ports
-$(NETSIM_DIR)/%_gate.sv: $(NETSIM_SOURCES) dv/netlist/gate_wrap.py
+# One unit's netlist, then the netlist behind the unit's RTL ports
+$(NETSIM_DIR)/%_syn.v: $(NETSIM_SOURCES)
 	@unit=$(notdir $*); out=$(@D); \
 	rm -rf $$out; mkdir -p $$out; \
 	echo "netlist $(NETSIM_BUILD) $$unit: synthesis"; \
 	SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_$(NETSIM_BUILD)_syn.f syn/mrn_top.sdc \
 	  rtl/common/macros/macros.f $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
-	  || { tail -n 5 $$out/messages.log; exit 1; }; \
-	python3 dv/netlist/gate_wrap.py --unit $$unit --netlist $$out/$${unit}_syn.v \
+	  || { tail -n 5 $$out/messages.log; exit 1; }
+
+$(NETSIM_DIR)/%_gate.sv: $(NETSIM_DIR)/%_syn.v dv/netlist/gate_wrap.py
+	@unit=$(notdir $*); \
+	python3 dv/netlist/gate_wrap.py --unit $$unit --netlist $< \
 	  --rtl $$( [ $$unit = mrn_top ] && echo rtl/mrn_top.sv || echo rtl/$${unit#mrn_}/$$unit.sv ) \
 	  $(if $(filter %/mrn_sched,$(@D)),--instance "mrn_sched_table_view u_table ();") \
-	  --out $@ > $$out/wrap.log || { cat $$out/wrap.log; exit 1; }
+	  --out $@ > $(@D)/wrap.log || { cat $(@D)/wrap.log; exit 1; }
+
+.SECONDARY:
 
 # run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
 define netsim_run
 	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
-	timeout $(or $(NETSIM_TIMEOUT_$(1)),$(NETSIM_TIMEOUT)) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
+	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_TIMEOUT)) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
 	then result=PASS; elif [ $$status -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
-	printf "%-8s %-6s %6d s  %s\n" $(1) $$result $$seconds "$(strip $(6))" | tee $(NETSIM_DIR)/$(1).result; \
+	printf "%-12s %-7s %6d s  %s\n" $(1) $$result $$seconds "$(strip $(6))" | tee $(NETSIM_DIR)/$(1).result; \
 	test $$result = PASS
 endef
 
@@ -275,6 +279,7 @@ netsim-engine: $(call NETSIM_GATE,mrn_sc) $(call NETSIM_GATE,mrn_list) $(call NE
 	$(call netsim_run,engine,dv/netlist/engine_tb.f,$(NETSIM_MODEL),$^,tb,--timescale 1ns/1ps \
 	  $(SIM_SEED) 3 +jobs=$(NETSIM_JOBS),PASS test-unit-engine)
 
-netsim-top: $(call NETSIM_GATE,mrn_top)
-	$(call netsim_run,top,dv/netlist/top_tb.f,$(TB_MODEL),$^,tb_top,$(SIM_SEED) 1 +SEED=1 \
-	  +TEST=$(NETSIM_TOP),TEST $(NETSIM_TOP) PASS)
+# Top-level tests on the whole netlist, one target each: netsim-top-TEST
+netsim-top-%: $(call NETSIM_GATE,mrn_top)
+	$(call netsim_run,top-$*,dv/netlist/top_tb.f,$(TB_MODEL),$<,tb_top,$(SIM_SEED) 1 +SEED=1 \
+	  +TEST=$*,TEST $* PASS)

@@ -11,7 +11,7 @@ import sys
 
 CONTROL_WORDS = {"valid", "ready", "pready", "irq", "pending", "done", "busy", "idle",
                  "awvalid", "wvalid", "bready", "arvalid", "rready"}
-CONTROL_LEADS = {"valid", "ready", "idle", "irq"}
+CONTROL_LEADS = {"valid", "ready", "idle"}
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s*(\[[^\]]+\])?\s*(\\\S+|\w+)\s*;")
 
 
@@ -75,7 +75,7 @@ def is_control(port):
     member = port.split(".")[-1]
     words = re.sub(r"_[io]$", "", member).split("_")
     return (words[-1] in CONTROL_WORDS or words[0] in CONTROL_LEADS
-            or member.endswith("rsp_err"))
+            or words == ["irq", "err"] or member.endswith("rsp_err"))
 
 
 def wire_name(port):
