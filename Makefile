@@ -154,8 +154,7 @@ EQUIV_RUNS        := $(foreach unit,$(EQUIV_UNITS),equiv-$(if $(filter $(unit),$
 equiv:
 	@mkdir -p $(EQUIV_DIR)
 	-@$(MAKE) --no-print-directory -k -j 2 $(EQUIV_RUNS)
-	@failed=0; \
-	printf "%-8s %-10s %-16s %10s %10s %10s\n" build unit verdict cells "synth, s" "check, s" \
+	@printf "%-8s %-10s %-16s %10s %10s %10s\n" build unit verdict cells "synth, s" "check, s" \
 	  > $(EQUIV_DIR)/summary.txt; \
 	for run in $(EQUIV_RUNS); do \
 	  name=$${run#equiv-}; \
@@ -247,12 +246,13 @@ $(NETSIM_DIR)/%_gate.sv: $(NETSIM_DIR)/%_syn.v dv/netlist/gate_wrap.py
 	  $(if $(filter %/mrn_sched,$(@D)),--instance "mrn_sched_table_view u_table ();") \
 	  --out $@ > $(@D)/wrap.log || { cat $(@D)/wrap.log; exit 1; }
 
-.SECONDARY:
+.PRECIOUS: $(NETSIM_DIR)/%_syn.v
 
 # run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
 define netsim_run
 	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
-	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_TIMEOUT)) $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
+	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_TIMEOUT)) \
+	  $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
 	then result=PASS; elif [ $$status -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
