@@ -38,6 +38,7 @@ module mrn_enc_out
     ST_WR_REQ,
     ST_STREAM,
     ST_WAIT_RSP,
+    ST_FAILED,
     ST_REPORT
   } state_e;
 
@@ -123,7 +124,7 @@ module mrn_enc_out
         ST_IDLE: begin
           if (in_valid_i) begin
             err_q   <= in_err_i;
-            state_q <= (in_code_i.bad || in_err_i) ? ST_REPORT : ST_SETUP;
+            state_q <= (in_code_i.bad || in_err_i) ? ST_FAILED : ST_SETUP;
           end
         end
         ST_SETUP: begin
@@ -140,6 +141,11 @@ module mrn_enc_out
             if (wr.rsp_err) err_q <= 1'b1;
             state_q <= ST_REPORT;
           end
+        end
+        // One cycle in which the count is formed from this job's start, for
+        // a job that fails before it is encoded
+        ST_FAILED: begin
+          state_q <= ST_REPORT;
         end
         ST_REPORT: begin
           if (rpt.ready) state_q <= ST_IDLE;

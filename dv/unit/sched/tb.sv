@@ -258,11 +258,17 @@ module tb;
     env.apply_commits();
     env.mark_abort();
     env.check_abort_end();
+    env.check_abort_hold();
     env.cycle++;
   endtask
 
   always @(posedge clk) begin
     if (env != null && rst_n) sample();
+  end
+
+  // early records of aborted jobs taken by the job table
+  always @(posedge clk) begin
+    if (env != null && rst_n && (u_dut.u_table.early != '0)) env.early_seen++;
   end
 
   always @(negedge clk) begin
@@ -322,6 +328,10 @@ module tb;
       env.fail("traffic did not drain");
     end
     // abort of one queue with a full ring, then drain again
+    // Two seeds in three time the abort command to a recall of one of the
+    // queue's jobs (V7), the third aborts while other queues' long decodes
+    // hold the queue's jobs in the engines' input buffers.
+    env.abort_on_recall = (seed % 3 != 2);
     env.start_abort();
     while (!env.abort_ended && env.cycle < RUN_CYCLES + 2 * DRAIN_CYCLES) @(posedge clk);
     if (!env.abort_ended) env.fail("abort did not end");
@@ -339,6 +349,26 @@ module tb;
     $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, %0d grouped tag reads of up to %0d, %0d invalidates, ended after %0d cycles",
              env.abort_q, 1 << env.ring_log2[env.abort_q], env.abort_records, env.abort_groups,
              env.abort_group_max, env.inv_seen, env.abort_settle);
+    $display("sched unit: abort settle %0d cycles with every other queue loaded, %0d cycles checked for other fetches during its tag reads",
+             env.abort_settle, env.hold_checks);
+    $display("sched unit: abort driven in the cycle of a recall of its job: %0d, recalled jobs retired without a rerun: %0d",
+             env.abort_recall_timed, env.recall_ended);
+    $display("sched unit: records of aborted jobs that left before their engine report: %0d (%0d taken by the table)",
+             env.early_records, env.early_seen);
+    $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
+             env.group_one_err, env.inv_outside);
+    if (env.hold_checks == 0) begin
+      $error("no cycle of the abort's tag reads was checked");
+      total_errors++;
+    end
+    if (NUM_COMB_BUFS < 64 && env.inv_outside == 0) begin
+      $error("no aborted COMB_FIRST record with a COMB_BUF outside the build");
+      total_errors++;
+    end
+    if (env.abort_groups > 0 && env.group_one_err == 0) begin
+      $error("no grouped tag read with an error on one descriptor");
+      total_errors++;
+    end
     if (total_errors != 0) $fatal(1, "sched unit: FAILED");
     $display("1 passed, 0 failed");
     $finish;
