@@ -1,10 +1,11 @@
 // =============================================================================
 // mrn_sched_table_view.sv
-// Job table names that the scheduler testbench prints
+// Job table names that the scheduler testbench reads
 // =============================================================================
 
-// The scheduler testbench prints these job table registers when traffic does
-// not drain. The netlist has no such names, so this stand-in holds them at x.
+// The scheduler testbench reads these job table names, to count early
+// releases and to print the table when traffic does not drain. The netlist
+// has no such names, so this stand-in holds them at x.
 module mrn_sched_table_view
   import mrn_cfg_pkg::*;
 ;
@@ -16,5 +17,6 @@ module mrn_sched_table_view
   logic [1:0] resv_q     [NUM_ENGINES];
   logic [7:0] dec_pend_q;
   logic [7:0] enc_pend_q;
+  logic [JOB_ENTRIES-1:0] early;
 
 endmodule
