@@ -179,3 +179,153 @@ pnr: $(PNR_NETLIST)
 	       test $$status -ne 124 || echo "pnr: $(PNR_UNIT) stopped after $(PNR_LIMIT)"; exit 1; }
 	date +%s > $(PNR_DIR)/end.txt
 	python3 scripts/pnr_report.py --header $(PNR_DIR) $(PNR_UNIT) $(PNR_BUILD)
+
+# ------------------------------------------------------------------------------
+# Equivalence of each unit's netlist with its RTL, outside ci
+# ------------------------------------------------------------------------------
+# Each unit is synthesized alone with the stages that guide the checker, then
+# proved in its own folder within EQUIV_BUDGET seconds. Only an exit of 0
+# passes. Units in EQUIV_SMALL_UNITS run at the small build's size, because
+# the large mrn_sc gave no answer within 1,800 s.
+EQUIV_UNITS       ?= mrn_csr mrn_sched mrn_dma mrn_cons mrn_rrec mrn_enc mrn_cpl mrn_sc mrn_list mrn_sel
+EQUIV_SMALL_UNITS ?= mrn_sc
+EQUIV_BUDGET      ?= 1800
+EQUIV_THREADS     ?= 2
+EQUIV_GOLDEN_X    ?= free
+EQUIV_DIR         := $(BUILD_DIR)/equiv
+EQUIV_RUNS        := $(foreach unit,$(EQUIV_UNITS),equiv-$(if $(filter $(unit),$(EQUIV_SMALL_UNITS)),small,large)-$(unit))
+
+.PHONY: equiv $(EQUIV_RUNS)
+
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	-@$(MAKE) --no-print-directory -k -j 2 $(EQUIV_RUNS)
+	@printf "%-8s %-10s %-16s %10s %10s %10s\n" build unit verdict cells "synth, s" "check, s" \
+	  > $(EQUIV_DIR)/summary.txt; \
+	for run in $(EQUIV_RUNS); do \
+	  name=$${run#equiv-}; \
+	  if [ -f $(EQUIV_DIR)/$${name%%-*}/$${name#*-}/result.txt ]; then \
+	    cat $(EQUIV_DIR)/$${name%%-*}/$${name#*-}/result.txt >> $(EQUIV_DIR)/summary.txt; \
+	  else \
+	    printf "%-8s %-10s %-16s\n" $${name%%-*} $${name#*-} "no result" >> $(EQUIV_DIR)/summary.txt; \
+	  fi; \
+	done; \
+	cat $(EQUIV_DIR)/summary.txt; \
+	awk 'NR > 1 && $$3 != "equivalent" { bad = 1 } END { exit bad }' $(EQUIV_DIR)/summary.txt
+
+# One unit: equiv-BUILD-UNIT
+$(EQUIV_RUNS):
+	@name=$(patsubst equiv-%,%,$@); build=$${name%%-*}; unit=$${name#*-}; \
+	run=$(EQUIV_DIR)/$$build/$$unit; in=$$run/in; \
+	rm -rf $$run; mkdir -p $$in; \
+	echo "equiv $$build $$unit: synthesis"; \
+	start=$$(date +%s); \
+	SYNTH_TOP=$$unit $(EQUIV_STAGES)=$$in/stages $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc \
+	  rtl/common/macros/macros.f $$in $(SYNTH_THREADS) > $$in/report.txt 2> $$in/messages.log; \
+	status=$$?; synth_time=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then \
+	  $(EQUIV_REF) --top $$unit -o $$in/ref.v --findings $$in/findings.txt -f syn/mrn_$${build}_syn.f \
+	    > $$in/ref.log 2>&1; status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  $(call EQUIV_JOB,$$unit,clk_i,$(EQUIV_BUDGET),$(EQUIV_THREADS),$(EQUIV_GOLDEN_X)) > $$run/job.yaml; \
+	  status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  echo "equiv $$build $$unit: check"; \
+	  start=$$(date +%s); \
+	  ( cd $$run && timeout $$(( $(EQUIV_BUDGET) + 300 )) $(EQUIV_RUN) job.yaml > check.log 2>&1 ); \
+	  status=$$?; check_time=$$(( $$(date +%s) - start )); \
+	  verdict=$$($(call EQUIV_VERDICT,$$status)); \
+	else \
+	  check_time=-; verdict="not run"; \
+	fi; \
+	cells=$$(awk '/^cells / { print $$2; exit }' $$in/report.txt); \
+	printf "%-8s %-10s %-16s %10s %10s %10s\n" $$build $$unit "$$verdict" "$${cells:--}" $$synth_time \
+	  $$check_time | tee $$run/result.txt; \
+	test "$$verdict" = equivalent
+
+# ------------------------------------------------------------------------------
+# Netlist simulation of the small build from unknown values, outside ci
+# ------------------------------------------------------------------------------
+# Each unit is synthesized alone and placed behind its RTL ports, then run in
+# its own unit testbench with the kit's cell models and the SRAM macro models.
+# The wrapper fails a run on an unknown control output after the first reset.
+NETSIM_DIR         := $(BUILD_DIR)/netlist
+NETSIM_BUILD       ?= small
+NETSIM_TESTS       ?= csr sched dma enc rrec engine top-enc_dci top-dec_l1
+NETSIM_JOBS        ?= 40
+NETSIM_TIMEOUT     ?= 1800
+NETSIM_TOP_LIMIT   ?= 1200
+NETSIM_MODEL       := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
+NETSIM_SOURCES     := syn/mrn_syn_src.f $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
+NETSIM_GATE        =  $(NETSIM_DIR)/$(1)/$(1)_gate.sv
+NETSIM_COMMA       := ,
+NETSIM_DEFINE      := +define+MRN_BUILD_$(shell echo $(NETSIM_BUILD) | tr a-z A-Z)
+NETSIM_COMMON      =  $(NETSIM_DEFINE) $(NETSIM_CELLS) -f rtl/common/macros/macros.f $(NETSIM_OPTS)
+
+.PHONY: netlist-sim $(addprefix netsim-,$(filter-out top-%,$(NETSIM_TESTS)))
+
+netlist-sim:
+	@mkdir -p $(NETSIM_DIR)
+	@rm -f $(NETSIM_DIR)/*.result
+	-@$(MAKE) --no-print-directory -k -j 2 $(addprefix netsim-,$(NETSIM_TESTS))
+	@for test in $(NETSIM_TESTS); do \
+	  if [ -f $(NETSIM_DIR)/$$test.result ]; then cat $(NETSIM_DIR)/$$test.result; \
+	  else printf "%-12s %-7s %s\n" $$test FAIL "netlist not built"; fi; \
+	done | tee $(NETSIM_DIR)/summary.txt; \
+	! grep -qv " PASS " $(NETSIM_DIR)/summary.txt
+
+# One unit's netlist, then the netlist behind the unit's RTL ports
+$(NETSIM_DIR)/%_syn.v: $(NETSIM_SOURCES)
+	@unit=$(notdir $*); out=$(@D); \
+	rm -rf $$out; mkdir -p $$out; \
+	echo "netlist $(NETSIM_BUILD) $$unit: synthesis"; \
+	SYNTH_TOP=$$unit $(SYNTH_RUN) syn/mrn_$(NETSIM_BUILD)_syn.f syn/mrn_top.sdc \
+	  rtl/common/macros/macros.f $$out $(SYNTH_THREADS) > $$out/report.txt 2> $$out/messages.log \
+	  || { tail -n 5 $$out/messages.log; exit 1; }
+
+$(NETSIM_DIR)/%_gate.sv: $(NETSIM_DIR)/%_syn.v dv/netlist/gate_wrap.py
+	@unit=$(notdir $*); \
+	python3 dv/netlist/gate_wrap.py --unit $$unit --netlist $< \
+	  --rtl $$( [ $$unit = mrn_top ] && echo rtl/mrn_top.sv || echo rtl/$${unit#mrn_}/$$unit.sv ) \
+	  $(if $(filter %/mrn_sched,$(@D)),--instance "mrn_sched_table_view u_table ();") \
+	  --out $@ > $(@D)/wrap.log || { cat $(@D)/wrap.log; exit 1; }
+
+.PRECIOUS: $(NETSIM_DIR)/%_syn.v
+
+# run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
+define netsim_run
+	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
+	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_TIMEOUT)) \
+	  $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
+	then result=PASS; elif [ $$status -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
+	printf "%-12s %-7s %6d s  %s\n" $(1) $$result $$seconds "$(strip $(6))" | tee $(NETSIM_DIR)/$(1).result; \
+	test $$result = PASS
+endef
+
+netsim-csr: $(call NETSIM_GATE,mrn_csr) $(call NETSIM_GATE,mrn_cpl)
+	$(call netsim_run,csr,dv/netlist/csr_tb.f,,$^,tb_csrcpl,$(SIM_SEED) 2,csr tb: done)
+
+netsim-sched: $(call NETSIM_GATE,mrn_sched)
+	$(call netsim_run,sched,dv/netlist/sched_tb.f,,$^,tb,$(SIM_SEED) 1 +seed=1,^1 passed$(NETSIM_COMMA) 0 failed)
+
+netsim-dma: $(call NETSIM_GATE,mrn_dma)
+	$(call netsim_run,dma,dv/netlist/dma_tb.f,,$^,tb,$(SIM_SEED) 2,dma tb: done)
+
+netsim-enc: $(call NETSIM_GATE,mrn_cons) $(call NETSIM_GATE,mrn_enc)
+	$(call netsim_run,enc,dv/netlist/enc_tb.f,$(NETSIM_MODEL),$^,tb_enc,$(SIM_SEED) 4,PASS tb_enc)
+
+netsim-rrec: $(call NETSIM_GATE,mrn_rrec)
+	$(call netsim_run,rrec,dv/netlist/rrec_tb.f,$(NETSIM_MODEL),$^,tb_rrec,$(SIM_SEED) 4,PASS tb_rrec)
+
+netsim-engine: $(call NETSIM_GATE,mrn_sc) $(call NETSIM_GATE,mrn_list) $(call NETSIM_GATE,mrn_sel)
+	$(call netsim_run,engine,dv/netlist/engine_tb.f,$(NETSIM_MODEL),$^,tb,--timescale 1ns/1ps \
+	  $(SIM_SEED) 3 +jobs=$(NETSIM_JOBS),PASS test-unit-engine)
+
+# Top-level tests on the whole netlist, one target each: netsim-top-TEST
+netsim-top-%: $(call NETSIM_GATE,mrn_top)
+	$(call netsim_run,top-$*,dv/netlist/top_tb.f,$(TB_MODEL),$<,tb_top,$(SIM_SEED) 1 +SEED=1 \
+	  +TEST=$*,TEST $* PASS)
