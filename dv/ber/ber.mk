@@ -7,9 +7,10 @@ BER_DIR   := dv/ber
 BER_BUILD := build/ber
 BER_CXX   := g++ -std=c++17 -O2 -Wall -Wextra
 BER_LISTS ?= 8,4
+BER_JOBS  ?= 3
 PYTHON    ?= python3
 
-.PHONY: ber ber-check
+.PHONY: ber ber-check ber-list
 
 # ------------------------------------------------------------------------------
 # Model tool and float decoder
@@ -28,7 +29,9 @@ $(BER_BUILD)/fl_cascl.so: $(BER_DIR)/fl_cascl.cpp
 BER_ENV := MRN_MODEL_CLI=$(BER_BUILD)/mrn_model_cli MRN_FL_CASCL=$(BER_BUILD)/fl_cascl.so
 
 ber-check: $(BER_BUILD)/mrn_model_cli $(BER_BUILD)/fl_cascl.so
-	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --check --blocks 300
+	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --check --blocks 300
 
-ber: ber-check
-	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --lists $(BER_LISTS) --out $(BER_BUILD)
+ber-list: ber-check
+	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --lists $(BER_LISTS) --out $(BER_BUILD)
+
+ber: ber-list
