@@ -1,6 +1,6 @@
 # ==============================================================================
 # ber.mk
-# Error-rate comparison of the model with the float decoder
+# Error-rate comparison of the model with float decoders
 # ==============================================================================
 
 BER_DIR   := dv/ber
@@ -10,7 +10,7 @@ BER_LISTS ?= 8,4
 BER_JOBS  ?= 3
 PYTHON    ?= python3
 
-.PHONY: ber ber-check ber-list
+.PHONY: ber ber-check ber-list ber-py3gpp
 
 # ------------------------------------------------------------------------------
 # Model tool and float decoder
@@ -31,7 +31,10 @@ BER_ENV := MRN_MODEL_CLI=$(BER_BUILD)/mrn_model_cli MRN_FL_CASCL=$(BER_BUILD)/fl
 ber-check: $(BER_BUILD)/mrn_model_cli $(BER_BUILD)/fl_cascl.so
 	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --check --blocks 300
 
-ber-list: ber-check
-	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --lists $(BER_LISTS) --out $(BER_BUILD)
+ber-py3gpp: ber-check
+	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --lists 1 --out $(BER_BUILD)/py3gpp
 
-ber: ber-list
+ber-list: ber-check
+	$(BER_ENV) $(PYTHON) $(BER_DIR)/ber.py --jobs $(BER_JOBS) --lists $(BER_LISTS) --out $(BER_BUILD)/list
+
+ber: ber-py3gpp ber-list

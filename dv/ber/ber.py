@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 # =============================================================================
 # ber.py
-# Block error rate, bit-true model against float CA-SCL
+# Block error rate, bit-true model against float decoders
 # =============================================================================
-"""Es/N0 at BLER 1e-2 of the bit-true model and of the floating-point CA-SCL
-decoder, both fed from the same QPSK blocks."""
+"""Es/N0 at BLER 1e-2 of the bit-true model and of a floating-point decoder,
+both fed from the same QPSK blocks. At L = 8 and 4 the reference is the
+floating-point CA-SCL, at L = 1 py3gpp's successive-cancellation decoder."""
 
 import argparse
 import ctypes
@@ -24,7 +25,9 @@ import construction_ref as ref  # noqa: E402
 import fl_cascl as flpy  # noqa: E402
 import model_cli as cli  # noqa: E402
 from check_encoder import channel_interleave  # noqa: E402
-from py3gpp.helper import polar_precode_interleave  # noqa: E402
+from py3gpp.helper import generate_5g_ranking, polar_precode_interleave  # noqa: E402
+from py3gpp.nrPolarDecode import Polar_SC_decoder, nrPolarDecode  # noqa: E402
+from py3gpp.nrRateRecoverPolar import nrRateRecoverPolar  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Measurement set-up
@@ -32,7 +35,7 @@ from py3gpp.helper import polar_precode_interleave  # noqa: E402
 POINTS = [(9, 117, 1024), (10, 40, 216), (9, 20, 108)]
 OP_NAMES = {9: "DEC_UCI", 10: "DEC_DCI"}
 ENCODE_OP = {9: 3, 10: 1}
-LIST_CONFIG = {8: (3, 32), 4: (2, 16)}
+LIST_CONFIG = {8: (3, 32), 4: (2, 16), 1: (0, 32)}
 LLR_SCALE = 4.0
 TARGET_BLER = 1.0e-2
 GAP_LIMIT = 0.25
@@ -42,6 +45,10 @@ PILOT_STEP_DB = 0.5
 CHUNK = 250
 CHECK_POINTS = POINTS + [(10, 60, 160), (9, 20, 300)]
 START_DB = {(9, 117, 1024): -4.0, (10, 40, 216): -1.0, (9, 20, 108): 0.0}
+SC_START_DB = {(9, 117, 1024): -3.0, (10, 40, 216): 0.0, (9, 20, 108): 1.0}
+PY3GPP_NMAX = (9, 10)
+SC_PILOT_BLOCKS = 2000
+LOW_NOISE_DB = 5.0
 
 LIBRARY = os.environ.get("MRN_FL_CASCL", os.path.join(ROOT, "build", "ber", "fl_cascl.so"))
 
@@ -86,6 +93,15 @@ class Setup:
         self.order = np.array(channel_interleave(list(range(e)))) if self.family == "uci" else np.arange(e)
         self.pattern = np.array(ref.subblock_pattern(self.n))
 
+        # py3gpp's decoder
+        if list(self.info) != sorted(self.info):
+            raise RuntimeError(f"{op} {a} {e}: information positions out of order")
+        self.frozen_positions = np.flatnonzero(np.array(code["frozen"]))
+        _, py3gpp_info = generate_5g_ranking(k, self.n)
+        self.py3gpp_frozen_set = sorted(self.info) == sorted(int(i) for i in py3gpp_info) and not code["pc"]
+        self.nmax = self.n.bit_length() - 1
+        self.crc_length = ref.crc_length(self.family, a)
+
     def recover(self, llr):
         """Same steps as fl_cascl.recover_float, vectorized."""
         n_len, e, mode = self.n, self.e, self.code["mode"]
@@ -102,6 +118,25 @@ class Setup:
         mother = np.zeros(n_len)
         mother[self.pattern] = subblock
         return mother
+
+    def py3gpp_decode(self, mother):
+        """c bits from py3gpp's successive-cancellation decoder. nrPolarDecode
+        takes only nmax 9 and 10 and its own frozen set, so other codes call
+        its Polar_SC_decoder with the construction's frozen set and undo the
+        input interleaver as nrPolarDecode does."""
+        k, interleaved = self.code["k"], self.family != "uci"
+        if self.nmax in PY3GPP_NMAX and self.py3gpp_frozen_set:
+            return nrPolarDecode(mother, k, self.e, 1, nmax=self.nmax, iil=interleaved, CRClen=self.crc_length)
+        decisions = Polar_SC_decoder(self.n, self.frozen_positions, mother)[self.info]
+        if not interleaved:
+            return decisions
+        c = np.empty(k, int)
+        np.put(c, self.source, decisions)
+        return c
+
+    def py3gpp_block_ok(self, mother, payload, rnti):
+        c = [int(v) for v in self.py3gpp_decode(mother)]
+        return flpy.crc_ok(self.code, rnti, c) and c[:self.a] == [int(v) for v in payload]
 
     def float_block_ok(self, us, metrics, payload, rnti):
         """Final choice of the interface specification, section 11.5: the
@@ -143,9 +178,11 @@ def setup_of(point):
 
 
 def run_chunk(task):
-    """One chunk of blocks through both decoders; returns error counts."""
+    """One chunk of blocks through both decoders; returns error counts. At
+    L = 1 the pilot stage uses the C++ decoder, whose decisions match py3gpp's
+    (ber-check), and every counted block goes through py3gpp."""
     global _decoder
-    (op, a, e), list_size, esn0_db, seed, count = task
+    (op, a, e), list_size, esn0_db, seed, count, stage = task
     if _decoder is None:
         _decoder = FloatDecoder()
     setup = setup_of((op, a, e))
@@ -167,9 +204,13 @@ def run_chunk(task):
 
     float_errors = 0
     for llr, payload, rnti in zip(llrs, payloads, rntis):
-        us, metrics = _decoder.decode(setup.kind, setup.recover(llr), list_size)
-        if not setup.float_block_ok(us, metrics, payload, int(rnti)):
-            float_errors += 1
+        mother = setup.recover(llr)
+        if list_size == 1 and stage == 1:
+            ok = setup.py3gpp_block_ok(mother, payload, int(rnti))
+        else:
+            us, metrics = _decoder.decode(setup.kind, mother, list_size)
+            ok = setup.float_block_ok(us, metrics, payload, int(rnti))
+        float_errors += 0 if ok else 1
     return model_errors, float_errors, count
 
 
@@ -182,7 +223,7 @@ def measure(pool, point, list_size, esn0_db, blocks, stage):
     tasks = []
     for index in range(0, blocks, CHUNK):
         tasks.append((point, list_size, esn0_db, seed_of(point, list_size, esn0_db, index) + [stage],
-                      min(CHUNK, blocks - index)))
+                      min(CHUNK, blocks - index), stage))
     model_errors = float_errors = total = 0
     for m, f, n in pool.imap_unordered(run_chunk, tasks):
         model_errors += m
@@ -209,25 +250,36 @@ def crossing(rows, column):
     return None
 
 
+def reference_name(list_size):
+    return "py3gpp" if list_size == 1 else "float"
+
+
 def sweep(pool, point, list_size, blocks, log):
     # Pilot to find the region
-    esn0 = START_DB.get(point, 0.0)
+    # py3gpp's decoder is slow at N = 1,024, so at L = 1 a longer pilot on a
+    # finer step keeps the full count to the two or three points around 1e-2.
+    if list_size == 1:
+        pilot_blocks, pilot_step, margin = SC_PILOT_BLOCKS, STEP_DB, 1.0
+    else:
+        pilot_blocks, pilot_step, margin = PILOT_BLOCKS, PILOT_STEP_DB, 2.0
+    start_db = (SC_START_DB if list_size == 1 else START_DB).get(point, 0.0)
+    esn0 = start_db
     pilot = {}
     while True:
-        m, f, n = measure(pool, point, list_size, esn0, PILOT_BLOCKS, 0)
+        m, f, n = measure(pool, point, list_size, esn0, pilot_blocks, 0)
         pilot[esn0] = (m / n, f / n)
         if max(m, f) / n < TARGET_BLER / 2:
             break
-        esn0 += PILOT_STEP_DB
-        if esn0 > START_DB.get(point, 0.0) + 10.0:
+        esn0 += pilot_step
+        if esn0 > start_db + 10.0:
             break
-    while min(pilot[min(pilot)]) < TARGET_BLER * 4 and min(pilot) > START_DB.get(point, 0.0) - 6.0:
-        esn0 = min(pilot) - PILOT_STEP_DB
-        m, f, n = measure(pool, point, list_size, esn0, PILOT_BLOCKS, 0)
+    while min(pilot[min(pilot)]) < TARGET_BLER * 4 and min(pilot) > start_db - 6.0:
+        esn0 = min(pilot) - pilot_step
+        m, f, n = measure(pool, point, list_size, esn0, pilot_blocks, 0)
         pilot[esn0] = (m / n, f / n)
 
-    above = [x for x, bler in pilot.items() if min(bler) >= TARGET_BLER * 2]
-    below = [x for x, bler in pilot.items() if max(bler) < TARGET_BLER / 2]
+    above = [x for x, bler in pilot.items() if min(bler) >= TARGET_BLER * margin]
+    below = [x for x, bler in pilot.items() if max(bler) < TARGET_BLER / margin]
     low = max(above) if above else min(pilot)
     high = min(below) if below else max(pilot)
 
@@ -240,7 +292,7 @@ def sweep(pool, point, list_size, blocks, log):
                 m, f, n = measure(pool, point, list_size, x, blocks, 1)
                 rows[x] = (x, m, f, n)
                 log(f"  {OP_NAMES[point[0]]} A={point[1]} E={point[2]} L={list_size} "
-                    f"Es/N0 {x:6.2f} dB  model {m:5d}/{n}  float {f:5d}/{n}")
+                    f"Es/N0 {x:6.2f} dB  model {m:5d}/{n}  {reference_name(list_size)} {f:5d}/{n}")
         table = list(rows.values())
         crossings = [crossing(table, 1), crossing(table, 2)]
         if None not in crossings:
@@ -279,6 +331,47 @@ def check_chunk(task):
     return failures, count
 
 
+def check_py3gpp_chunk(task):
+    """Encoded blocks through py3gpp's decoder: noiseless and low-noise ones
+    must decode, and near 1e-2 its decisions must equal the C++ decoder's at
+    L = 1. Where E >= N the float rate recovery must equal py3gpp's."""
+    global _decoder
+    point, esn0_db, seed, count = task
+    if _decoder is None:
+        _decoder = FloatDecoder()
+    setup = setup_of(point)
+    op, a, e = point
+    rng = np.random.default_rng(seed)
+    payloads = rng.integers(0, 2, (count, a))
+    rntis = rng.integers(0, 0x10000, count) if setup.family == "dci" else np.zeros(count, int)
+    replies = cli.run([f"encode {ENCODE_OP[op]} {a} {e} {r} {cli.bit_text(p)}" for p, r in zip(payloads, rntis)])
+    failures = []
+    for index, (reply, payload, rnti) in enumerate(zip(replies, payloads, rntis)):
+        bits = np.array(cli.bits(cli.fields(reply)["f"]))
+        label = f"{point} Es/N0 {esn0_db} block {index}"
+        llr = 8.0 * (1.0 - 2.0 * bits) if esn0_db is None else channel_llr(bits, esn0_db, rng)
+        mother = setup.recover(llr)
+
+        if e >= setup.n:
+            selected = np.empty(e)
+            selected[setup.order] = llr
+            theirs = nrRateRecoverPolar(selected, setup.code["k"], setup.n, discardRepetition=False)
+            if not np.array_equal(mother, theirs):
+                failures.append(f"{label}: rate recovery differs from nrRateRecoverPolar")
+
+        c = setup.py3gpp_decode(mother)
+        if esn0_db is None or esn0_db >= LOW_NOISE_DB:
+            if not setup.py3gpp_block_ok(mother, payload, int(rnti)):
+                failures.append(f"{label}: py3gpp's decoder fails a low-noise block")
+        else:
+            us, _ = _decoder.decode(setup.kind, mother, 1)
+            mine = np.zeros(setup.code["k"], int)
+            mine[setup.source] = us[0][setup.info]
+            if list(mine) != [int(v) for v in c]:
+                failures.append(f"{label}: C++ decisions at L = 1 differ from py3gpp's")
+    return failures, count
+
+
 def check(pool, blocks):
     tasks = []
     per_task = 10
@@ -295,7 +388,21 @@ def check(pool, blocks):
         print("FAIL " + line)
     print(f"{total} blocks, C++ against fl_cascl.py, all paths and metrics: {total - len(failures)} passed, "
           f"{len(failures)} failed")
-    return not failures
+
+    # py3gpp's decoder on the measured points
+    tasks = []
+    for point in POINTS:
+        for esn0, count in ((None, 10), (LOW_NOISE_DB, 10), (SC_START_DB[point], 10)):
+            tasks.append((point, esn0, [11, point[2], 0 if esn0 is None else int(esn0 * 100)], count))
+    sc_failures, sc_total = [], 0
+    for f, n in pool.imap_unordered(check_py3gpp_chunk, tasks):
+        sc_failures += f
+        sc_total += n
+    for line in sc_failures[:20]:
+        print("FAIL " + line)
+    print(f"{sc_total} blocks through py3gpp's decoder, noiseless, at {LOW_NOISE_DB:g} dB and near BLER 1e-2: "
+          f"{len(sc_failures)} failures")
+    return not failures and not sc_failures
 
 
 # -----------------------------------------------------------------------------
@@ -343,22 +450,24 @@ def main():
                 for x, m, f, n in rows:
                     table.append(f"{OP_NAMES[point[0]]:8s} {point[1]:4d} {point[2]:5d} {list_size:2d} {x:7.2f} "
                                  f"{n:7d} {m:6d} {m / n:9.2e} {f:6d} {f / n:9.2e}")
+                name = reference_name(list_size)
                 if model_db is None or float_db is None:
                     line = (f"BER A={point[1]} E={point[2]} L={list_size}: BLER 1e-2 not bracketed, "
-                            f"model {model_db}, float {float_db} (limit {GAP_LIMIT})")
+                            f"model {model_db}, {name} {float_db} (limit {GAP_LIMIT})")
                     failed = True
                 else:
                     gap = round(model_db - float_db, 2) + 0.0
                     failed |= gap > GAP_LIMIT
                     line = (f"BER A={point[1]} E={point[2]} L={list_size}: model {model_db:.2f} dB, "
-                            f"float {float_db:.2f} dB, gap {gap:.2f} dB (limit {GAP_LIMIT})")
+                            f"{name} {float_db:.2f} dB, gap {gap:.2f} dB (limit {GAP_LIMIT})")
                 summary.append(line)
                 log(line)
 
         with open(os.path.join(args.out, "results.txt"), "w") as out:
             out.write(f"# QPSK over AWGN, LLR scale {LLR_SCALE:g} to signed 8 bits, LLR shift 0, "
                       f"{blocks} blocks a point\n")
-            out.write("# op       A     E     L  EsN0dB  blocks  model_err model_bler float_err float_bler\n")
+            out.write("# reference: float CA-SCL at L > 1, py3gpp's successive-cancellation decoder at L = 1\n")
+            out.write("# op       A     E     L  EsN0dB  blocks  model_err model_bler ref_err   ref_bler\n")
             out.write("\n".join(table) + "\n\n")
             out.write("\n".join(summary) + "\n")
         log(f"run time {time.time() - start:.0f} s, results in {os.path.join(args.out, 'results.txt')}")
