@@ -393,7 +393,8 @@ def check(pool, blocks):
     tasks = []
     for point in POINTS:
         for esn0, count in ((None, 10), (LOW_NOISE_DB, 10), (SC_START_DB[point], 10)):
-            tasks.append((point, esn0, [11, point[2], 0 if esn0 is None else int(esn0 * 100)], count))
+            level = 0 if esn0 is None else int(round((esn0 + 20.0) * 100))
+            tasks.append((point, esn0, [11, point[2], level], count))
     sc_failures, sc_total = [], 0
     for f, n in pool.imap_unordered(check_py3gpp_chunk, tasks):
         sc_failures += f
