@@ -414,3 +414,67 @@ list_commit_fetch Random decode and encode traffic on four queues, where a commi
 E = 8,192 cannot run at N = 32 or 64, because section 10.1 of the interface
 specification gives n2 = ceil(log2(8K)) and K is at least 18, so N is at least
 256 for that E.
+
+9. Error rate
+=============
+
+``make ber`` runs outside CI. It encodes random payloads with the model
+(DCI with a random RNTI), sends them as Gray-mapped QPSK with unit symbol
+energy over AWGN and computes exact LLRs, positive for a 0. The model gets
+the LLRs scaled by 4 and rounded to signed 8 bits, at an LLR shift of 0, and
+saturates them to 6 bits in its own rate recovery. The reference decoder gets
+the same LLRs unquantized, after a floating-point rate recovery: UCI channel
+de-interleaving, repetition sums, 0 at punctured positions, a large positive
+value at shortened positions and subblock de-interleaving. A block is in
+error when its status is not OK or its payload differs. The Es/N0 at a block
+error rate of 1e-2 is interpolated log-linearly between the two points of a
+0.25 dB grid that bracket it, with 10,000 blocks at every grid point, and the
+model must come within the specification's 0.25 dB of the reference.
+
+The three (A, E) points are listed below.
+
+========= ===== ===== ====== ===== ===========
+Operation A     E     N      K     Rate match
+========= ===== ===== ====== ===== ===========
+DEC_UCI   20    108   128    31    puncturing
+DEC_DCI   40    216   256    64    puncturing
+DEC_UCI   117   1,024 1,024  128   none
+========= ===== ===== ====== ===== ===========
+
+The reference at each list size is given below. py3gpp 0.6.0 has no list
+decoder, because its ``nrPolarDecode`` ignores the list size, so the list
+sizes above 1 are compared with the floating-point CA-SCL of
+``dv/ber/fl_cascl.cpp``. That decoder uses the min-sum rule in double
+precision and the final choice of the interface specification, section 11.5.
+
+========== =========== ==================================================
+Target     List sizes  Reference
+========== =========== ==================================================
+ber-list   8 and 4     ``fl_cascl.cpp`` at the same list size
+ber-py3gpp 1           py3gpp's successive-cancellation decoder
+========== =========== ==================================================
+
+``nrPolarDecode`` accepts only nmax 9 and 10 and builds its frozen set from
+the reliability sequence alone, without the positions pre-frozen for
+puncturing. It is called as it stands at the DEC_UCI point with E = 1,024
+(nmax 10, no input interleaver). At the other two points its own decoder
+function, ``Polar_SC_decoder``, is called at N = 128 and N = 256 in the same
+way. At the DEC_UCI point its frozen set is py3gpp's own, which equals the
+construction's. At the DEC_DCI point the construction's frozen set is
+passed, because puncturing pre-freezes positions that py3gpp's set leaves
+open. The DCI decisions are de-interleaved with py3gpp's
+``polar_precode_interleave``, and every CRC is checked with py3gpp's
+``nrCRCEncode``, for DCI over 24 ones and the payload with the RNTI as mask.
+At L = 1 the search for the grid uses 2,000 blocks a step through the C++
+decoder at L = 1, and every counted block goes through py3gpp.
+
+``make ber-check`` runs first and fails the run on any mismatch:
+
+* 300 blocks at L = 8, 4 and 1 through ``fl_cascl.cpp`` and ``fl_cascl.py``,
+  with every path and metric equal, and the two rate recoveries equal.
+* At each point, 10 noiseless blocks and 10 at an Es/N0 of 5 dB that
+  py3gpp's decoder must decode with the right payload and CRC, and 10 blocks
+  near the operating point where its decisions must equal those of
+  ``fl_cascl.cpp`` at L = 1.
+* Where E is at least N, the floating-point rate recovery equals
+  ``nrRateRecoverPolar`` with repetitions summed.
