@@ -488,11 +488,9 @@ Operation A     E     L   Model Es/N0  py3gpp Es/N0  Gap      Limit
 ========= ===== ===== === ============ ============= ======== ========
 DEC_UCI   20    108   1   0.98 dB      0.94 dB       0.04 dB  0.25 dB
 DEC_DCI   40    216   1   0.73 dB      0.75 dB       -0.02 dB 0.25 dB
-DEC_UCI   117   1,024 1   not finished not finished  none     0.25 dB
+DEC_UCI   117   1,024 1   -3.73 dB     -3.74 dB      0.01 dB  0.25 dB
 ========= ===== ===== === ============ ============= ======== ========
 
-The run at the DEC_UCI point with E = 1,024 was stopped after its first grid
-point, because py3gpp's decoder takes about 0.1 s of processor time a block
-at N = 1,024. At -3.75 dB the model had 106 and py3gpp 103 block errors in
-10,000, so both cross 1e-2 above that point and the gap is not yet measured.
+The run took 2,413 s on three workers of a shared machine, most of it in
+py3gpp's decoder at N = 1,024 (about 0.1 s of processor time a block).
 The list comparison (``ber-list``) was not run on this revision.
