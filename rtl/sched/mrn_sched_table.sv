@@ -651,6 +651,10 @@ module mrn_sched_table
   // the entry moves to DONE with the engine report owed (owe_q), and is freed
   // only once the engine has reported it, after its record's write result.
   // The queue stays aborting and not idle while such a report is owed.
+  //
+  // The buffer counts as held from the job's hand-off, not from the dispatch
+  // choice, because rate recovery can leave a job in the job register for
+  // longer than its record write takes.
   always_comb begin
     owed_o = '0;
     for (int unsigned i = 0; i < JE; i++) begin
@@ -672,7 +676,9 @@ module mrn_sched_table
         if (early[i]) owe_q[i] <= 1'b1;
         else if (owe_clear[i]) owe_q[i] <= 1'b0;
       end
-      if (disp_fire && op_dec_q[disp_entry]) hold_buf_q[disp_entry] <= 1'b1;
+      if (job_valid_q && job_ready_i && op_dec_q[ram_job.job_id]) begin
+        hold_buf_q[ram_job.job_id] <= 1'b1;
+      end
     end
   end
 
