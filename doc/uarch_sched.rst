@@ -332,10 +332,13 @@ lock it was granted is released at its record with no flip. Aborted jobs
 already dispatched retire when their units report, except the early record
 below.
 
-An aborted decode job in RUN whose rate-recovery report has arrived (or
-that is not combining) and whose engine input buffer is not yet released
-will only be skipped by its engine, with no decode and no payload write. It
-may wait there behind a whole decode and payload write of another queue
+An aborted decode job in RUN that has left the job register, whose
+rate-recovery report has arrived (or that is not combining) and whose engine
+input buffer is not yet released will only be skipped by its engine, with no
+decode and no payload write. A job still in the job register does not
+qualify, because rate recovery can hold it there for longer than a record
+write takes, and it would then be handed over after its record. In the
+input buffer a job may wait behind a whole decode and payload write of another queue
 (about 2,000 cycles at L = 4 on the small build), which held every record of
 the aborting queue back. Such an entry moves to DONE at once with its engine
 report owed (``owe_q``). Its record is ABORTED with a cycle count of 0, its
@@ -579,7 +582,12 @@ buffer, and the abort command is driven in the cycle of that job's recall
 the third, other queues' decodes are long and the abort comes while a job of
 the queue waits in an input buffer behind one with its rate recovery done,
 so that its record leaves before the engine report, with a cycle count of 0
-(early record, 5.6); the run prints how many records did. A grouped tag
+(early record, 5.6); the run prints how many records did. On seed 5, of
+that third kind, the aborting queue decodes without combining and the abort
+comes while one of its jobs waits in the job register, which the consumer
+then leaves full for 300 to 500 cycles. That job must not be handed over
+after its record (the dispatch check of the reference model, and
+``a_own_dispatch``). A grouped tag
 read gets an error on the beats of at most one of its descriptors, whose
 record alone must have TAG 0 (V8). About one in seven descriptors of the
 aborting queue is a COMB_FIRST decode whose COMB_BUF is above the build's
@@ -615,8 +623,8 @@ job is dispatched only while it owns its buffer, that each release comes from
 the owner when its record is due with the flip, last and first values of its
 status and descriptor, that a job refused as bad gets BAD_DESC without
 dispatch, that COMB_VALID in the record equals the release answer, and that
-no buffer is owned after the drain. ``make test-unit-sched`` runs three
-seeds of each build in the simulator, from a random start state, and in
+no buffer is owned after the drain. ``make test-unit-sched`` runs seeds 1,
+2, 3 and 5 of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
 On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a

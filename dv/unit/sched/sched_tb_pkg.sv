@@ -181,6 +181,9 @@ package sched_tb_pkg;
     // review cases V1, V3, V4, V7 and V8
     bit          abort_load;
     bit          abort_on_recall;
+    bit          abort_held;
+    int          held_until;
+    int          held_aborts;
     bit          load_committed;
     bit          abort_recall_arm;
     int          abort_recall_since;
@@ -764,7 +767,7 @@ package sched_tb_pkg;
       if (!job_hs) return;
       it = items[s_job.queue][s_job.ring_idx];
       dispatched_count++;
-      if (it == null || !it.captured || it.bad || it.read_err || it.dispatched ||
+      if (it == null || !it.captured || it.bad || it.read_err || it.dispatched || it.rec_sent ||
           (it.aborted && !it.presented)) begin
         fail($sformatf("dispatch of queue %0d index %0d not expected", s_job.queue, s_job.ring_idx));
         return;
@@ -1333,7 +1336,7 @@ package sched_tb_pkg;
     // Negedge: stand-in outputs for the next cycle
     // =========================================================================
     function void drive_units();
-      job_ready = chance(70);
+      job_ready = (cycle < held_until) ? 1'b0 : chance(70);
 
       // Engines take one job at a time in dispatch order. A job becomes
       // complete in its input buffer at ready_at. An offline engine recalls
@@ -1477,7 +1480,7 @@ package sched_tb_pkg;
       abort_q             = urand(0, NQ - 1);
       abort_ctx           = active_ctx[abort_q];
       abort_ctx.is_decode = 1'b1;
-      abort_ctx.comb_en   = 1'b1;
+      abort_ctx.comb_en   = !abort_held;
       abort_ctx.list_log2 = 2'(urand(0, 1));
       abort_ctx.prio      = 2'd0;
       abort_at            = -1;
@@ -1523,6 +1526,17 @@ package sched_tb_pkg;
           submit(q, chance(15));
         end else begin
           abort_at = cycle + urand(0, 300);
+        end
+      end else if (abort_held && cycle >= abort_at) begin
+        // while a decode of the queue waits in the job register, which rate
+        // recovery then keeps for longer than a record write takes
+        if (s_job_valid && !job_ready && int'(s_job.queue) == q && s_job.op[3]) begin
+          abort_cmd[q] = 1'b1;
+          held_until   = cycle + urand(300, 500);
+          held_aborts++;
+        end else if (cycle >= abort_at + 3000) begin
+          $display("[%0d] abort of queue %0d without a job in the job register", cycle, q);
+          abort_cmd[q] = 1'b1;
         end
       end else if (!abort_on_recall && cycle >= abort_at) begin
         // while a job of the queue waits in an input buffer behind another

@@ -330,8 +330,12 @@ module tb;
     // abort of one queue with a full ring, then drain again
     // Two seeds in three time the abort command to a recall of one of the
     // queue's jobs (V7), the third aborts while other queues' long decodes
-    // hold the queue's jobs in the engines' input buffers.
+    // hold the queue's jobs in the engines' input buffers. Odd seeds of the
+    // third kind abort a decoding queue that does not combine while one of
+    // its jobs waits in the job register, and rate recovery then takes no
+    // job for a few hundred cycles.
     env.abort_on_recall = (seed % 3 != 2);
+    env.abort_held      = (seed % 3 == 2) && (seed % 2 == 1);
     env.start_abort();
     while (!env.abort_ended && env.cycle < RUN_CYCLES + 2 * DRAIN_CYCLES) @(posedge clk);
     if (!env.abort_ended) env.fail("abort did not end");
@@ -355,6 +359,13 @@ module tb;
              env.abort_recall_timed, env.recall_ended);
     $display("sched unit: records of aborted jobs that left before their engine report: %0d (%0d taken by the table)",
              env.early_records, env.early_seen);
+    if (env.abort_held) begin
+      $display("sched unit: abort with a job of the queue in the job register: %0d", env.held_aborts);
+      if (env.held_aborts == 0) begin
+        $error("no abort with a job of the queue in the job register");
+        total_errors++;
+      end
+    end
     $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
              env.group_one_err, env.inv_outside);
     if (env.hold_checks == 0) begin
