@@ -182,6 +182,8 @@ package sched_tb_pkg;
     bit          abort_load;
     bit          abort_on_recall;
     bit          abort_held;
+    bit          live_job_valid;
+    job_t        live_job;
     int          held_until;
     int          held_aborts;
     bit          load_committed;
@@ -1336,7 +1338,7 @@ package sched_tb_pkg;
     // Negedge: stand-in outputs for the next cycle
     // =========================================================================
     function void drive_units();
-      job_ready = (cycle < held_until) ? 1'b0 : chance(70);
+      job_ready = (cycle < held_until || held_arm()) ? 1'b0 : chance(70);
 
       // Engines take one job at a time in dispatch order. A job becomes
       // complete in its input buffer at ready_at. An offline engine recalls
@@ -1563,6 +1565,14 @@ package sched_tb_pkg;
         $display("[%0d] abort of queue %0d without a recall of its job", cycle, q);
         abort_cmd[q] = 1'b1;
       end
+    endfunction
+
+    // A decode of the aborting queue is kept in the job register for the
+    // abort. The register is read at the falling edge (live_job), because a
+    // job seen only at the rising edge may already have been taken there.
+    function bit held_arm();
+      return abort_held && abort_q >= 0 && abort_at >= 0 && !abort_seen && cycle >= abort_at &&
+             live_job_valid && int'(live_job.queue) == abort_q && live_job.op[3];
     endfunction
 
     function bit queue_in_engine(int q, bit reported = 1'b0);

@@ -109,6 +109,8 @@ module tb;
   // Drive stand-in outputs on the falling edge
   // ===========================================================================
   task automatic drive();
+    env.live_job_valid = job.valid;
+    env.live_job       = job.job;
     if (rst_n) begin
       env.firmware();
       env.memory_drive();
