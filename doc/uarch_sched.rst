@@ -388,6 +388,20 @@ entries free for the tag reads. The figure is close to the limit; more
 margin needs tag reads that hold no job-table entry, which needs the retire
 point to keep their records.
 
+The settle times below were measured on seed 1 by the top-level tests with
+100-cycle memory latency and random backpressure. ``abort_contend`` keeps
+every other queue loaded, ``abort`` does not. Each figure comes from the
+make target ``build/tb/<build>/<simulator>/<test>.res``.
+
+============== ============ ============= ======
+Build          Simulator    abort_contend abort
+============== ============ ============= ======
+Large          sim          2,575         2,160
+Large          vlt          2,399         2,151
+Small          sim          2,646         1,904
+Small          vlt          2,728         1,903
+============== ============ ============= ======
+
 The unit times come from the architecture's rate-recovery figure of about 500
 cycles a job, of which a drop saves about half, and they assume the engine
 drops a running decode of the queue. These are estimates, not measurements.
@@ -596,7 +610,8 @@ COMB_VALID 0 (V4). A recalled combining job whose rate-recovery report was
 AXI_ERR must retire AXI_ERR without a second dispatch and release its lock
 with no flip (V3). The run fails when no tag-read cycle was checked, when
 no grouped read had a one-descriptor error, or, on the small build, when no
-aborted COMB_FIRST record named a buffer outside the build.
+aborted COMB_FIRST record named a buffer outside the build (except on seed 5,
+whose aborting queue does not combine).
 
 The engine stand-ins take a job as complete in its input buffer after a
 random delay. An offline engine recalls it, once rate recovery has reported

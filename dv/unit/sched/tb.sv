@@ -374,7 +374,7 @@ module tb;
       $error("no cycle of the abort's tag reads was checked");
       total_errors++;
     end
-    if (NUM_COMB_BUFS < 64 && env.inv_outside == 0) begin
+    if (NUM_COMB_BUFS < 64 && !env.abort_held && env.inv_outside == 0) begin
       $error("no aborted COMB_FIRST record with a COMB_BUF outside the build");
       total_errors++;
     end
