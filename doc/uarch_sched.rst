@@ -391,15 +391,15 @@ point to keep their records.
 The settle times below were measured on seed 1 by the top-level tests with
 100-cycle memory latency and random backpressure. ``abort_contend`` keeps
 every other queue loaded, ``abort`` does not. Each figure comes from the
-make target ``build/tb/<build>/<simulator>/<test>.res``.
+make target ``build/tb/<build>/<sim|vlt>/<test>.res``.
 
 ============== ============ ============= ======
 Build          Simulator    abort_contend abort
 ============== ============ ============= ======
-Large          sim          2,575         2,160
-Large          vlt          2,399         2,151
-Small          sim          2,646         1,904
-Small          vlt          2,728         1,903
+Large          simulator    2,575         2,160
+Large          Verilator    2,399         2,151
+Small          simulator    2,646         1,904
+Small          Verilator    2,728         1,903
 ============== ============ ============= ======
 
 The unit times come from the architecture's rate-recovery figure of about 500
