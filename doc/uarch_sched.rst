@@ -332,10 +332,13 @@ lock it was granted is released at its record with no flip. Aborted jobs
 already dispatched retire when their units report, except the early record
 below.
 
-An aborted decode job in RUN whose rate-recovery report has arrived (or
-that is not combining) and whose engine input buffer is not yet released
-will only be skipped by its engine, with no decode and no payload write. It
-may wait there behind a whole decode and payload write of another queue
+An aborted decode job in RUN that has left the job register, whose
+rate-recovery report has arrived (or that is not combining) and whose engine
+input buffer is not yet released will only be skipped by its engine, with no
+decode and no payload write. A job still in the job register does not
+qualify, because rate recovery can hold it there for longer than a record
+write takes, and it would then be handed over after its record. In the
+input buffer a job may wait behind a whole decode and payload write of another queue
 (about 2,000 cycles at L = 4 on the small build), which held every record of
 the aborting queue back. Such an entry moves to DONE at once with its engine
 report owed (``owe_q``). Its record is ABORTED with a cycle count of 0, its
@@ -384,6 +387,20 @@ loaded measured 2,128 cycles without the early record. Rounds are about 230 cycl
 entries free for the tag reads. The figure is close to the limit; more
 margin needs tag reads that hold no job-table entry, which needs the retire
 point to keep their records.
+
+The settle times below were measured on seed 1 by the top-level tests with
+100-cycle memory latency and random backpressure. ``abort_contend`` keeps
+every other queue loaded, ``abort`` does not. Each figure comes from the
+make target ``build/tb/<build>/<sim|vlt>/<test>.res``.
+
+============== ============ ============= ======
+Build          Simulator    abort_contend abort
+============== ============ ============= ======
+Large          simulator    2,575         2,160
+Large          Verilator    2,399         2,151
+Small          simulator    2,646         1,904
+Small          Verilator    2,728         1,903
+============== ============ ============= ======
 
 The unit times come from the architecture's rate-recovery figure of about 500
 cycles a job, of which a drop saves about half, and they assume the engine
@@ -579,7 +596,12 @@ buffer, and the abort command is driven in the cycle of that job's recall
 the third, other queues' decodes are long and the abort comes while a job of
 the queue waits in an input buffer behind one with its rate recovery done,
 so that its record leaves before the engine report, with a cycle count of 0
-(early record, 5.6); the run prints how many records did. A grouped tag
+(early record, 5.6); the run prints how many records did. On seed 5, of
+that third kind, the aborting queue decodes without combining and the abort
+comes while one of its jobs waits in the job register, which the consumer
+then leaves full for 300 to 500 cycles. That job must not be handed over
+after its record (the dispatch check of the reference model, and
+``a_own_dispatch``). A grouped tag
 read gets an error on the beats of at most one of its descriptors, whose
 record alone must have TAG 0 (V8). About one in seven descriptors of the
 aborting queue is a COMB_FIRST decode whose COMB_BUF is above the build's
@@ -588,7 +610,8 @@ COMB_VALID 0 (V4). A recalled combining job whose rate-recovery report was
 AXI_ERR must retire AXI_ERR without a second dispatch and release its lock
 with no flip (V3). The run fails when no tag-read cycle was checked, when
 no grouped read had a one-descriptor error, or, on the small build, when no
-aborted COMB_FIRST record named a buffer outside the build.
+aborted COMB_FIRST record named a buffer outside the build (except on seed 5,
+whose aborting queue does not combine).
 
 The engine stand-ins take a job as complete in its input buffer after a
 random delay. An offline engine recalls it, once rate recovery has reported
@@ -615,8 +638,8 @@ job is dispatched only while it owns its buffer, that each release comes from
 the owner when its record is due with the flip, last and first values of its
 status and descriptor, that a job refused as bad gets BAD_DESC without
 dispatch, that COMB_VALID in the record equals the release answer, and that
-no buffer is owned after the drain. ``make test-unit-sched`` runs three
-seeds of each build in the simulator, from a random start state, and in
+no buffer is owned after the drain. ``make test-unit-sched`` runs seeds 1,
+2, 3 and 5 of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
 On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
