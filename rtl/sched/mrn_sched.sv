@@ -145,13 +145,38 @@ module mrn_sched
     else abort_hold_q <= (abort_read != '0);
   end
 
+  // Descriptors waiting, from a registered SQ_PROD compare that keeps the
+  // doorbell register off the pick path. A doorbell is seen one cycle later.
+  // SQ_PROD only moves forward outside a ring clear, so the compare can miss
+  // a new descriptor for a cycle but never shows one that is not there. The
+  // ring size is registered as well, which is safe because a RING_SIZE write
+  // clears the ring and a doorbell needs an APB access of its own.
+  logic [NQ-1:0] has_desc_q;
+  logic [NQ-1:0] ring_on_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      has_desc_q <= '0;
+      ring_on_q  <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic [RIDX_W-1:0] cons_step;
+        logic              more_now;
+        logic              more_after;
+        ring_on_q[q] <= (qctl.ring_log2[q] != '0);
+        cons_step  = sq_cons_q[q] + 1'b1;
+        more_now   = (qctl.sq_prod[q] != sq_cons_q[q]);
+        more_after = (qctl.sq_prod[q] != cons_step);
+        has_desc_q[q] <= !qctl.ring_clear[q] && ((pick && grant_oh[q]) ? more_after : more_now);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      waiting[q]    = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
-                      (qctl.sq_prod[q] != sq_cons_q[q]) && (32'(q_pend[q]) < Q_PEND_MAX) &&
-                      !lock_wait[q];
-      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && (qctl.ring_log2[q] != '0) &&
-                      (qctl.sq_prod[q] != sq_cons_q[q]);
+      waiting[q]    = ring_on_q[q] && !paused_q[q] && has_desc_q[q] &&
+                      (32'(q_pend[q]) < Q_PEND_MAX) && !lock_wait[q];
+      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && ring_on_q[q] && has_desc_q[q];
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
                         !abort_hold_q) || abort_read[q]) && free_valid && fetch_room &&
                       (!group_open || (group_queue == QW'(q)));

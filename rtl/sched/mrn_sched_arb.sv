@@ -35,12 +35,11 @@ module mrn_sched_arb
   logic [NQ-1:0] level_mask [NUM_LEVELS];
   logic [NUM_LEVELS-1:0] level_any;
   logic [NUM_LEVELS-1:0] level_top;
-  logic [NQ-1:0] top_mask;
-  logic [QW-1:0] top_ptr;
-  logic [NQ-1:0] ptr_ge;
-  logic [NQ-1:0] mask_hi;
-  logic [NQ-1:0] first_hi;
-  logic [NQ-1:0] first_any;
+  logic [NQ-1:0] ptr_ge     [NUM_LEVELS];
+  logic [NQ-1:0] mask_hi    [NUM_LEVELS];
+  logic [NQ-1:0] first_hi   [NUM_LEVELS];
+  logic [NQ-1:0] first_any  [NUM_LEVELS];
+  logic [NQ-1:0] level_oh   [NUM_LEVELS];
   logic [NQ-1:0] rr_oh;
   logic [NQ-1:0] oldest_oh;
   logic [NQ-1:0] grant_oh;
@@ -95,32 +94,31 @@ module mrn_sched_arb
   // ---------------------------------------------------------------------------
   // Priority levels
   // ---------------------------------------------------------------------------
-  // The top level is found as a one-hot vector, and its queues and pointer
-  // are selected by AND-OR. The round robin takes the lowest eligible queue
-  // at or above the pointer, else the lowest one.
+  // Each level runs its own round robin in parallel, taking the lowest
+  // eligible queue at or above its pointer, else the lowest one. The top
+  // level, found as a one-hot vector, only selects among the results, which
+  // keeps the level search and the round robin side by side on the pick path.
   always_comb begin
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
       for (int unsigned q = 0; q < NQ; q++) begin
         level_mask[l][q] = eligible_i[q] && (prio_i[q] == 2'(l));
+        ptr_ge[l][q]     = (QW'(q) >= rr_ptr_q[l]);
       end
       level_any[l] = (level_mask[l] != '0);
+      mask_hi[l]   = level_mask[l] & ptr_ge[l];
+      first_hi[l]  = first_one(mask_hi[l]);
+      first_any[l] = first_one(level_mask[l]);
+      level_oh[l]  = (mask_hi[l] != '0) ? first_hi[l] : first_any[l];
     end
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
       level_top[l] = level_any[l] && ((level_any >> (l + 1)) == '0);
     end
-    top_mask  = '0;
-    top_ptr   = '0;
+    rr_oh     = '0;
     top_level = '0;
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-      top_mask  = top_mask | (level_top[l] ? level_mask[l] : '0);
-      top_ptr   = top_ptr | (level_top[l] ? rr_ptr_q[l] : '0);
+      rr_oh     = rr_oh | (level_top[l] ? level_oh[l] : '0);
       top_level = top_level | (level_top[l] ? 2'(l) : 2'd0);
     end
-    for (int unsigned q = 0; q < NQ; q++) ptr_ge[q] = (QW'(q) >= top_ptr);
-    mask_hi   = top_mask & ptr_ge;
-    first_hi  = first_one(mask_hi);
-    first_any = first_one(top_mask);
-    rr_oh     = (mask_hi != '0) ? first_hi : first_any;
   end
 
   assign pick_promoted = (promoted_elig != '0);

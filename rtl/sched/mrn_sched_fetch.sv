@@ -151,11 +151,26 @@ module mrn_sched_fetch
   // ===========================================================================
   // Reads in flight, in request order
   // ===========================================================================
+  // The pick is written into the FIFO a cycle late, to keep the entry write
+  // enables off the arbiter. Its request leaves in that same cycle, so the
+  // entry is in the FIFO before any beat of its read. The room counts it.
+  pend_t pend_q;
+  logic  pend_valid_q;
+
   assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr_i};
-  assign room_o  = fifo_ready;
+  assign room_o  = (32'(fifo_count) + 32'(pend_valid_q)) < FETCH_DEPTH;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) pend_valid_q <= 1'b0;
+    else pend_valid_q <= pick_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_i) pend_q <= pend_in;
+  end
 
   // the read channel returns only what was asked for
-  assign unused_fifo = fifo_valid ^ (^fifo_count);
+  assign unused_fifo = fifo_valid ^ fifo_ready;
 
   mrn_fifo #(
     .WIDTH (PEND_W),
@@ -164,9 +179,9 @@ module mrn_sched_fetch
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .in_valid_i  (pick_valid_i),
+    .in_valid_i  (pend_valid_q),
     .in_ready_o  (fifo_ready),
-    .in_data_i   (pend_in),
+    .in_data_i   (pend_q),
     .out_valid_o (fifo_valid),
     .out_ready_i (last_beat),
     .out_data_o  (head),

@@ -205,6 +205,9 @@ package sched_tb_pkg;
     int          pend_class  [2];
     bit          dut_paused  [NQ];
     bit          snap_elig   [NQ];
+    // The DUT compares SQ_PROD of the cycle before with its consumer index.
+    int          prod_seen   [NQ];
+    bit          clear_seen  [NQ];
     int          snap_prio   [NQ];
     int          rr_ptr      [4];
     bit          arb_valid;
@@ -663,7 +666,10 @@ package sched_tb_pkg;
       for (int q = 0; q < NQ; q++) begin
         bit room;
         room = active_ctx[q].is_decode ? (pend_class[1] < 2 * online) : (pend_class[0] < 2);
-        snap_elig[q] = !dut_paused[q] && (sq_prod[q] != s_sq_cons[q]) && (pend_q[q] < 2) && room;
+        snap_elig[q] = !dut_paused[q] && !clear_seen[q] && (prod_seen[q] != s_sq_cons[q]) &&
+                       (pend_q[q] < 2) && room;
+        prod_seen[q]  = sq_prod[q];
+        clear_seen[q] = ring_clear[q];
         snap_prio[q] = int'(active_ctx[q].prio);
         snap_lockwait[q] = head_waits_for_lock(q);
         if (snap_lockwait[q] != lockwait_prev[q]) lockwait_at[q].push_back(cycle);
