@@ -98,6 +98,15 @@ abort waits for a resume (review case S3).
 The decode room is formed for every possible count of online engines from
 the waiting count alone, and ``eng_offline`` only selects one of them.
 
+The compare of SQ_PROD with SQ_CONS and the test of RING_SIZE are
+registered (``has_desc_q``, ``ring_on_q``), so the register block's outputs
+stay off the pick path. The compare is formed with SQ_CONS after the pick of
+the same cycle, so a doorbell is seen one cycle after it is written and a
+pick is never repeated on a stale compare. SQ_PROD only moves forward
+outside a ring clear, and a ring clear forces the compare to 0, so the
+registered compare can miss a new descriptor for one cycle but never shows
+one that is not there. The end of an abort still compares the live values.
+
 3.2 Arbitration
 ---------------
 
@@ -112,11 +121,12 @@ stop the age counter, so a low-priority queue that keeps losing the room to
 higher priorities is still promoted. The tag reads of an aborting queue go
 ahead of promoted queues (3.1), which keep their promotion and count on.
 
-The searches are trees: the oldest promoted queue is the one promoted
-eligible queue with no older one, found for every queue in parallel; the top
-level is a one-hot vector that selects its queues and pointer by AND-OR; the
-round robin takes the lowest set bit of the level's queues at or above the
-pointer, else of all of them, each by a prefix OR in log2(NQ) levels. The
+The searches are trees. The oldest promoted queue is the one promoted
+eligible queue with no older one, found for every queue in parallel. Every
+level forms its own round robin in parallel with the others, taking the
+lowest set bit of the level's queues at or above its pointer, else of all of
+them, each by a prefix OR in log2(NQ) levels. The top level is found as a
+one-hot vector and selects one of the four results by AND-OR. The
 grant leaves as a one-hot vector and as its index. Per-queue state (SQ_CONS,
 the descriptor address, the waiting count) is updated from the one-hot
 grant, and the facts of the pick that the fetch and the job table need
@@ -136,7 +146,10 @@ descriptor in a register, stepped on a pick and rebuilt from SQ_BASE and
 SQ_CONS in every other cycle, so the pick only selects it. The job table
 chooses the free entry for the next pick one cycle ahead, from the entries
 that are free after the current cycle. A FIFO of 16 entries keeps queue, index, entry and
-address of every descriptor not yet returned.
+address of every descriptor not yet returned. The pick is written into it
+one cycle late, from a register, in the cycle its read request is raised,
+so it is in the FIFO before any beat of that read. The read tracker's room
+counts the registered pick.
 
 A pick of an aborting queue opens a group instead of issuing the read. While
 the group is open only that queue is eligible, and each further pick of it
