@@ -743,11 +743,33 @@ module mrn_sched_table
   // ---------------------------------------------------------------------------
   // Entry data, written at allocation, capture and report
   // ---------------------------------------------------------------------------
+  // The ring index is written a cycle after the allocation, to keep the
+  // entry write enables off the fetch pick. It is read only by the record,
+  // many cycles later.
+  logic                alloc_late_q;
+  logic [JW-1:0]       alloc_entry_q;
+  logic [RIDX_W-1:0]   alloc_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) alloc_late_q <= 1'b0;
+    else alloc_late_q <= alloc_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_entry_q <= free_entry_o;
+    alloc_idx_q   <= alloc_idx_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (alloc_late_q && (alloc_entry_q == JW'(i))) ring_idx_q[i] <= alloc_idx_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < JE; i++) begin
       if (alloc_i && (free_entry_o == JW'(i))) begin
         queue_q[i]    <= alloc_queue_i;
-        ring_idx_q[i] <= alloc_idx_i;
         cnt_dec_q[i]  <= alloc_dec_i;
         status_q[i]   <= ST_OK;
         metric_q[i]   <= '0;
