@@ -165,8 +165,9 @@ module mrn_sched_fetch
     else pend_valid_q <= pick_valid_i;
   end
 
+  // loaded in every cycle, without an enable on the pick
   always_ff @(posedge clk_i) begin
-    if (pick_valid_i) pend_q <= pend_in;
+    pend_q <= pend_in;
   end
 
   // the read channel returns only what was asked for
