@@ -633,7 +633,8 @@ seeds of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
 On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
-priority and round-robin reference. A queue whose oldest waiting job is a
+priority and round-robin reference, which compares the SQ_PROD of the cycle
+before with SQ_CONS, as the block does. A queue whose oldest waiting job is a
 combining job without its lock counts as not eligible. The reference sees
 that state a cycle or two apart from the block, so a pick is compared only
 when no eligible queue at or above its priority changed that state within

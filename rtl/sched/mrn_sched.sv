@@ -252,7 +252,20 @@ module mrn_sched
     end
   end
 
-  assign pick_addr = {desc_addr_q[grant_queue], 5'd0};
+  // selected by the one-hot grant with AND-OR, not by its index
+  logic [AXI_ADDR_W-1:5] pick_line;
+  logic [RIDX_W-1:0]     pick_idx;
+
+  always_comb begin
+    pick_line = '0;
+    pick_idx  = '0;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      pick_line = pick_line | (grant_oh[q] ? desc_addr_q[q] : '0);
+      pick_idx  = pick_idx | (grant_oh[q] ? sq_cons_q[q] : '0);
+    end
+  end
+
+  assign pick_addr = {pick_line, 5'd0};
 
   // ===========================================================================
   // Descriptor fetch and capture
@@ -271,7 +284,7 @@ module mrn_sched
     .rst_ni        (rst_ni),
     .pick_valid_i  (pick),
     .pick_queue_i  (grant_queue),
-    .pick_idx_i    (sq_cons_q[grant_queue]),
+    .pick_idx_i    (pick_idx),
     .pick_entry_i  (free_entry),
     .pick_abort_i  (pick_abort),
     .pick_ring_end_i (pick_ring_end),
@@ -331,7 +344,7 @@ module mrn_sched
     .alloc_i           (pick),
     .alloc_queue_i     (grant_queue),
     .alloc_oh_i        (grant_oh),
-    .alloc_idx_i       (sq_cons_q[grant_queue]),
+    .alloc_idx_i       (pick_idx),
     .alloc_dec_i       (pick_dec),
     .free_valid_o      (free_valid),
     .free_entry_o      (free_entry),
