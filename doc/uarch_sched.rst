@@ -643,3 +643,30 @@ promotion runs on odd seeds, where its order is not checked beyond the drain
 of all traffic. A failed record write and a resume of the same queue in one
 cycle leave the completion stream stopped, as they leave the queue paused. The commit stall count
 is checked only by its assertion.
+
+9. Timing
+=========
+
+Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_sched``, at
+the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
+gave the worst slack below before placement. Every path that missed before
+the fetch pick was shortened ran from a register-block input (SQ_PROD,
+RING_SIZE, ``eng_offline``) through eligibility and the arbiter into the
+registers written at the pick. The compare and ring size are now registered,
+the levels' round robins run in parallel, and the pending read and the ring
+index are written a cycle after the pick.
+
+The table gives the worst slack in ns, before and after these changes.
+
+=========== ============= ============= =============================================
+Build       Before        After         Worst path after
+=========== ============= ============= =============================================
+large       -0.329        -0.098        ``eng[0].rel_buf`` through the recall count
+                                        into ``u_table/q_pend_q``
+small       0.274         1.499         ``ring_log2`` into ``desc_addr_q``
+=========== ============= ============= =============================================
+
+The large build still misses on two endpoints, from an engine release at
+the port through the recall count of its queue. Slack on these paths moved
+by up to 0.3 ns between runs of RTL that differed only in the fetch.
+
