@@ -145,13 +145,38 @@ module mrn_sched
     else abort_hold_q <= (abort_read != '0);
   end
 
+  // Descriptors waiting, from a registered SQ_PROD compare that keeps the
+  // doorbell register off the pick path. A doorbell is seen one cycle later.
+  // SQ_PROD only moves forward outside a ring clear, so the compare can miss
+  // a new descriptor for a cycle but never shows one that is not there. The
+  // ring size is registered as well, which is safe because a RING_SIZE write
+  // clears the ring and a doorbell needs an APB access of its own.
+  logic [NQ-1:0] has_desc_q;
+  logic [NQ-1:0] ring_on_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      has_desc_q <= '0;
+      ring_on_q  <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic [RIDX_W-1:0] cons_step;
+        logic              more_now;
+        logic              more_after;
+        ring_on_q[q] <= (qctl.ring_log2[q] != '0);
+        cons_step  = sq_cons_q[q] + 1'b1;
+        more_now   = (qctl.sq_prod[q] != sq_cons_q[q]);
+        more_after = (qctl.sq_prod[q] != cons_step);
+        has_desc_q[q] <= !qctl.ring_clear[q] && ((pick && grant_oh[q]) ? more_after : more_now);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      waiting[q]    = (qctl.ring_log2[q] != '0) && !paused_q[q] &&
-                      (qctl.sq_prod[q] != sq_cons_q[q]) && (32'(q_pend[q]) < Q_PEND_MAX) &&
-                      !lock_wait[q];
-      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && (qctl.ring_log2[q] != '0) &&
-                      (qctl.sq_prod[q] != sq_cons_q[q]);
+      waiting[q]    = ring_on_q[q] && !paused_q[q] && has_desc_q[q] &&
+                      (32'(q_pend[q]) < Q_PEND_MAX) && !lock_wait[q];
+      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && ring_on_q[q] && has_desc_q[q];
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
                         !abort_hold_q) || abort_read[q]) && free_valid && fetch_room &&
                       (!group_open || (group_queue == QW'(q)));
@@ -227,7 +252,20 @@ module mrn_sched
     end
   end
 
-  assign pick_addr = {desc_addr_q[grant_queue], 5'd0};
+  // selected by the one-hot grant with AND-OR, not by its index
+  logic [AXI_ADDR_W-1:5] pick_line;
+  logic [RIDX_W-1:0]     pick_idx;
+
+  always_comb begin
+    pick_line = '0;
+    pick_idx  = '0;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      pick_line = pick_line | (grant_oh[q] ? desc_addr_q[q] : '0);
+      pick_idx  = pick_idx | (grant_oh[q] ? sq_cons_q[q] : '0);
+    end
+  end
+
+  assign pick_addr = {pick_line, 5'd0};
 
   // ===========================================================================
   // Descriptor fetch and capture
@@ -246,7 +284,7 @@ module mrn_sched
     .rst_ni        (rst_ni),
     .pick_valid_i  (pick),
     .pick_queue_i  (grant_queue),
-    .pick_idx_i    (sq_cons_q[grant_queue]),
+    .pick_idx_i    (pick_idx),
     .pick_entry_i  (free_entry),
     .pick_abort_i  (pick_abort),
     .pick_ring_end_i (pick_ring_end),
@@ -306,7 +344,7 @@ module mrn_sched
     .alloc_i           (pick),
     .alloc_queue_i     (grant_queue),
     .alloc_oh_i        (grant_oh),
-    .alloc_idx_i       (sq_cons_q[grant_queue]),
+    .alloc_idx_i       (pick_idx),
     .alloc_dec_i       (pick_dec),
     .free_valid_o      (free_valid),
     .free_entry_o      (free_entry),
