@@ -50,6 +50,9 @@ module mrn_sched_chk
   input  logic                  cpl_done,
   input  logic [JOB_ID_W-1:0]   cpl_done_id,
   input  logic                  cpl_done_err,
+  input  logic                  table_done_ok,
+  input  logic                  table_done_err,
+  input  logic [JOB_ID_W-1:0]   table_done_id,
 
   // abort and combining locks
   input  logic [NUM_QUEUES-1:0] q_aborting,
@@ -418,6 +421,19 @@ module mrn_sched_chk
     end
   end
 
+  // ===========================================================================
+  // Write results into the job table
+  // ===========================================================================
+  // The retire point passes each record write result to the job table one
+  // cycle late, and nothing else, also in the first cycle after reset.
+  a_table_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (table_done_ok || table_done_err) |->
+      ($past(cpl_done) && (table_done_err == $past(cpl_done_err)) &&
+       (table_done_id == $past(cpl_done_id))));
+
+  a_table_done_seen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(cpl_done) && $past(rst_ni) |-> (table_done_ok || table_done_err));
+
 endmodule
 
 bind mrn_sched mrn_sched_chk u_sched_chk (
@@ -456,6 +472,9 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .cpl_done     (cpl.done),
   .cpl_done_id  (cpl.done_job_id),
   .cpl_done_err (cpl.done_err),
+  .table_done_ok  (done_ok),
+  .table_done_err (done_err),
+  .table_done_id  (done_entry),
   .q_aborting   (qctl.q_aborting),
   .cmd_abort    (qctl.cmd_abort),
   .q_paused     (qctl.q_paused),
