@@ -11,7 +11,10 @@ reading of the plan against the requirements produced the cases S1 to S5.
 The changes that added engine recall, the abort drop in every unit, record
 bursts, interrupt coalescing and the statistics counters were reviewed in the
 same way from the requirements, the architecture and the interface
-specification, which gave the cases V1 to V8. The table gives each failing
+specification, which gave the cases V1 to V8. The fixes of V1 to V8, with the
+early abort record and the record stages of the retire point, were reviewed
+once more in the same way from the requirements and the specification alone,
+which gave the cases W1 to W6. The table gives each failing
 case, its severity, the fix and the test or run that covers it. A covering
 test that does not exist yet is named as missing, and a fix not yet built is
 named as open.
@@ -118,40 +121,70 @@ named as open.
    * - V1
      - Small build: queue 0 (priority 0, decode, full 64-entry ring) is aborted while queue 1 (priority 3, ENC_DCI, full ring) keeps running. The aborting queue competes by priority for job-table entries, queue 1 holds at least 3 of the 8, so at least 56 tag reads take about 12 rounds of 250 cycles, and the abort settles after about 3,500 cycles.
      - high
-     - Open. Proposed: an aborting queue takes every freed job-table entry ahead of other queues while it has descriptors left, or its tag reads keep their tags outside the job table.
-     - Missing: an abort of a full ring on the small build with a higher-priority encode queue running throughout. Top-level ``abort`` measures the settle time with the aborting queue alone.
+     - Built. While a queue has tag reads left and its completion stream runs, no other queue is fetched, so every freed entry goes to the tag reads. A decode of the aborted queue that waits in an engine input buffer gets its ABORTED record at once, and its entry is held until the engine has skipped it. W1 and W2 give loads that this does not cover.
+     - Top-level ``abort_contend`` aborts a full ring of decodes at the lowest priority while every other queue keeps a full ring of encodes and decodes at higher priority: 2,575 and 2,399 cycles on the large build, 2,646 and 2,728 on the small build (simulator and Verilator). ``test-unit-sched`` aborts with every other queue loaded.
    * - V2
      - The retire point offers a queue's next record two cycles after the last, and the completion writer closed a run in any cycle without a new record, so every record of an abort left as a one-beat burst.
      - medium
-     - Partly built: a record run now stays open while an earlier burst still waits for its write request, so records with gaps still form bursts while the write channel is busy. Records offered on back-to-back cycles are not built.
-     - ``test-unit-csr`` drives records with gaps. No test checks the burst length of an abort's records.
+     - Built. A queue's next record is offered from a register in the cycle after its pick, and the writer decides runs from a registered record stage and keeps a run open across a one-cycle gap.
+     - ``test-unit-csr`` checks records one cycle apart as one burst on a free channel. Top-level ``abort_burst`` counts the AW bursts of a full-ring abort against a minimum drawn from the records that become ready in consecutive cycles (test plan).
    * - V3
      - A combining job dispatched to engine 1 gets SLVERR on its write-back, rate recovery reports AXI_ERR, and engine 1 goes offline and recalls the job. The scheduler discards the rate-recovery report of a recalled job, so the rerun on engine 0 posts OK, while the specification asks for AXI_ERR.
      - medium
-     - Open. Proposed: a recalled job whose rate-recovery report is not OK retires with that status and releases its lock without a flip.
-     - Missing: SLVERR on the write-back of a job whose engine goes offline after dispatch.
+     - Built. A recalled job whose status is no longer OK is not dispatched again, retires with that status and releases its lock with no flip.
+     - Top-level ``comb_wb_recall`` (large build) and ``test-unit-sched``.
    * - V4
      - Small build (16 buffers): an aborting queue's remaining COMB_FIRST descriptor names buffer 20. Tag reads are not checked against rule 6, so the abort invalidate aliases buffer 4 and clears another sequence's contents.
      - medium
-     - Open. Proposed: an abort invalidate only for a decode whose COMB_BUF is below the build's buffer count.
-     - Missing: a small-build abort with such a descriptor while buffer 4 holds a valid sequence.
+     - Built. The scheduler raises no invalidate for a COMB_BUF at or above the build's buffer count, and the lock table ignores an invalidate, COMB_INV or acquire of such a buffer.
+     - Top-level ``abort_comb_range`` (small build), ``test-unit-sched`` and ``test-unit-rrec`` (buffer 20 against buffer 4). COMB_BUF cannot name a buffer at or above 64, so the large build has no such case.
    * - V5
      - The busy counter adds a job's cycle count at its report, but the specification's example says a busy counter cleared in a busy cycle reads 1.
      - low
-     - Open, a wording fault of the specification's example.
-     - ``stat_counters`` checks the counters against the sum of the reported cycle counts.
+     - Built. The specification counts the cycle count of every engine report, as the design does.
+     - ``stat_counters`` checks the counters against the sum of the reported cycle counts, and the bound assertion of the statistics unit checks every report.
    * - V6
      - Engine 1 is decoding when it goes offline, and a second job's buffer completes. The recall waits for the running decode to end, and the specification does not say what happens when ENG_CTRL is cleared during that wait.
      - low
-     - Open. Proposed: state that the recall happens when the running decode ends, with ENG_CTRL as it is then.
-     - ``eng_offline_toggle`` toggles ENG_CTRL under traffic and checks one record for every job. Missing: a directed case of this order.
+     - Built. The specification states that the recall happens when the running decode ends, with ENG_CTRL as it is then, and that an engine put back online before then decodes the job.
+     - Top-level ``offline_reonline``.
    * - V7
      - The abort of queue 5 and the recall of its job J fall in one cycle. The abort marks J ABORTED while the recall resets its status, and the order of the two writes is not fixed in the plan.
      - low
-     - Open. Proposed: the abort mark wins, with an assertion.
-     - Missing: an abort timed to a recall in the scheduler unit test.
+     - Built. The abort wins, and two assertions of the scheduler checker check it in every simulation.
+     - ``test-unit-sched`` times the abort to the recall in one cycle on two seeds in three. No top-level test times the two to one cycle.
    * - V8
      - A tag read of four descriptors gets SLVERR on one beat only. The specification's TAG 0 rule reads as applying to all four records, the plan gives TAG 0 to the failed descriptor only.
      - low
-     - Open, a wording fault of the specification.
-     - Missing: an abort with an error on one beat of a grouped tag read.
+     - Built. The specification gives TAG 0 only to the record of a descriptor carried by an errored beat.
+     - Top-level ``abort_tag_err`` and ``test-unit-sched``.
+   * - W1
+     - Small build: queue 1 (priority 3, DEC_UCI at N = 1,024 and L = 4, full ring) keeps two decodes waiting and both engine input buffers full when queue 0 (full 64-entry decode ring) is aborted. Its four jobs keep 4 of the 8 job-table entries for a whole decode, so the tag reads run on 4 entries for about 2,250 cycles and the abort settles after 3,400 to 4,000 cycles. With the engine offline and four recalled decodes, the tag reads run on 4 entries throughout.
+     - high
+     - Open. Proposed: tag reads that hold no job-table entry, their ABORTED records kept in a FIFO of their own at the retire point.
+     - Missing: ``abort_contend`` loads the other queues with rings of 16, and its small-build settle of 2,646 to 2,728 cycles does not reach this case.
+   * - W2
+     - Two queues are aborted one cycle apart, each with a full 64-entry ring. The specification does not say how their tag reads share the freed entries, and 128 tag reads take about 4,000 cycles on the small build even with no other traffic.
+     - high
+     - Open. Proposed: aborts served in the order of their commands, the order stated in the specification, and the limit stated for one abort at a time or met with the W1 fix.
+     - Missing.
+   * - W3
+     - An aborted job's engine report arrives while its early record still waits behind older records, or its recall falls in the abort's cycle, so the entry could wait for a report that already came and the abort would never end.
+     - high
+     - No change. The design clears the owed report on the engine report in any entry state, and gives no early record in a cycle in which the engine releases or recalls the buffer. A recall reaches only a job in an engine input buffer, whose record was never handed off.
+     - ``test-unit-sched`` (seed 5 and the abort-recall cases), top-level ``abort_contend``, and the property that every accepted job posts exactly one record, bound in every simulation.
+   * - W4
+     - The early-record condition (decode of the aborted queue, rate recovery reported, input buffer not released) also holds for a job whose decode is running. Its record leaves with cycle count 0 while the engine reports the cycles it ran into STAT_BUSY, and a payload request the engine had already presented is written after the record.
+     - high
+     - See the known issues of the README for the state of this case in the release.
+     - Top-level ``stat_counters`` shows the STAT_BUSY difference.
+   * - W5
+     - A combining job ends OK and its slot flips at the hand-off of its record, whose write then fails, and firmware aborts the queue. If the abort marked the job ABORTED, its rewritten record would say ABORTED while the buffer holds its sum.
+     - high
+     - No change in the design, which marks only jobs whose record was never handed off and keeps a rewritten record's status. The specification now says so.
+     - Missing: ``abort_cpl_stop`` with a combining job in the failed burst.
+   * - W6
+     - Firmware rings the doorbell of a queue while it is still ABORTING after its last ABORTED record, because a skipped job's engine report is still owed. The specification gave no outcome.
+     - low
+     - The specification now states that descriptors accepted while the queue is ABORTING are read for their tags and returned ABORTED.
+     - Missing.

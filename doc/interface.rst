@@ -717,6 +717,14 @@ SQ_CONS equal to SQ_PROD. An abort settles within 3,000 cycles of its APB
 write. While the queue's completion stream is stopped by a failed record
 write, the abort reads no further descriptors.
 
+The abort marks only jobs whose record has not yet been handed to the
+completion writer. A record that is written again after a failed record
+write (section 12) keeps the status, COMB_VALID, metric and cycle count of
+its first hand-off, so a combining job whose slot flipped at that hand-off
+is never reported ABORTED. Descriptors accepted while the queue is still
+ABORTING (a doorbell after the abort command) are read for their tags and
+returned ABORTED like the others.
+
 The tag reads come ahead of every other queue's fetch (section 6.2): while
 the aborting queue has accepted descriptors left and its completion stream
 runs, each job-table entry that is freed goes to its tag reads, so jobs of
