@@ -18,7 +18,7 @@ VLT_WAIVERS := lint/waivers.vlt
 # The Verilator runs of test collect the coverage data, so the coverage step
 # only reports on them. Mutants and proofs run side by side, one worker each.
 CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1
-CI_LEAVE := TB_LEAVE='$(TB_BUILD)/small/sim/%'
+CI_LEAVE  = TB_LEAVE='$(TB_BUILD)/small/sim/%'
 
 ci:
 	$(MAKE) lint
