@@ -253,10 +253,16 @@ module mrn_cov_top
   // ===========================================================================
   // Record burst lengths
   // ===========================================================================
+  // One instance a length, because Verilator writes the cover properties of a
+  // generate loop as a single point and their lengths would merge.
   for (genvar n = 1; n <= 16; n++) begin : g_burst
-    mrn_cov_burst_c :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-                    rec_req_valid && rec_req_ready && rec_req_beats == 11'(n));
+    mrn_cov_burst #(.BEATS(n)) u_burst (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_valid (rec_req_valid),
+      .req_ready (rec_req_ready),
+      .req_beats (rec_req_beats)
+    );
   end
 
   // ===========================================================================
@@ -294,3 +300,4 @@ module mrn_cov_top
   end
 
 endmodule
+
