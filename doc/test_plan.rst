@@ -268,17 +268,22 @@ busy counters count every job an engine reports, payload or not. VERSION
 (0x038) reads 0x0000_0100.
 
 The record bursts of an abort are checked against a minimum average length
-drawn from rule V2. A tag read retires its descriptors as one group, which
-leaves in one burst at least, and every other record of the abort may leave
-alone. R records after the abort, of which T came from G tag reads, therefore
-need at most G + R - T bursts, and the minimum average is R / (G + R - T).
-With the tag reads merged to four, one more read at the end of the ring and
-every job-table entry (J) in flight at the abort, a full ring gives
-64 / (J + ceil((64 - J) / 4) + 1), which is 64 / 23 = 2.78 on the small build
-(J = 8) and 64 / 29 = 2.21 on the large build (J = 16). The tests compute the
-minimum from the reads they see, so a design that merges fewer descriptors
-gets a lower minimum. Where every tag read carries one descriptor, the
-minimum falls to 1 and the check no longer tests rule V2.
+drawn from rule V2, which groups only records that are ready in consecutive
+cycles. A record of a tag read cannot be ready before the last R beat of its
+own descriptor, because that beat decides its TAG and the cycle t of its
+capture (specification, sections 7.2 and 17.2). Descriptors whose last R
+beats arrive in consecutive cycles therefore form one group, and every other
+record of the abort may leave alone. R records after the abort, of which T
+were read for their tags in G such groups, need at most G + R - T bursts,
+and the minimum average is R / (G + R - T). The test takes the cycle of each
+descriptor's last beat from the R channel, so R backpressure that spreads the
+beats lowers the minimum.
+
+A descriptor is two R beats long, so the last beats of two descriptors are
+at least two cycles apart, G equals T and the minimum is one record a burst.
+The check then cannot fail and does not test rule V2, because no top-level
+test creates records that the specification makes ready in consecutive
+cycles. The test still reports the average burst length it sees.
 
 COMB_BUF is six bits wide, so the large build with 64 buffers cannot be given
 a descriptor at or above its count, and ``abort_comb_range`` runs on the small

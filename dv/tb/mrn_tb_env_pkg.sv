@@ -170,6 +170,7 @@ package mrn_tb_env_pkg;
     // record bursts, descriptor reads and aborts of each queue
     bus_event_t  record_aws[$];
     bus_event_t  desc_reads[$];
+    bus_event_t  desc_last_beats[$];
     int unsigned abort_cycle[16];
     int unsigned split_err_reads;
 
@@ -357,6 +358,14 @@ package mrn_tb_env_pkg;
             err = memory.beat_resps[2*k] != RESP_OKAY || memory.beat_resps[2*k + 1] != RESP_OKAY;
           errored += err;
           fetch = desc_fifo.pop_front();
+          begin
+            bus_event_t last_beat;
+            last_beat.q     = fetch.q;
+            last_beat.cycle = (memory.beat_cycles.size() == beats && beats == 2 * count) ?
+                              memory.beat_cycles[2*k + 1] : cycle;
+            last_beat.beats = 2;
+            desc_last_beats.push_back(last_beat);
+          end
           if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
           job = jobs[fetch.q][fetch.idx];
           job.fetched       = 1;

@@ -359,6 +359,7 @@ package mrn_tb_pkg;
     err_range_t  err_ranges[$];
     err_range_t  beat_err_ranges[$];
     bit [1:0]    beat_resps[$];
+    int unsigned beat_cycles[$];
     int          rd_err_count[16];
     bit [1:0]    rd_err_resp[16];
     int          wr_err_count[16];
@@ -661,11 +662,13 @@ package mrn_tb_pkg;
       axi_txn_t cur;
       int       beat = 0;
       bit [1:0] sent[$];
+      int unsigned sent_cycles[$];
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
           active = 0;
           sent.delete();
+          sent_cycles.delete();
           vif.rvalid <= 1'b0;
           vif.rlast  <= 1'b0;
           continue;
@@ -673,12 +676,15 @@ package mrn_tb_pkg;
         if (vif.rvalid === 1'b1) begin
           if (vif.rready !== 1'b1) continue;
           sent.push_back(vif.rresp);
+          sent_cycles.push_back(vif.cycle);
           // A burst with an error on some beats reports the first of them.
           if (vif.rlast === 1'b1) begin
             bit [1:0] resp = cur.resp;
             foreach (sent[i]) if (resp == RESP_OKAY) resp = sent[i];
-            beat_resps = sent;
+            beat_resps  = sent;
+            beat_cycles = sent_cycles;
             sent.delete();
+            sent_cycles.delete();
             listener.on_r_last(cur.id, cur.addr, cur.beats, resp, vif.cycle);
           end
           beat++;

@@ -733,18 +733,21 @@ package mrn_tests_recfg_pkg;
   // ===========================================================================
   // Record bursts of an abort
   // ===========================================================================
-  // The records of one tag read are retired as a group and leave in one burst
-  // at least. Every other record of the abort may leave alone. R records after
-  // the abort, of which T came from G tag reads, therefore need at most
-  // G + R - T bursts.
+  // Rule V2 groups only records that are ready in consecutive cycles. A record
+  // of a tag read is ready with the last R beat of its own descriptor, so a run
+  // of descriptors whose last beats fall in consecutive cycles is one group and
+  // every other record may leave alone. R records after the abort, of which T
+  // were read for their tags in G such runs, need at most G + R - T bursts.
   task automatic check_abort_bursts(mrn_tb_env env, int q, int unsigned start,
                                     int unsigned last_record);
-    int  bursts  = 0;
-    int  records = 0;
-    int  longest = 0;
-    int  reads   = 0;
-    int  read_records  = 0;
+    int  bursts      = 0;
+    int  records     = 0;
+    int  longest     = 0;
+    int  reads       = 0;
+    int  descriptors = 0;
+    int  groups      = 0;
     int  alone;
+    int unsigned previous = 0;
     real average;
     real minimum;
     foreach (env.sb.record_aws[i]) begin
@@ -758,13 +761,19 @@ package mrn_tests_recfg_pkg;
       bus_event_t read = env.sb.desc_reads[i];
       if (read.q != q || read.cycle <= start || read.cycle > last_record) continue;
       reads++;
-      read_records += read.beats / 2;
     end
-    alone   = (records > read_records) ? records - read_records : 0;
+    foreach (env.sb.desc_last_beats[i]) begin
+      bus_event_t beat = env.sb.desc_last_beats[i];
+      if (beat.q != q || beat.cycle <= start || beat.cycle > last_record) continue;
+      if (descriptors == 0 || beat.cycle != previous + 1) groups++;
+      descriptors++;
+      previous = beat.cycle;
+    end
+    alone   = (records > descriptors) ? records - descriptors : 0;
     average = (bursts > 0) ? real'(records) / real'(bursts) : 0.0;
-    minimum = (reads + alone > 0) ? real'(records) / real'(reads + alone) : 0.0;
-    $display("TB: abort record bursts: %0d records in %0d bursts, average %0.2f, longest %0d, %0d tag reads of %0d descriptors (minimum %0.2f)",
-             records, bursts, average, longest, reads, read_records, minimum);
+    minimum = (groups + alone > 0) ? real'(records) / real'(groups + alone) : 0.0;
+    $display("TB: abort record bursts: %0d records in %0d bursts, average %0.2f, longest %0d, %0d tag reads of %0d descriptors in %0d groups ready in consecutive cycles (minimum %0.2f)",
+             records, bursts, average, longest, reads, descriptors, groups, minimum);
     if (records == 0) tb_error("no record bursts after the abort");
     else if (average < minimum)
       tb_error($sformatf("abort records average %0.2f a burst, minimum %0.2f", average, minimum));
