@@ -178,6 +178,7 @@ package mrn_tests_irq_pkg;
     int          engine_of_tag[int];
     int unsigned stat_reads;
     int unsigned clear_on_count;
+    bit          log_busy;
 
     mrn_irq_cov  cov;
     int          last_group[16];
@@ -273,6 +274,11 @@ package mrn_tests_irq_pkg;
         stat_events.push_back(entry);
         // A decode reported without a payload write belongs to the one engine
         // online, or to no known engine.
+        if (log_busy && job != null && op_decode(job.op))
+          tb_info($sformatf("BUSY record q%0d index %0d tag %0d status %0d cycles %0d engine %0d at %0d",
+                            q, index, job.tag, word0[18:16], cycles,
+                            engine_of_tag.exists(job.tag) ? engine_of_tag[job.tag] : busy_engine,
+                            cycle));
         if (job != null && op_decode(job.op)) begin
           if (engine_of_tag.exists(job.tag)) busy_sum[engine_of_tag[job.tag]] += cycles;
           else if (NUM_ENGINES == 1) busy_sum[0] += cycles;
@@ -323,6 +329,7 @@ package mrn_tests_irq_pkg;
             void'(stat_events.pop_front());
         end
         if (data[1]) begin
+          if (log_busy) tb_info($sformatf("BUSY clear at %0d", cycle));
           foreach (busy_sum[e]) busy_sum[e] = 0;
           busy_open = 0;
         end
@@ -960,6 +967,9 @@ package mrn_tests_irq_pkg;
           read_stat(REG_STAT_BUSY + 8 * e, value);
           read_stat(REG_STAT_BUSY + 8 * e + 4, high);
           seen = {high[15:0], value};
+          if (model.log_busy)
+            tb_info($sformatf("BUSY read engine %0d %0d at %0d, records give %0d", e, seen,
+                              env.apb_vif.cycle, expected));
           total += seen;
           if (expected > 0) model.cov.stat(COV_BUSY);
           if (seen < expected[47:0] || seen > expected[47:0] + open || high[31:16] != 0)
@@ -1083,6 +1093,16 @@ package mrn_tests_irq_pkg;
       if (!seen) tb_error($sformatf("%s: no LLR read", job.name()));
     endtask
 
+    // Engine 0's busy count against its records after each step
+    task log_busy_step(string what);
+      bit [31:0] low;
+      bit [31:0] high;
+      read_stat(REG_STAT_BUSY, low);
+      read_stat(REG_STAT_BUSY + 4, high);
+      tb_info($sformatf("BUSY %s: engine 0 reads %0d at %0d, records give %0d", what,
+                        {high[15:0], low}, env.apb_vif.cycle, model.busy_sum[0] + model.busy_open));
+    endtask
+
     task payloadless();
       int        rest = (1 << NUM_ENGINES) - 2;
       mrn_tb_job jobs[$];
@@ -1100,6 +1120,7 @@ package mrn_tests_irq_pkg;
       job = dec_job(1, OP_DEC_UCI, 8, 300);
       env.submit(job);
       env.wait_done(50000);
+      log_busy_step("skipped");
 
       // recalled while waiting behind a decode, back when the engine is online
       jobs.delete();
@@ -1112,6 +1133,7 @@ package mrn_tests_irq_pkg;
       env.clocks(4000);
       env.apb.write(REG_ENG_CTRL, rest);
       env.wait_done(50000);
+      log_busy_step("recalled");
 
       // aborted after dispatch, queue 2 paused by the abort and resumed
       jobs.delete();
@@ -1124,18 +1146,23 @@ package mrn_tests_irq_pkg;
       wait_llr_read(jobs[1]);
       env.clocks(50);
       env.apb.qwrite(2, Q_CMD, CMD_ABORT);
+      env.apb.read(REG_ENG_STATUS, value);
+      tb_info($sformatf("BUSY abort at %0d, ENG_STATUS 0x%03h", env.apb_vif.cycle, value));
       foreach (jobs[i]) begin
         if (jobs[i].done_count != 0) continue;
         if (jobs[i].fetched) jobs[i].abort_ok = 1;
         else jobs[i].must_abort = 1;
       end
       env.wait_done(50000);
+      log_busy_step("aborted, records written");
       for (int poll = 0; poll < 8; poll++) begin
         env.apb.qread(2, Q_STATUS, value);
         if (value[0] && !value[2]) break;
         env.clocks(4);
       end
       env.apb.qwrite(2, Q_CMD, CMD_RESUME);
+      env.clocks(3000);
+      log_busy_step("aborted, engine idle");
       model.busy_engine = -1;
       env.apb.write(REG_ENG_CTRL, 0);
       foreach (env.sb.all_jobs[i]) begin
@@ -1155,6 +1182,7 @@ package mrn_tests_irq_pkg;
       attach();
       model.check_lines     = 0;
       model.check_error_bit = 0;
+      model.log_busy        = 1;
       setup_queues();
       env.apb.write(REG_ECC_COUNT, 0);
 
