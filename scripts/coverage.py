@@ -16,6 +16,10 @@ BUILDS = ("large", "small")
 # Generate indices of the engines, so a cover point of either engine counts once
 ENGINE = re.compile(r"g_engine(\[\d+\]|__BRA__\d+__KET__)")
 
+# Verilator writes the cover properties of a generate loop as one point with
+# this index, so their bins cannot be told apart.
+MERGED = "__BRA__*__KET__"
+
 
 def read_points(path):
     points = []
@@ -80,8 +84,12 @@ def main():
 
     rules = read_rules(args.exclude, args.build)
     known = set(read_rules(args.known, args.build))
+    for rule in known:
+        if rule not in ("line", "branch") and not rule.startswith("cover:"):
+            sys.exit(f"coverage: {args.known}: {rule} is not line, branch or cover:<bin>")
     code = defaultdict(int)
     bins = defaultdict(int)
+    merged = set()
     for fields, count in read_points(args.data):
         kind = fields.get("t")
         name = fields.get("f", "")
@@ -99,6 +107,8 @@ def main():
             if not excluded(rules, "cover:" + key[1], ""):
                 bins[key] += count
         elif kind == "user" or fields.get("page", "").startswith("v_user"):
+            if MERGED in fields.get("h", ""):
+                merged.add(fields.get("h"))
             name = ENGINE.sub("g_engine", fields.get("h", "")) + "." + fields.get("o", "")
             if not excluded(rules, "cover:" + name, ""):
                 bins[("property", name)] += count
@@ -107,6 +117,8 @@ def main():
         sys.exit("coverage: no line or branch points under " + args.root)
     if not any(key[0] == "property" for key in bins):
         sys.exit("coverage: no cover properties in " + args.data)
+    for name in sorted(merged):
+        print(f"coverage {args.build}: cover properties of a generate loop merged into {name}")
 
     failed = False
     for kind in ("line", "branch"):
@@ -121,17 +133,28 @@ def main():
         if met and kind in known:
             print(f"coverage {args.build} {kind}: met, so its known-issue line must go")
 
+    # Each missed bin must be listed for the build, and each listed bin missed.
+    known_bins = sorted(rule for rule in known if rule.startswith("cover:"))
     missing = sorted(key[1] for key, count in bins.items() if count == 0)
+    hit_names = sorted(key[1] for key, count in bins.items() if count > 0)
     properties = [key for key in bins if key[0] == "property"]
     print(f"coverage {args.build} cover points: {len(bins) - len(missing)} of {len(bins)} bins "
           f"hit, {len(properties)} of them cover properties")
     for name in missing:
-        print(f"  bin not hit: {name}")
-    if missing and "cover" in known:
-        print(f"coverage {args.build} cover points: bins missed, a known issue")
-    if not missing and "cover" in known:
-        print(f"coverage {args.build} cover points: every bin hit, so its known-issue line must go")
-    failed |= (bool(missing) != ("cover" in known)) or not bins
+        if any(fnmatch.fnmatch("cover:" + name, rule) for rule in known_bins):
+            print(f"  bin not hit, a known issue: {name}")
+        else:
+            print(f"  bin not hit: {name}")
+            failed = True
+    for rule in known_bins:
+        met = [name for name in hit_names if fnmatch.fnmatch("cover:" + name, rule)]
+        for name in met:
+            print(f"  bin hit, so its known-issue line must go: {name}")
+        if not met and not any(fnmatch.fnmatch("cover:" + name, rule) for name in missing):
+            print(f"  known-issue line matches no bin: {rule}")
+        failed |= bool(met) or not any(fnmatch.fnmatch("cover:" + name, rule)
+                                       for name in missing)
+    failed |= bool(merged) or not bins
 
     per_file = defaultdict(lambda: [0, 0])
     for key, count in code.items():
