@@ -271,19 +271,19 @@ The record bursts of an abort are checked against a minimum average length
 drawn from rule V2, which groups only records that are ready in consecutive
 cycles. A record of a tag read cannot be ready before the last R beat of its
 own descriptor, because that beat decides its TAG and the cycle t of its
-capture (specification, sections 7.2 and 17.2). Descriptors whose last R
+capture (interface specification, sections 7.2 and 17.2). Descriptors whose last R
 beats arrive in consecutive cycles therefore form one group, and every other
 record of the abort may leave alone. R records after the abort, of which T
 were read for their tags in G such groups, need at most G + R - T bursts,
 and the minimum average is R / (G + R - T). The test takes the cycle of each
-descriptor's last beat from the R channel, so R backpressure that spreads the
-beats lowers the minimum.
+descriptor's last beat from the R channel.
 
 A descriptor is two R beats long, so the last beats of two descriptors are
 at least two cycles apart, G equals T and the minimum is one record a burst.
-The check then cannot fail and does not test rule V2, because no top-level
-test creates records that the specification makes ready in consecutive
-cycles. The test still reports the average burst length it sees.
+The average then cannot fall below it and the test does not test rule V2,
+because no top-level test creates records that the specification makes ready
+in consecutive cycles. The test still reports the average burst length it
+sees.
 
 COMB_BUF is six bits wide, so the large build with 64 buffers cannot be given
 a descriptor at or above its count, and ``abort_comb_range`` runs on the small
