@@ -310,8 +310,10 @@ cov_recall_place Every engine or engine 0 taken offline 0 to 900 cycles after a
 cov_uci_err      ENC_UCI with SLVERR on the payload read and DECERR on the
                  codeword write, and an unaligned OUT_ADDR on every operation
 cov_irq_groups   Threshold 1, threshold 4 and the timer on every interrupt group
-cov_bursts       Runs of 1 to 20 encodes with record write responses held, then
-                 runs of 1 to 16 under heavy backpressure
+cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
+                 of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
+                 record and codeword write responses held and the codeword
+                 responses released first
 ================ ==================================================================
 
 5. Cover points

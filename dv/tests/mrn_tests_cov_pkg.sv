@@ -204,6 +204,19 @@ package mrn_tests_cov_pkg;
         env.wait_done(100000);
       end
       env.axi.set_backpressure(2, 20);
+
+      // Codeword responses held as well, so that records become ready together
+      for (int count = 2; count <= 16; count++) begin
+        env.axi.hold_b[0] = 1;
+        env.axi.hold_b[2] = 1;
+        for (int i = 0; i < count; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+        env.doorbell(0);
+        env.clocks(300 + 60 * count);
+        env.axi.hold_b[2] = 0;
+        env.clocks(20);
+        env.axi.hold_b[0] = 0;
+        env.wait_done(100000);
+      end
     endtask
   endclass
 
