@@ -359,6 +359,7 @@ module mrn_sched
     .rel_valid_i       (rel_valid),
     .rel_buf_i         (rel_buf),
     .rel_recall_i      (rel_recall),
+    .eng_busy_i        (eng_busy),
     .resv_o            (resv),
     .eng_owed_o        (eng_owed),
     .acq_valid_o       (lock.acq_valid),

@@ -43,6 +43,7 @@ module mrn_sched_table
   input  logic [NE-1:0]       rel_valid_i,
   input  logic [NE-1:0]       rel_buf_i,
   input  logic [NE-1:0]       rel_recall_i,
+  input  logic [NE-1:0]       eng_busy_i,
   output logic [1:0]          resv_o [NE],
   output logic [NE-1:0]       eng_owed_o,
 
@@ -655,12 +656,44 @@ module mrn_sched_table
   // The buffer counts as held from the job's hand-off, not from the dispatch
   // choice, because rate recovery can leave a job in the job register for
   // longer than its record write takes.
+  //
+  // A job that its engine is decoding gets no early record, because the
+  // engine stops it at an operation boundary, reports the cycles it ran and
+  // may still write its payload. The engine takes its buffers in hand-off
+  // order, so it decodes the older held buffer (first_buf_q) while busy. It
+  // sees the abort in the same cycle as the table, so a job taken before the
+  // abort cycle is busy by then and one taken later is skipped.
+  logic [NE-1:0] first_buf_q;
+  logic [JE-1:0] decoding;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_buf_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (rel_valid_i[e]) begin
+          first_buf_q[e] <= !rel_buf_i[e];
+        end else if ((resv_q[e] == 2'b00) && disp_fire && op_dec_q[disp_entry] &&
+                     (32'(pick_engine) == e)) begin
+          first_buf_q[e] <= pick_ibuf;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    decoding = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (eng_busy_i[e]) decoding[buf_entry_q[e][first_buf_q[e]]] = 1'b1;
+    end
+  end
+
   always_comb begin
     owed_o = '0;
     for (int unsigned i = 0; i < JE; i++) begin
       early[i]     = (state_q[i] == E_RUN) && aborted[i] && op_dec_q[i] && need_main_q[i] &&
-                     !need_rrec_q[i] && hold_buf_q[i] && !rel_hit[i] && !main_hit[i] &&
-                     !rrec_hit[i];
+                     !need_rrec_q[i] && hold_buf_q[i] && !decoding[i] && !rel_hit[i] &&
+                     !main_hit[i] && !rrec_hit[i];
       owe_clear[i] = main_hit[i] || recall_any[i];
       if (owe_q[i]) owed_o[queue_q[i]] = 1'b1;
     end
