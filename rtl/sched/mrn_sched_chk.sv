@@ -111,6 +111,9 @@ module mrn_sched_chk
   logic [NUM_QUEUES-1:0] aborting_prev;
   logic [JOB_ID_W-1:0]   acq_id_q;
   logic [JOB_ID_W-1:0]   buf_job     [NE][2];
+  logic [NE-1:0]         first_buf;
+  logic [JE-1:0]         decoding;
+  logic [JE-1:0]         started;
   logic [JE-1:0]         recalled;
   logic [JE-1:0]         abort_recall;
   logic [QID_W-1:0]      job_queue   [JE];
@@ -239,6 +242,11 @@ module mrn_sched_chk
     cpl_fire |-> !rrec_pend[cpl_job_id] &&
                  (!main_pend[cpl_job_id] || (cpl_rec.status == ST_ABORTED)));
 
+  // The early record is only for a job that its engine will skip. A job
+  // whose buffer the engine has decoded from waits for the engine report.
+  a_early_not_started : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire && main_pend[cpl_job_id] |-> !started[cpl_job_id] && !decoding[cpl_job_id]);
+
   a_done_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_done |-> sent[cpl_done_id]);
 
@@ -299,6 +307,32 @@ module mrn_sched_chk
   // ===========================================================================
   // Shadow state
   // ===========================================================================
+  // decode in progress, oldest held buffer first
+  always_comb begin
+    decoding = '0;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (eng_busy[e]) decoding[buf_job[e][first_buf[e]]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_buf <= '0;
+      started   <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (rel_valid[e]) begin
+          first_buf[e] <= !rel_buf[e];
+        end else if (job_fire && op_is_decode(job.op) && (32'(job.engine) == e) &&
+                     (resv[e] == 2'b00)) begin
+          first_buf[e] <= job.ibuf;
+        end
+      end
+      started <= started | decoding;
+      if (job_fire) started[job.job_id] <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       held          <= '0;
