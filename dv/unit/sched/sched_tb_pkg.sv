@@ -60,6 +60,7 @@ package sched_tb_pkg;
     bit          inv_due;
     bit          rec_sent;
     bit          owed;
+    bit          eng_started;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -95,6 +96,7 @@ package sched_tb_pkg;
   class unit_job;
     job_t job;
     int   ready_at;
+    int   started_at;
     bit   started;
   endclass
 
@@ -183,9 +185,12 @@ package sched_tb_pkg;
     bit          abort_on_recall;
     bit          abort_held;
     bit          live_job_valid;
+    bit          live_aborting [NQ];
     job_t        live_job;
     int          held_until;
     int          held_aborts;
+    bit          abort_decoding;
+    int          decode_aborts;
     bit          load_committed;
     bit          abort_recall_arm;
     int          abort_recall_since;
@@ -882,6 +887,9 @@ package sched_tb_pkg;
             (!it.main_done || it.cycles != 0)) begin
           early_records++;
           exp_cycles = 32'd0;
+          if (it.eng_started) begin
+            fail($sformatf("queue %0d record %0d: early record of a job its engine decodes", q, it.idx));
+          end
         end
 
         // A combining job that released nothing shows its buffer as the lock
@@ -1357,13 +1365,21 @@ package sched_tb_pkg;
           unit_job uj;
           job_item it;
           bit      failed_early;
+          bit      skipped;
+          bit      stopped;
           uj = eng_fifo[e][0];
           it = items[uj.job.queue][uj.job.ring_idx];
           failed_early = 1'b0;
+          skipped      = 1'b0;
+          stopped      = 1'b0;
           if (uj.ready_at == 0) uj.ready_at = cycle + urand(3, 120);
           if (!uj.started && cycle >= uj.ready_at) begin
-            if (!eng_offline[e]) begin
-              uj.started  = 1'b1;
+            if (!eng_offline[e] && live_aborting[uj.job.queue]) begin
+              skipped = !it.need_rrec || it.rrec_done;
+            end else if (!eng_offline[e]) begin
+              uj.started     = 1'b1;
+              uj.started_at  = cycle;
+              it.eng_started = 1'b1;
               // long decodes of other queues while an abort runs, so that
               // aborted jobs wait behind them in the input buffers
               uj.ready_at = cycle + ((abort_load && !abort_on_recall) ? urand(100, 500) : urand(1, 60));
@@ -1372,7 +1388,14 @@ package sched_tb_pkg;
               else failed_early = 1'b1;
             end
           end
-          if (failed_early || (uj.started && cycle >= uj.ready_at)) begin
+          // An engine skips a job of an aborting queue at the take, and stops
+          // a running decode of one a few cycles after the abort with the
+          // cycles it ran.
+          if (uj.started && live_aborting[uj.job.queue]) begin
+            if (uj.ready_at > cycle + 8) uj.ready_at = cycle + urand(1, 8);
+            stopped = (cycle >= uj.ready_at);
+          end
+          if (failed_early || skipped || (uj.started && cycle >= uj.ready_at)) begin
             uj = eng_fifo[e].pop_front();
             eng_rpt_valid[e]  = 1'b1;
             eng_rpt_job[e]    = uj.job;
@@ -1381,6 +1404,10 @@ package sched_tb_pkg;
                                 (chance(50) ? ST_BAD_DESC : ST_AXI_ERR));
             eng_rpt_metric[e] = 16'($urandom);
             eng_rpt_cycles[e] = 32'(urand(1, 3000));
+            if (skipped || stopped) begin
+              eng_rpt_status[e] = ST_ABORTED;
+              eng_rpt_cycles[e] = skipped ? 32'd0 : 32'(cycle - uj.started_at);
+            end
             eng_rel[e]        = 1'b1;
             eng_rel_buf[e]    = uj.job.ibuf;
             resv[e][uj.job.ibuf] = 1'b0;
@@ -1546,6 +1573,15 @@ package sched_tb_pkg;
           $display("[%0d] abort of queue %0d without a job in the job register", cycle, q);
           abort_cmd[q] = 1'b1;
         end
+      end else if (abort_decoding && cycle >= abort_at) begin
+        // while an engine decodes a job of the queue
+        if (queue_decoding(q)) begin
+          abort_cmd[q] = 1'b1;
+          decode_aborts++;
+        end else if (cycle >= abort_at + 3000) begin
+          $display("[%0d] abort of queue %0d without a decode of its job", cycle, q);
+          abort_cmd[q] = 1'b1;
+        end
       end else if (!abort_on_recall && cycle >= abort_at) begin
         // while a job of the queue waits in an input buffer behind another
         // decode, its rate-recovery report in
@@ -1579,6 +1615,16 @@ package sched_tb_pkg;
     function bit held_arm();
       return abort_held && abort_q >= 0 && abort_at >= 0 && !abort_seen && cycle >= abort_at &&
              live_job_valid && int'(live_job.queue) == abort_q && live_job.op[3];
+    endfunction
+
+    function bit queue_decoding(int q);
+      for (int e = 0; e < NE; e++) begin
+        if (eng_fifo[e].size() > 0 && eng_fifo[e][0].started &&
+            int'(eng_fifo[e][0].job.queue) == q) begin
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     function bit queue_in_engine(int q, bit reported = 1'b0);

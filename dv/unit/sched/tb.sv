@@ -111,6 +111,7 @@ module tb;
   task automatic drive();
     env.live_job_valid = job.valid;
     env.live_job       = job.job;
+    for (int q = 0; q < NUM_QUEUES; q++) env.live_aborting[q] = ctl.abort_q[q];
     if (rst_n) begin
       env.firmware();
       env.memory_drive();
@@ -335,8 +336,10 @@ module tb;
     // hold the queue's jobs in the engines' input buffers. Odd seeds of the
     // third kind abort a decoding queue that does not combine while one of
     // its jobs waits in the job register, and rate recovery then takes no
-    // job for a few hundred cycles.
-    env.abort_on_recall = (seed % 3 != 2);
+    // job for a few hundred cycles. Seeds 4, 10 and so on abort, under the
+    // same long decodes, while an engine decodes a job of the queue.
+    env.abort_decoding  = (seed % 6 == 4);
+    env.abort_on_recall = (seed % 3 != 2) && !env.abort_decoding;
     env.abort_held      = (seed % 3 == 2) && (seed % 2 == 1);
     env.start_abort();
     while (!env.abort_ended && env.cycle < RUN_CYCLES + 2 * DRAIN_CYCLES) @(posedge clk);
@@ -365,6 +368,13 @@ module tb;
       $display("sched unit: abort with a job of the queue in the job register: %0d", env.held_aborts);
       if (env.held_aborts == 0) begin
         $error("no abort with a job of the queue in the job register");
+        total_errors++;
+      end
+    end
+    if (env.abort_decoding) begin
+      $display("sched unit: abort while a job of the queue is decoded: %0d", env.decode_aborts);
+      if (env.decode_aborts == 0) begin
+        $error("no abort while a job of the queue is decoded");
         total_errors++;
       end
     end

@@ -5,7 +5,7 @@
 
 SCHED_DIR    := $(BUILD_DIR)/sched
 SCHED_TB_F   := dv/unit/sched/tb.f
-SCHED_SEEDS  := 1 2 3 5
+SCHED_SEEDS  := 1 2 3 4 5
 SCHED_BUILDS := LARGE SMALL
 # Lint and style warnings are waived for the testbench build only, because the
 # RTL is linted with -Wall by the lint target and the classes are not.
