@@ -363,6 +363,17 @@ does not change the entry after it left RUN. The queue's ``q_idle`` and
 entry (``owed_o``), so the engine still sees the queue aborting when it
 reaches the job and skips it. An owed entry counts for ``eng_idle``.
 
+A job that its engine is already decoding does not get the early record,
+because the engine stops it at the next operation boundary, reports the
+cycles it ran (which STAT_BUSY counts) and may still have a payload write in
+the selection unit. The engine takes its buffers in hand-off order, so the
+table keeps the older held buffer of each engine (``first_buf_q``, set at a
+dispatch to an engine with no buffer reserved and flipped at every release).
+While the engine's ``busy`` is high, the entry of that buffer is excluded.
+The engine sees ``ctl.abort_q`` in the same cycle as the table sees the
+status, so a job taken before the abort cycle is busy by then, and a job
+taken in it or later is skipped. The job behind it keeps the early record.
+
 While the queue is aborting, the remaining descriptors are fetched (3.1)
 ahead of every other queue, each capture gets ABORTED, and the job goes
 straight to DONE. The aborting
@@ -568,6 +579,8 @@ a_rec_resend_alone          A failed record is sent again only when no record of
 a_rec_after_reports         A record waits for every report of its job, except an
                             ABORTED record, which may leave before the engine
                             report (early record, 5.6)
+a_early_not_started         A record that leaves before the engine report
+                            belongs to a job its engine never started to decode
 a_done_sent                 A write result belongs to a record in flight
 a_done_order                Write results of a queue come in index order
 a_done_after_fail           Every result of a queue after a failure fails until
@@ -614,7 +627,12 @@ that third kind, the aborting queue decodes without combining and the abort
 comes while one of its jobs waits in the job register, which the consumer
 then leaves full for 300 to 500 cycles. That job must not be handed over
 after its record (the dispatch check of the reference model, and
-``a_own_dispatch``). A grouped tag
+``a_own_dispatch``). On seed 4 the other queues' decodes are long as well,
+and the abort comes while an engine decodes a job of the queue. The engine
+stand-ins skip a job of an aborting queue at the take and stop a running
+decode of one within 8 cycles, reporting ABORTED with the cycles it ran, and
+the reference model fails a record with a cycle count of 0 ahead of the
+engine report for a job that its engine started. A grouped tag
 read gets an error on the beats of at most one of its descriptors, whose
 record alone must have TAG 0 (V8). About one in seven descriptors of the
 aborting queue is a COMB_FIRST decode whose COMB_BUF is above the build's
@@ -651,8 +669,8 @@ job is dispatched only while it owns its buffer, that each release comes from
 the owner when its record is due with the flip, last and first values of its
 status and descriptor, that a job refused as bad gets BAD_DESC without
 dispatch, that COMB_VALID in the record equals the release answer, and that
-no buffer is owned after the drain. ``make test-unit-sched`` runs seeds 1,
-2, 3 and 5 of each build in the simulator, from a random start state, and in
+no buffer is owned after the drain. ``make test-unit-sched`` runs seeds 1
+to 5 of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
 On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
