@@ -420,7 +420,7 @@ make target ``build/tb/<build>/<sim|vlt>/<test>.res``.
 ============== ============ ============= ======
 Build          Simulator    abort_contend abort
 ============== ============ ============= ======
-Large          simulator    2,575         2,160
+Large          simulator    2,598         2,160
 Large          Verilator    2,399         2,151
 Small          simulator    2,646         1,904
 Small          Verilator    2,728         1,903
