@@ -628,7 +628,8 @@ comes while one of its jobs waits in the job register, which the consumer
 then leaves full for 300 to 500 cycles. That job must not be handed over
 after its record (the dispatch check of the reference model, and
 ``a_own_dispatch``). On seed 4 the other queues' decodes are long as well,
-and the abort comes while an engine decodes a job of the queue. The engine
+the aborting queue runs at priority 3 so that its jobs reach the engines, and
+the abort comes while an engine decodes one of them. The engine
 stand-ins skip a job of an aborting queue at the take and stop a running
 decode of one within 8 cycles, reporting ABORTED with the cycles it ran, and
 the reference model fails a record with a cycle count of 0 ahead of the

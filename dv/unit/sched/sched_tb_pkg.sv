@@ -1517,7 +1517,8 @@ package sched_tb_pkg;
       abort_ctx.is_decode = 1'b1;
       abort_ctx.comb_en   = !abort_held;
       abort_ctx.list_log2 = 2'(urand(0, 1));
-      abort_ctx.prio      = 2'd0;
+      // a queue at priority 0 seldom reaches an engine under this load
+      abort_ctx.prio      = abort_decoding ? 2'd3 : 2'd0;
       abort_at            = -1;
       abort_first_rec = 1'b1;
       abort_load      = 1'b1;
