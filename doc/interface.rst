@@ -740,8 +740,10 @@ it once it is free. Its record does not wait for that: it may be written
 before the engine reaches the job, with status ABORTED and a cycle count of
 0, so that a decode of another queue on that engine does not hold the
 abort's records back. Nothing of such a job is written after its record.
-The queue stays ABORTING, and its jobs count as in flight, until the engine
-has skipped the job.
+The queue stays ABORTING until the engine has skipped the job, which can
+take the rest of a decode on that engine, although the job no longer counts
+among the jobs in flight of STATUS once its record is written. Firmware
+waits for ABORTING to clear before it resumes the queue.
 
 The tag reads of consecutive descriptors are merged into reads of up to four
 descriptors (128 bytes), which never pass the end of the ring. Each job of

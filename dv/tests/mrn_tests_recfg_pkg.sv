@@ -76,15 +76,19 @@ package mrn_tests_recfg_pkg;
         end
     endtask
 
+    // A queue stays ABORTING after its last record while an engine still owes
+    // the skip of a job that got its record early, which can take the rest of
+    // a decode, so firmware waits for ABORTING to clear before a resume.
     task resume_after_abort(int q);
-      bit [31:0] value;
-      for (int poll = 0; poll < 8; poll++) begin
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      do begin
         env.apb.qread(q, Q_STATUS, value);
-        if (value[0] && !value[2]) break;
-        env.clocks(4);
-      end
+        if (!(value[0] && !value[2])) env.clocks(8);
+      end while (!(value[0] && !value[2]) && env.apb_vif.cycle < start + 40000);
       if (!value[0] || value[2])
-        tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
+        tb_error($sformatf("q%0d STATUS 0x%04h 40000 cycles after its abort settled", q,
+                           value[15:0]));
       env.apb.qwrite(q, Q_CMD, CMD_RESUME);
     endtask
 
