@@ -508,25 +508,22 @@ drawn in the lines changed since the first draw: recall and abort in the
 scheduler, the retire point, the abort drop of the engine, coalescing,
 statistics, the completion writer's record bursts, the list unit's 2L-to-L
 selection and least-reliable search, and the read buffers of the AXI master.
-The table holds 48 rows. Rows 4, 5, 11, 12, 21, 23 and 35 left it because
-their lines are gone, and row 38 because it does not build.
+When the closing branches merged, the lines of rows 7, 8, 9, 43, 44 and 52
+were gone, so those rows left the table, and rows 33 and 40 follow their
+moved lines. Rows 57 to 60 were drawn in the retire point and the completion
+writer as they are in the release, one control and one data row in each.
+The table holds 46 rows. Rows 4, 5, 11, 12, 21, 23 and 35 left it earlier
+because their lines are gone, and row 38 because it does not build.
 
-Rows 7 to 9 and 37 to 56 were last run on the revision that added rows 37
-to 56, and the rows before 37 were not run again then. Rows 7 to 9 and 39 to
-44 had first counted as killed through a fault of the run itself: the comma
-in the pass marker of the scheduler run split the make arguments, so every
-scheduler row failed whatever its fault. With the marker fixed, rows 7 to 9
-and 40 to 44 are killed and row 39 survives. Of rows 37 to 56 every other row
-is killed except row 52.
+Row 39 survived the scheduler unit test, which checks the fetch order only
+with AGE_LIMIT 0, and it is now run against the top-level ``priority_age``
+test (``mut-top-priority_age``), which kills it. Row 57 turns the reset value
+of the retire point's error result into 1 and is killed by the scheduler
+checker's ``a_table_done``, which requires every write result passed to the
+job table to follow one of the completion writer's. Rows 33, 40, 58 and 59
+are killed by their unit runs.
 
-Row 52 is not killed and does not survive. The completion writer's checker
-fails from the first cycles after reset (``a_burst_shape``, ``a_run_covers``,
-``a_burst_order``), but a checker failure does not end the CSR unit test,
-which then runs into the run's wall-clock limit of 900 s, and a time-out is
-no kill. The row fails ``make mutants`` until the unit test ends on a checker
-failure.
-
-Rows 14 and 39 survive and are listed in ``dv/mutants/survivors.txt`` with
+Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:
 
 ===== =================================== ========================================
@@ -538,12 +535,14 @@ Row   Outcome                             Reason
       before the solver, because the
       AIG model still holds x
       constants)
-39    Survives ``mut-sched``              The fault takes the waiting input of
-                                          the arbiter to zero for every queue
-                                          that is not aborting, so no such queue
-                                          is promoted by age. The unit test
-                                          checks the fetch order only with
-                                          AGE_LIMIT 0 and no abort running.
+60    Survives ``mut-csr``, and the       The fault also writes the failed flags
+      top-level ``cpl_err`` and           of the slots of the next burst still
+      ``abort_cpl_stop`` pass with it     waiting for its response. Each such
+                                          slot is written again by its own
+                                          response before it is read, and
+                                          answered slots lie outside that range,
+                                          so no port changes. No equivalence
+                                          proof was run.
 ===== =================================== ========================================
 
 8. List decoding under load
