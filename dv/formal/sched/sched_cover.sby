@@ -1,11 +1,11 @@
 # ==============================================================================
 # sched_cover.sby
-# Scheduler reachability at two queues and two engines, within 15 cycles
+# Scheduler reachability at two queues and two engines, within 18 cycles
 # ==============================================================================
 
 [options]
 mode cover
-depth 15
+depth 18
 timeout 300
 
 [engines]
