@@ -417,7 +417,7 @@ sched          Job-table ownership, records per queue in index  bmc, 16
                order and once each with resend after a failed   cycles
                write, one record per accepted job, no job owed
                by an idle queue, and combining lock use
-sched_cover    Reachability of a retired record, a resend, a    cover, 15
+sched_cover    Reachability of a retired record, a resend, a    cover, 18
                lock release, an ABORTED record, both engines    cycles
                reserved, a recall, a record after a recall and
                a ring resize after a retire
@@ -426,7 +426,9 @@ sched_cover    Reachability of a retired record, a resend, a    cover, 15
 On the shared build machine, under a load average of about 40 on eight
 cores, ``make formal`` took 582 s. The scheduler proof took 581 s (191 s of
 processor time against its limit of 700 s), and ctx, ctx_inject, lock and
-sched_cover took 141, 67, 7 and 113 s one after another beside it.
+sched_cover took 141, 67, 7 and 113 s one after another beside it. The
+registered fetch pick and write results of the release moved the resend
+past 15 cycles, so sched_cover now runs to 18.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
@@ -512,8 +514,10 @@ When the closing branches merged, the lines of rows 7, 8, 9, 43, 44 and 52
 were gone, so those rows left the table, and rows 33 and 40 follow their
 moved lines. Rows 57 to 60 were drawn in the retire point and the completion
 writer as they are in the release, one control and one data row in each.
-The table holds 46 rows. Rows 4, 5, 11, 12, 21, 23 and 35 left it earlier
-because their lines are gone, and row 38 because it does not build.
+Row 37 no longer builds after the read buffers of the AXI master changed, so
+it left the table too. The table holds 45 rows. Rows 4, 5, 11, 12, 21, 23 and
+35 left it earlier because their lines are gone, and row 38 because it does
+not build.
 
 Row 39 survived the scheduler unit test, which checks the fetch order only
 with AGE_LIMIT 0, and it is now run against the top-level ``priority_age``
