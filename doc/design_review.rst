@@ -176,8 +176,8 @@ named as open.
    * - W4
      - The early-record condition (decode of the aborted queue, rate recovery reported, input buffer not released) also holds for a job whose decode is running. Its record leaves with cycle count 0 while the engine reports the cycles it ran into STAT_BUSY, and a payload request the engine had already presented is written after the record.
      - high
-     - See the known issues of the README for the state of this case in the release.
-     - Top-level ``stat_counters`` shows the STAT_BUSY difference.
+     - Built. The job table follows each engine's older held input buffer and gives no early record to the job in the buffer that its engine decodes, and the checker's ``a_early_not_started`` fails any such record.
+     - ``test-unit-sched`` seed 4 aborts a queue while its job decodes, and top-level ``stat_counters`` checks STAT_BUSY against the records after such an abort.
    * - W5
      - A combining job ends OK and its slot flips at the hand-off of its record, whose write then fails, and firmware aborts the queue. If the abort marked the job ABORTED, its rewritten record would say ABORTED while the buffer holds its sum.
      - high
