@@ -558,7 +558,6 @@ module mrn_sched_table
   logic [JE-1:0]     recall_hit;
   logic [JE-1:0]     recall_end;
   logic [JE-1:0]     rel_hit;
-  logic [JE-1:0]     recall_any;
   logic [JE-1:0]     early;
   logic [NE-1:0]     recall_fire;
   logic [PEND_W-1:0] recall_queue_count [NQ];
@@ -569,10 +568,8 @@ module mrn_sched_table
     recall_hit       = '0;
     recall_end       = '0;
     rel_hit          = '0;
-    recall_any       = '0;
     for (int unsigned e = 0; e < NE; e++) begin
       if (rel_valid_i[e]) rel_hit[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
-      if (rel_valid_i[e] && rel_recall_i[e]) recall_any[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
     end
     recall_dec_count = '0;
     recall_enc_count = '0;
@@ -694,7 +691,7 @@ module mrn_sched_table
       early[i]     = (state_q[i] == E_RUN) && aborted[i] && op_dec_q[i] && need_main_q[i] &&
                      !need_rrec_q[i] && hold_buf_q[i] && !decoding[i] && !rel_hit[i] &&
                      !main_hit[i] && !rrec_hit[i];
-      owe_clear[i] = main_hit[i] || recall_any[i];
+      owe_clear[i] = main_hit[i] || recall_hit[i] || recall_end[i];
       if (owe_q[i]) owed_o[queue_q[i]] = 1'b1;
     end
   end
@@ -848,31 +845,23 @@ module mrn_sched_table
   // so no dispatch choice reads its row or column before then. A stale
   // column written in the cycle of a second allocation is rewritten by that
   // allocation's own update in the next cycle.
-  logic          same_upd_q;
-  logic [JW-1:0] same_entry_q;
+  // The late allocation (alloc_late_q, alloc_entry_q) is the one that also
+  // writes the ring index.
   logic [QW-1:0] same_queue_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      same_upd_q   <= 1'b0;
-      same_entry_q <= '0;
-      same_queue_q <= '0;
-    end else begin
-      same_upd_q   <= alloc_i;
-      same_entry_q <= free_entry_o;
-      same_queue_q <= alloc_queue_i;
-    end
+    same_queue_q <= alloc_queue_i;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < JE; i++) same_q[i] <= '0;
-    end else if (same_upd_q) begin
+    end else if (alloc_late_q) begin
       for (int unsigned i = 0; i < JE; i++) begin
-        if (same_entry_q == JW'(i)) begin
+        if (alloc_entry_q == JW'(i)) begin
           for (int unsigned j = 0; j < JE; j++) same_q[i][j] <= (queue_q[j] == same_queue_q);
         end else begin
-          same_q[i][same_entry_q] <= (queue_q[i] == same_queue_q);
+          same_q[i][alloc_entry_q] <= (queue_q[i] == same_queue_q);
         end
       end
     end
