@@ -887,12 +887,26 @@ module mrn_sched_table
   // Occupancy counters
   // ===========================================================================
   // A bad capture, a dispatch, a drop and the recalls can fall in one cycle,
-  // and all are counted. The allocation is the late term (it comes from the
-  // fetch pick), so each count is formed without it and with it, and the
-  // pick only selects.
+  // and all are counted. The allocation comes from the fetch pick, which
+  // reads these counts, so it is counted one cycle late from the registered
+  // allocation, and each output adds that cycle's late allocation back. The
+  // next value of a counter then depends on no other counter through the
+  // arbiter.
+  logic              alloc_dec_q;
+  logic [NQ-1:0]     alloc_oh_q;
   logic [PEND_W-1:0] q_pend_base [NQ];
   logic [PEND_W-1:0] dec_pend_base;
   logic [PEND_W-1:0] enc_pend_base;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_dec_q <= 1'b0;
+      alloc_oh_q  <= '0;
+    end else begin
+      alloc_dec_q <= alloc_i && alloc_dec_i;
+      alloc_oh_q  <= alloc_i ? alloc_oh_i : '0;
+    end
+  end
 
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
@@ -921,16 +935,19 @@ module mrn_sched_table
       enc_pend_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        q_pend_q[q] <= (alloc_i && alloc_oh_i[q]) ? q_pend_base[q] + 1'b1 : q_pend_base[q];
+        q_pend_q[q] <= q_pend_base[q] + PEND_W'(alloc_oh_q[q]);
       end
-      dec_pend_q <= (alloc_i && alloc_dec_i) ? dec_pend_base + 1'b1 : dec_pend_base;
-      enc_pend_q <= (alloc_i && !alloc_dec_i) ? enc_pend_base + 1'b1 : enc_pend_base;
+      dec_pend_q <= dec_pend_base + PEND_W'(alloc_dec_q);
+      enc_pend_q <= enc_pend_base + PEND_W'(alloc_late_q && !alloc_dec_q);
     end
   end
 
-  assign q_pend_o   = q_pend_q;
-  assign dec_pend_o = dec_pend_q;
-  assign enc_pend_o = enc_pend_q;
+  for (genvar q = 0; q < NQ; q++) begin : g_pend_out
+    assign q_pend_o[q] = q_pend_q[q] + PEND_W'(alloc_oh_q[q]);
+  end
+
+  assign dec_pend_o = dec_pend_q + PEND_W'(alloc_dec_q);
+  assign enc_pend_o = enc_pend_q + PEND_W'(alloc_late_q && !alloc_dec_q);
 
   // ===========================================================================
   // Retire view
