@@ -228,6 +228,7 @@ module mrn_csr
   logic wr_sq_base;
   logic wr_cq_base;
   logic wr_ring_size;
+  logic db_accept;
   logic wr_sq_prod;
   logic db_refused;
   logic wr_cq_cons;
@@ -240,8 +241,9 @@ module mrn_csr
   assign wr_sq_base = queue_write && (queue_word == Q_SQ_BASE) && !sel_busy;
   assign wr_cq_base = queue_write && (queue_word == Q_CQ_BASE);
   assign wr_ring_size = queue_write && (queue_word == Q_RING_SIZE) && !sel_busy;
-  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_ok;
-  assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_ok;
+  assign db_accept = db_ok && !qctl.q_aborting[queue_sel];
+  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_accept;
+  assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_accept;
   assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS) && cons_ok;
   assign wr_shadow = queue_write && (queue_word == Q_SHADOW);
   assign wr_cmd = queue_write && (queue_word == Q_CMD);
@@ -252,18 +254,14 @@ module mrn_csr
   assign global_write = write_done && is_global;
 
   // ===========================================================================
-  // Commit and capture
+  // Commit
   // ===========================================================================
+  // The context word and generation are written at the end of the APB
+  // cycle, so the commit takes effect in the next cycle, together with its
+  // registered pulse.
   logic                  commit;
   logic [CTX_WORD_W-1:0] commit_code;
   logic [CTX_WORD_W-1:0] commit_word;
-  logic                  cap_bypass;
-  logic [CTX_WORD_W-1:0] cap_word;
-  logic [     CTX_W-1:0] cap_data;
-  logic                  cap_single;
-  logic                  cap_double;
-  logic                  count_single;
-  logic                  count_double;
 
   assign commit = wr_cmd && pwdata_i[CMD_COMMIT];
 
@@ -274,30 +272,70 @@ module mrn_csr
 
   assign commit_word = commit_code ^ ecc_inject_q;
 
-  // A commit completing in the capture cycle is forwarded, so that the capture
-  // never waits for the context array write.
-  assign cap_bypass = commit && (queue_sel == qctl.cap_queue);
-  assign cap_word = cap_bypass ? commit_word : active_q[qctl.cap_queue];
+  // ===========================================================================
+  // Capture
+  // ===========================================================================
+  // Stage 1 reads the queue's word and generation in the capture cycle.
+  // Stage 2 checks the code. The scheduler takes the stage 2 registers.
+  logic                  cap_read_q;
+  logic [CTX_WORD_W-1:0] cap_word_q;
+  logic [     GEN_W-1:0] cap_read_gen_q;
+  logic [     CTX_W-1:0] cap_data;
+  logic                  cap_single;
+  logic                  cap_double;
+  logic                  cap_check_q;
+  logic [     CTX_W-1:0] cap_ctx_q;
+  logic [     GEN_W-1:0] cap_gen_q;
+  logic                  cap_single_q;
+  logic                  cap_double_q;
+  logic                  count_single;
+  logic                  count_double;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cap_read_q  <= 1'b0;
+      cap_check_q <= 1'b0;
+    end else begin
+      cap_read_q  <= qctl.cap_valid;
+      cap_check_q <= cap_read_q;
+    end
+  end
+
+  // data stages load in every cycle
+  always_ff @(posedge clk_i) begin
+    cap_word_q     <= active_q[qctl.cap_queue];
+    cap_read_gen_q <= gen_q[qctl.cap_queue];
+  end
 
   mrn_csr_secded_dec u_cap_dec (
-    .word_i  (cap_word),
+    .word_i  (cap_word_q),
     .data_o  (cap_data),
     .single_o(cap_single),
     .double_o(cap_double)
   );
 
-  assign qctl.cap_ctx     = ctx_t'(cap_data);
-  assign qctl.cap_gen     = gen_q[qctl.cap_queue] + GEN_W'(cap_bypass);
-  assign qctl.cap_ecc_dbl = cap_double;
+  always_ff @(posedge clk_i) begin
+    cap_ctx_q    <= cap_data;
+    cap_gen_q    <= cap_read_gen_q;
+    cap_single_q <= cap_single;
+    cap_double_q <= cap_double;
+  end
 
-  assign count_single     = qctl.cap_valid && cap_single;
-  assign count_double     = qctl.cap_valid && cap_double;
+  assign qctl.cap_ctx     = ctx_t'(cap_ctx_q);
+  assign qctl.cap_gen     = cap_gen_q;
+  assign qctl.cap_ecc_dbl = cap_double_q;
+
+  assign count_single     = cap_check_q && cap_single_q;
+  assign count_double     = cap_check_q && cap_double_q;
 
   // ===========================================================================
   // Queue registers
   // ===========================================================================
   logic [NUM_QUEUES-1:0] ring_clear;
   logic [NUM_QUEUES-1:0] commit_pulse;
+  logic [NUM_QUEUES-1:0] ring_clear_q;
+  logic [           2:0] ring_size_q;
+  logic [NUM_QUEUES-1:0] commit_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic selected;
@@ -332,9 +370,10 @@ module mrn_csr
         if (wr_cq_base && selected) cq_base_q[q] <= pwdata_i[AXI_ADDR_W-1:CQ_BASE_LSB];
         if (wr_shadow && selected) shadow_q[q] <= pwdata_i[CTX_W-1:0];
 
-        // ring size, values above 6 disable the queue
-        if (ring_clear[q]) begin
-          ring_log2_q[q] <= (32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0];
+        // The ring takes its new size in the cycle of the registered clear,
+        // together with SQ_CONS and CQ_PROD in the other units.
+        if (ring_clear_q[q]) begin
+          ring_log2_q[q] <= ring_size_q;
           sq_prod_q[q]   <= '0;
           cq_cons_q[q]   <= '0;
         end
@@ -376,9 +415,24 @@ module mrn_csr
     assign cq.cq_cons[q]       = cq_cons_q[q];
   end
 
-  assign qctl.ring_clear = ring_clear;
-  assign qctl.cmd_commit = commit_pulse;
-  assign cq.ring_clear   = ring_clear;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_clear_q <= '0;
+      commit_q     <= '0;
+    end else begin
+      ring_clear_q <= ring_clear;
+      commit_q     <= commit_pulse;
+    end
+  end
+
+  // values above 6 disable the queue
+  always_ff @(posedge clk_i) begin
+    ring_size_q <= (32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0];
+  end
+
+  assign qctl.ring_clear = ring_clear_q;
+  assign qctl.cmd_commit = commit_q;
+  assign cq.ring_clear   = ring_clear_q;
   assign qctl.cmd_pause  = cmd_pause_q;
   assign qctl.cmd_resume = cmd_resume_q;
   assign qctl.cmd_abort  = cmd_abort_q;
@@ -448,11 +502,8 @@ module mrn_csr
     assign cq.coal_timer[g] = coal_timer_q[g];
   end
 
-  // ECC counters. The capture flags are registered first to keep the decoder
-  // off the counter path, so a count lands one cycle after its capture. A
-  // clear and a count in one cycle leave a count of one.
-  logic                 count_single_q;
-  logic                 count_double_q;
+  // ECC counters, counting from the registered check. A clear and a count
+  // in one cycle leave a count of one.
   logic [ECC_CNT_W-1:0] ecc_single_base;
   logic [ECC_CNT_W-1:0] ecc_double_base;
   logic                 ecc_count_clear;
@@ -463,15 +514,11 @@ module mrn_csr
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      count_single_q <= 1'b0;
-      count_double_q <= 1'b0;
-      ecc_single_q   <= '0;
-      ecc_double_q   <= '0;
+      ecc_single_q <= '0;
+      ecc_double_q <= '0;
     end else begin
-      count_single_q <= count_single;
-      count_double_q <= count_double;
-      ecc_single_q   <= ecc_single_base + ECC_CNT_W'(count_single_q && !(&ecc_single_base));
-      ecc_double_q   <= ecc_double_base + ECC_CNT_W'(count_double_q && !(&ecc_double_base));
+      ecc_single_q <= ecc_single_base + ECC_CNT_W'(count_single && !(&ecc_single_base));
+      ecc_double_q <= ecc_double_base + ECC_CNT_W'(count_double && !(&ecc_double_base));
     end
   end
 

@@ -59,27 +59,29 @@ module mrn_csr_chk
   // ===========================================================================
   // Capture
   // ===========================================================================
-  // The capture must show what the context and GEN hold after this cycle,
-  // commit included.
-  logic             cap_q;
-  logic [QID_W-1:0] cap_queue_q;
-  logic [GEN_W-1:0] cap_gen_q;
+  // Two cycles after a capture, the port must show the GEN held in the
+  // capture cycle.
+  logic             cap_q      [2];
+  logic [GEN_W-1:0] cap_gen_q  [2];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cap_q       <= 1'b0;
-      cap_queue_q <= '0;
-      cap_gen_q   <= '0;
+      cap_q[0] <= 1'b0;
+      cap_q[1] <= 1'b0;
     end else begin
-      cap_q       <= qctl.cap_valid;
-      cap_queue_q <= qctl.cap_queue;
-      cap_gen_q   <= qctl.cap_gen;
+      cap_q[0] <= qctl.cap_valid;
+      cap_q[1] <= cap_q[0];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cap_gen_q[0] <= gen_q[qctl.cap_queue];
+    cap_gen_q[1] <= cap_gen_q[0];
   end
 
   a_cap_gen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cap_q |-> gen_q[cap_queue_q] == cap_gen_q);
+    cap_q[1] |-> qctl.cap_gen == cap_gen_q[1]);
 
   // ===========================================================================
   // Per queue
@@ -94,29 +96,50 @@ module mrn_csr_chk
     logic [RIDX_W-1:0] cq_done;
     logic [RIDX_W-1:0] fetched;
     logic [RIDX_W-1:0] submitted;
+    logic [RIDX_W-1:0] prod;
 
     assign commit_here = qctl.cmd_commit[q];
     assign gen         = gen_q[q];
     assign cq_done     = cq.cq_prod[q] - cq_cons_q[q];
     assign fetched     = qctl.sq_cons[q] - cq_cons_q[q];
     assign submitted   = sq_prod_q[q] - cq_cons_q[q];
+    assign prod        = sq_prod_q[q];
 
     // GEN moves by one on a commit and never otherwise
     logic [GEN_W-1:0] gen_expect_q;
     logic             gen_live_q;
 
+    // (the pulse comes in the cycle the new GEN is first held)
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         gen_expect_q <= '0;
         gen_live_q   <= 1'b0;
       end else begin
-        gen_expect_q <= gen + GEN_W'(commit_here);
+        gen_expect_q <= gen;
         gen_live_q   <= 1'b1;
       end
     end
 
     a_gen_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) gen_live_q |-> gen == gen_expect_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gen_live_q |-> gen == gen_expect_q + GEN_W'(commit_here));
+
+    // a doorbell of an aborting queue is refused
+    logic [RIDX_W-1:0] prod_q;
+    logic              aborting_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        prod_q     <= '0;
+        aborting_q <= 1'b0;
+      end else begin
+        prod_q     <= prod;
+        aborting_q <= qctl.q_aborting[q];
+      end
+    end
+
+    a_db_aborting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) aborting_q |-> prod == prod_q);
 
     // CQ_CONS <= CQ_PROD <= SQ_CONS <= SQ_PROD within one ring
     a_ring_order :

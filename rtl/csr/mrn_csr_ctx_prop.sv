@@ -61,7 +61,6 @@ module mrn_csr_ctx_prop
   logic [GEN_W-1:0]      gen_ref      [NQ];
   logic [CTX_WORD_W-1:0] mask_ref     [NQ];
   logic [CTX_WORD_W-1:0] inject_ref;
-  logic [1:0]            inject_flips;
   logic [1:0]            cap_mask_flips;
 
   assign done         = rst_ni && psel_i && penable_i && pready_o;
@@ -73,7 +72,6 @@ module mrn_csr_ctx_prop
   assign write_commit = done && pwrite_i && queue_ok && (reg_word == REG_CMD) && pwdata_i[0];
   assign write_inject = done && pwrite_i && (paddr_i[11:2] == ADDR_INJ[11:2]);
   assign read_gen     = done && !pwrite_i && queue_ok && (reg_word == REG_GEN);
-  assign inject_flips   = ($countones(inject_ref) > 1) ? 2'd2 : 2'($countones(inject_ref));
   assign cap_mask_flips = ($countones(cap_mask) > 1) ? 2'd2 : 2'($countones(cap_mask));
 
   always_ff @(posedge clk_i) begin
@@ -98,19 +96,52 @@ module mrn_csr_ctx_prop
   end
 
   // ===========================================================================
-  // Values a capture must see, a commit in the same cycle included
+  // Values a capture must see
   // ===========================================================================
-  logic                  cap_commit;
+  // A commit takes effect in the cycle after its access, so a capture sees
+  // the reference as it stands in the capture cycle. The result comes back
+  // two cycles later.
+  localparam int unsigned CAP_STAGES = 2;
+
+  logic                  exp_valid_q [CAP_STAGES];
+  logic [CTX_W-1:0]      exp_ctx_q   [CAP_STAGES];
+  logic [GEN_W-1:0]      exp_gen_q   [CAP_STAGES];
+  logic [1:0]            exp_flips_q [CAP_STAGES];
+  logic [NQ-1:0]         commit_exp_q;
+  logic                  exp_valid;
   logic [CTX_W-1:0]      exp_ctx;
   logic [GEN_W-1:0]      exp_gen;
   logic [1:0]            exp_flips;
   logic [GEN_W-1:0]      read_gen_ref;
 
-  assign cap_mask   = mask_ref[cap_queue];
-  assign cap_commit = write_commit && (reg_queue[QID_W-1:0] == cap_queue);
-  assign exp_ctx    = cap_commit ? shadow_ref[cap_queue] : active_ref[cap_queue];
-  assign exp_gen    = cap_commit ? gen_ref[cap_queue] + 1'b1 : gen_ref[cap_queue];
-  assign exp_flips  = cap_commit ? inject_flips : cap_mask_flips;
+  assign cap_mask = mask_ref[cap_queue];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < CAP_STAGES; k++) exp_valid_q[k] <= 1'b0;
+      commit_exp_q <= '0;
+    end else begin
+      exp_valid_q[0] <= cap_valid;
+      for (int k = 1; k < CAP_STAGES; k++) exp_valid_q[k] <= exp_valid_q[k-1];
+      commit_exp_q <= write_commit ? NQ'(1) << reg_queue[QID_W-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    exp_ctx_q[0]   <= active_ref[cap_queue];
+    exp_gen_q[0]   <= gen_ref[cap_queue];
+    exp_flips_q[0] <= cap_mask_flips;
+    for (int k = 1; k < CAP_STAGES; k++) begin
+      exp_ctx_q[k]   <= exp_ctx_q[k-1];
+      exp_gen_q[k]   <= exp_gen_q[k-1];
+      exp_flips_q[k] <= exp_flips_q[k-1];
+    end
+  end
+
+  assign exp_valid = exp_valid_q[CAP_STAGES-1];
+  assign exp_ctx   = exp_ctx_q[CAP_STAGES-1];
+  assign exp_gen   = exp_gen_q[CAP_STAGES-1];
+  assign exp_flips = exp_flips_q[CAP_STAGES-1];
 
   assign read_gen_ref = gen_ref[reg_queue[QID_W-1:0]];
 
@@ -118,21 +149,21 @@ module mrn_csr_ctx_prop
   // Properties
   // ===========================================================================
   a_ctx_gen : assert property (@(posedge clk_i)
-    !rst_ni || !cap_valid || (cap_gen == exp_gen));
+    !rst_ni || !exp_valid || (cap_gen == exp_gen));
 
   a_ctx_data : assert property (@(posedge clk_i)
-    !rst_ni || !cap_valid || (exp_flips == 2'd2) || (!cap_ecc_dbl && (cap_ctx == exp_ctx)));
+    !rst_ni || !exp_valid || (exp_flips == 2'd2) || (!cap_ecc_dbl && (cap_ctx == exp_ctx)));
 
   a_ctx_double : assert property (@(posedge clk_i)
-    !rst_ni || !cap_valid || (exp_flips != 2'd2) || cap_ecc_dbl);
+    !rst_ni || !exp_valid || (exp_flips != 2'd2) || cap_ecc_dbl);
 
   a_ctx_gen_read : assert property (@(posedge clk_i)
     !rst_ni || !read_gen || (prdata_o[GEN_W-1:0] == read_gen_ref));
 
-  // A commit is seen by the scheduler in the cycle it takes effect and for no
-  // other queue.
+  // A commit is seen by the scheduler in the cycle after its access, when it
+  // takes effect, and for no other queue.
   a_ctx_commit_pulse : assert property (@(posedge clk_i)
-    !rst_ni || (cmd_commit == (write_commit ? NQ'(1) << reg_queue[QID_W-1:0] : '0)));
+    !rst_ni || (cmd_commit == commit_exp_q));
 
   // ===========================================================================
   // Stored state

@@ -4,13 +4,14 @@
 // =============================================================================
 
 // cap_* is the capture port. mrn_sched raises cap_valid in the cycle the last
-// beat of a descriptor is accepted and takes cap_ctx, cap_gen and cap_ecc_dbl
-// in that same cycle. A commit whose APB access completes in that cycle is
-// already visible on the port. q_prio and q_is_decode are plain copies of
-// the active context fields used for arbitration only. ring_clear pulses in
-// the cycle a RING_SIZE write is accepted, and the queue's SQ_CONS must be 0
-// in the next cycle. cmd_commit pulses in the cycle a commit takes effect,
-// for checkers of commit isolation.
+// beat of a descriptor is accepted (the capture cycle), and mrn_csr returns
+// cap_ctx, cap_gen and cap_ecc_dbl from registers two cycles later. A commit
+// is captured when its cmd_commit pulse falls in the capture cycle or
+// earlier. q_prio and q_is_decode are plain copies of the active context
+// fields used for arbitration only, updated in the cycle of cmd_commit.
+// ring_clear pulses in the cycle after a RING_SIZE write is accepted, and the
+// queue's SQ_CONS must be 0 in the next cycle. Every output of the csr
+// modport comes from a register.
 interface mrn_qctl_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;

@@ -530,7 +530,7 @@ module mrn_sched
         else if (abort_end[q]) aborting_q[q] <= 1'b0;
 
         if (qctl.cmd_pause[q] || qctl.cmd_abort[q] || stop[q] ||
-            (cap_pause && (cap_queue == QW'(q)))) begin
+            (cap_pause && (cap_job.queue == QW'(q)))) begin
           paused_q[q] <= 1'b1;
         end else if (qctl.cmd_resume[q] && !aborting_q[q]) begin
           paused_q[q] <= 1'b0;

@@ -224,53 +224,104 @@ module mrn_sched_fetch
   assign cap_queue_o = head.qid;
 
   // ===========================================================================
+  // Capture stages
+  // ===========================================================================
+  // mrn_csr returns the context, generation and check result two cycles after
+  // the capture, so the descriptor waits for them here. Every job takes the
+  // same two cycles, and nothing stalls.
+  localparam int unsigned CAP_STAGES = 2;
+
+  typedef struct packed {
+    pend_t head;
+    job_t  job;
+    logic  read_err;
+    logic  dec_op;
+    logic  op_bad;
+    logic  out_misaligned;
+  } cap_stage_t;
+
+  cap_stage_t cap_in;
+  cap_stage_t cap_stage_q [CAP_STAGES];
+  logic       cap_valid_q [CAP_STAGES];
+  cap_stage_t cap;
+  logic       cap_fire;
+
+  always_comb begin
+    cap_in                    = '0;
+    cap_in.head               = head;
+    cap_in.read_err           = read_err;
+    cap_in.dec_op             = op_is_decode(desc.op);
+    cap_in.op_bad             = !op_is_valid(desc.op);
+    cap_in.out_misaligned     = desc.out_addr[3:0] != 4'd0;
+    cap_in.job.job_id         = head.entry;
+    cap_in.job.queue          = head.qid;
+    cap_in.job.ring_idx       = head.idx;
+    cap_in.job.tag            = read_err ? '0 : desc.tag;
+    cap_in.job.op             = desc.op;
+    cap_in.job.rnti           = desc.rnti;
+    cap_in.job.a_len          = desc.a_len;
+    cap_in.job.e_len          = desc.e_len;
+    cap_in.job.in_addr        = desc.in_addr;
+    cap_in.job.out_addr       = desc.out_addr;
+    cap_in.job.comb_first     = desc.comb_first && !read_err;
+    cap_in.job.comb_last      = desc.comb_last;
+    cap_in.job.comb_buf       = desc.comb_buf;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < CAP_STAGES; k++) cap_valid_q[k] <= 1'b0;
+    end else begin
+      cap_valid_q[0] <= last_beat;
+      for (int unsigned k = 1; k < CAP_STAGES; k++) cap_valid_q[k] <= cap_valid_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_beat) cap_stage_q[0] <= cap_in;
+    for (int unsigned k = 1; k < CAP_STAGES; k++) begin
+      if (cap_valid_q[k-1]) cap_stage_q[k] <= cap_stage_q[k-1];
+    end
+  end
+
+  assign cap      = cap_stage_q[CAP_STAGES-1];
+  assign cap_fire = cap_valid_q[CAP_STAGES-1];
+
+  // ===========================================================================
   // Descriptor checks, rules 1 to 6
   // ===========================================================================
-  assign is_dec_op = op_is_decode(desc.op);
+  assign is_dec_op = cap.dec_op;
   assign comb_job  = is_dec_op && cap_ctx_i.comb_en;
 
-  assign rule_fail[0] = !op_is_valid(desc.op);
+  assign rule_fail[0] = cap.op_bad;
   assign rule_fail[1] = is_dec_op != cap_ctx_i.is_decode;
   assign rule_fail[2] = cap_ecc_dbl_i;
-  assign rule_fail[3] = desc.out_addr[3:0] != 4'd0;
+  assign rule_fail[3] = cap.out_misaligned;
   assign rule_fail[4] = is_dec_op && ((32'd1 << cap_ctx_i.list_log2) > MAX_L);
-  assign rule_fail[5] = comb_job && (32'(desc.comb_buf) >= NUM_COMB_BUFS);
+  assign rule_fail[5] = comb_job && (32'(cap.job.comb_buf) >= NUM_COMB_BUFS);
   assign bad          = (rule_fail != '0);
 
   always_comb begin
-    cap_job_o            = '0;
-    cap_job_o.job_id     = head.entry;
-    cap_job_o.queue      = head.qid;
-    cap_job_o.ring_idx   = head.idx;
-    cap_job_o.tag        = read_err ? '0 : desc.tag;
-    cap_job_o.op         = desc.op;
-    cap_job_o.rnti       = desc.rnti;
-    cap_job_o.a_len      = desc.a_len;
-    cap_job_o.e_len      = desc.e_len;
-    cap_job_o.in_addr    = desc.in_addr;
-    cap_job_o.out_addr   = desc.out_addr;
-    cap_job_o.comb_first = desc.comb_first && !read_err;
-    cap_job_o.comb_last  = desc.comb_last;
-    cap_job_o.comb_buf   = desc.comb_buf;
-    cap_job_o.ctx        = cap_ctx_i;
-    cap_job_o.ctx.comb_en = cap_ctx_i.comb_en && !read_err;
-    cap_job_o.gen        = cap_gen_i;
+    cap_job_o             = cap.job;
+    cap_job_o.ctx         = cap_ctx_i;
+    cap_job_o.ctx.comb_en = cap_ctx_i.comb_en && !cap.read_err;
+    cap_job_o.gen         = cap_gen_i;
   end
 
   // A read of an aborting queue is only for the tag. It is not checked, so
   // it neither logs nor pauses.
-  assign abort_read = cap_abort_i[head.qid];
+  assign abort_read = cap_abort_i[cap.head.qid];
 
   always_comb begin
     if (abort_read) cap_status_o = ST_ABORTED;
-    else if (read_err) cap_status_o = ST_AXI_ERR;
+    else if (cap.read_err) cap_status_o = ST_AXI_ERR;
     else if (bad) cap_status_o = ST_BAD_DESC;
     else cap_status_o = ST_OK;
   end
 
-  assign cap_fire_o  = last_beat;
-  assign cap_entry_o = head.entry;
-  assign cap_pause_o = last_beat && !read_err && !abort_read && rule_fail[2];
+  assign cap_fire_o  = cap_fire;
+  assign cap_entry_o = cap.head.entry;
+  assign cap_pause_o = cap_fire && !cap.read_err && !abort_read && rule_fail[2];
 
   // ===========================================================================
   // Error log entry
@@ -281,18 +332,18 @@ module mrn_sched_fetch
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= last_beat && !read_err && !abort_read && bad;
+      err_valid_q <= cap_fire && !cap.read_err && !abort_read && bad;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (last_beat) begin
+    if (cap_fire) begin
       err_entry_q.code  <= rule_fail[2] ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
       err_entry_q.queue <= '0;
-      err_entry_q.queue[QW-1:0] <= head.qid;
+      err_entry_q.queue[QW-1:0] <= cap.head.qid;
       err_entry_q.rsvd  <= '0;
-      err_entry_q.info  <= desc.tag;
-      err_entry_q.addr  <= head.addr;
+      err_entry_q.info  <= cap.job.tag;
+      err_entry_q.addr  <= cap.head.addr;
     end
   end
 

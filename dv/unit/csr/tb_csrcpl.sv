@@ -606,12 +606,15 @@ module tb_csrcpl;
     sq_cons[q] = sq_cons[q] + 1'b1;
   endtask
 
-  // commit with a capture of the same queue in the access cycle
+  // A commit takes effect in the cycle after its access. The capture port
+  // answers two cycles after the capture cycle.
   logic [15:0] cap_gen_seen;
   ctx_t        cap_ctx_seen;
   logic        cap_dbl_seen;
 
-  task automatic commit_and_capture(input int q);
+  // commit with a capture of the same queue in the access cycle (after 0)
+  // or in the cycle after it (after 1)
+  task automatic commit_and_capture(input int q, input int after);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -620,30 +623,35 @@ module tb_csrcpl;
     pwdata  = 32'h1;
     @(negedge clk);
     penable        = 1'b1;
-    qctl.cap_valid = 1'b1;
+    qctl.cap_valid = (after == 0);
     qctl.cap_queue = QID_W'(q);
-    #1;
-    cap_gen_seen = qctl.cap_gen;
-    cap_ctx_seen = qctl.cap_ctx;
-    cap_dbl_seen = qctl.cap_ecc_dbl;
     @(posedge clk);
     #1;
     psel           = 1'b0;
     penable        = 1'b0;
+    qctl.cap_valid = (after != 0);
+    @(posedge clk);
+    #1;
     qctl.cap_valid = 1'b0;
+    if (after != 0) @(posedge clk);
+    #1;
+    cap_gen_seen = qctl.cap_gen;
+    cap_ctx_seen = qctl.cap_ctx;
+    cap_dbl_seen = qctl.cap_ecc_dbl;
   endtask
 
   task automatic capture(input int q);
     @(negedge clk);
     qctl.cap_valid = 1'b1;
     qctl.cap_queue = QID_W'(q);
+    @(posedge clk);
+    #1;
+    qctl.cap_valid = 1'b0;
+    @(posedge clk);
     #1;
     cap_gen_seen = qctl.cap_gen;
     cap_ctx_seen = qctl.cap_ctx;
     cap_dbl_seen = qctl.cap_ecc_dbl;
-    @(posedge clk);
-    #1;
-    qctl.cap_valid = 1'b0;
   endtask
 
   // ===========================================================================
@@ -683,6 +691,8 @@ module tb_csrcpl;
     int entries;
     int value;
     bit ok;
+    // SQ_CONS clears in the second cycle after the RING_SIZE access
+    repeat (2) @(negedge clk);
     entries   = 1 << log2;
     m_sq_prod = 0;
     m_cq_cons = 0;
@@ -897,6 +907,16 @@ module tb_csrcpl;
 
     // records of two queues overlap, one at a time within each queue
     check_write("RING_SIZE 2", qreg(2, Q_RING_SIZE), 32'd3, 1'b0);
+
+    // a doorbell of an aborting queue is refused and logged, without PSLVERR
+    qctl.q_aborting[2] = 1'b1;
+    check_write("doorbell aborting", qreg(2, Q_SQ_PROD), 32'd1, 1'b0);
+    qctl.q_aborting[2] = 1'b0;
+    check_read("SQ_PROD aborting", qreg(2, Q_SQ_PROD), 32'd0);
+    check_read("DB_REFUSED aborting", qreg(2, Q_STATUS), 32'h10);
+    check_read("LOG_INFO aborting", R_LOG_INFO, {16'h1, 8'h0, 4'd2, 4'(ERR_DOORBELL)});
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(qreg(2, Q_CMD), 32'h10);
     check_write("doorbell 2", qreg(2, Q_SQ_PROD), 32'd6, 1'b0);
     fetch(last_q, 6);
     fetch(2, 6);
@@ -925,9 +945,15 @@ module tb_csrcpl;
       check_read("ACTIVE_CTX", qreg(1, Q_ACTIVE), 32'(next_ctx(n)));
     end
     wr_reg(qreg(1, Q_SHADOW), 32'(next_ctx(9)));
-    commit_and_capture(1);
-    if (cap_gen_seen !== 16'd4 || cap_ctx_seen !== ctx_t'(next_ctx(9)) || cap_dbl_seen) begin
-      $error("bypass capture: gen %0d ctx %h", cap_gen_seen, cap_ctx_seen);
+    commit_and_capture(1, 0);
+    if (cap_gen_seen !== 16'd3 || cap_ctx_seen !== ctx_t'(next_ctx(3)) || cap_dbl_seen) begin
+      $error("capture in the commit access cycle: gen %0d ctx %h", cap_gen_seen, cap_ctx_seen);
+      errors++;
+    end
+    wr_reg(qreg(1, Q_SHADOW), 32'(next_ctx(10)));
+    commit_and_capture(1, 1);
+    if (cap_gen_seen !== 16'd5 || cap_ctx_seen !== ctx_t'(next_ctx(10)) || cap_dbl_seen) begin
+      $error("capture in the commit effect cycle: gen %0d ctx %h", cap_gen_seen, cap_ctx_seen);
       errors++;
     end
     capture(2);
@@ -951,7 +977,7 @@ module tb_csrcpl;
     end
     check_read("ECC_COUNT single", R_ECC_COUNT, 32'(CTX_WORD_W));
 
-    // double-bit errors are flagged, also through the bypass
+    // double-bit errors are flagged, also in the cycle the commit takes effect
     for (int b = 0; b < CTX_WORD_W - 1; b++) begin
       wr_reg(R_ECC_INJECT, 32'(3 << b));
       wr_reg(qreg(1, Q_CMD), 32'h1);
@@ -962,15 +988,15 @@ module tb_csrcpl;
       end
     end
     wr_reg(R_ECC_INJECT, 32'h0020_0001);
-    commit_and_capture(1);
+    commit_and_capture(1, 1);
     if (!cap_dbl_seen) begin
-      $error("double error not flagged on bypass");
+      $error("double error not flagged in the commit effect cycle");
       errors++;
     end
     check_read("ECC_COUNT double", R_ECC_COUNT, {16'(CTX_WORD_W), 16'(CTX_WORD_W)});
     wr_reg(R_ECC_COUNT, 32'h0);
     check_read("ECC_COUNT clear", R_ECC_COUNT, 32'h0);
-    check_read("GEN total", qreg(1, Q_GEN), 32'(4 + 2 * CTX_WORD_W));
+    check_read("GEN total", qreg(1, Q_GEN), 32'(5 + 2 * CTX_WORD_W));
 
     // error log, three sources in one cycle and overflow
     @(negedge clk);

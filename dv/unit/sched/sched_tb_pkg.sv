@@ -305,6 +305,19 @@ package sched_tb_pkg;
     int           cpl_done_job;
     bit           cpl_done_err;
 
+    // captures on their way to the job table
+    typedef struct {
+      int          q;
+      int          idx;
+      int          due;
+      bit          read_err;
+      logic [31:0] addr;
+      ctx_t        ctx;
+      bit [15:0]   gen;
+      bit          ecc_dbl;
+    } cap_item;
+    cap_item      cap_pipe [$];
+
     // sampled DUT outputs
     bit           s_req_valid;
     logic [31:0]  s_req_addr;
@@ -545,6 +558,48 @@ package sched_tb_pkg;
     // =========================================================================
     // Posedge: sample the DUT and check against the reference model
     // =========================================================================
+    // the capture as the job table takes it
+    function void capture_arrive();
+      while (cap_pipe.size() > 0 && cap_pipe[0].due == cycle) begin
+        cap_item ci;
+        int      q;
+        job_item it;
+        ci = cap_pipe.pop_front();
+        q  = ci.q;
+        it          = items[q][ci.idx];
+        it.captured = 1'b1;
+        it.read_err = ci.read_err;
+        it.ctx      = ci.ctx;
+        it.gen      = ci.gen;
+        it.ecc_dbl  = ci.ecc_dbl;
+        // a tag read of an aborting queue is not checked
+        if (s_aborting[q]) begin
+          it.aborted = 1'b1;
+          it.ecc_dbl = 1'b0;
+          leave_list.push_back(it);
+        end
+        it.bad      = !it.read_err && !it.aborted && desc_bad(it.desc, it.ctx, it.ecc_dbl);
+        if (!it.aborted && (it.bad || it.read_err)) leave_list.push_back(it);
+        if (it.bad) begin
+          err_entry_t ee;
+          ee       = '0;
+          ee.code  = it.ecc_dbl ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
+          ee.queue = 4'(q);
+          ee.info  = it.desc.tag;
+          ee.addr  = ci.addr;
+          err_expect.push_back(ee);
+        end
+        if (!it.read_err && it.ecc_dbl) begin
+          dut_paused[q] = 1'b1;
+          fw_paused[q] = 1'b1;
+          resume_at[q] = cycle + urand(50, 400);
+          hold_check[q] = 1'b1;
+          hold_armed[q] = 1'b0;
+          hold_delay[q] = 1;
+        end
+      end
+    endfunction
+
     function void sample_fetch(bit req_hs, bit beat_hs);
       // read request, ring order per queue
       if (req_hs) begin
@@ -593,12 +648,13 @@ package sched_tb_pkg;
         end
       end
 
-      // last beat: capture in this very cycle
+      // last beat: the capture takes its context now, and the job reaches
+      // the table two cycles later
       if (beat_hs) begin
         if (beat == 1) begin
           int      q;
           int      idx;
-          job_item it;
+          cap_item ci;
           q   = addr_queue(rd_addr[0]);
           idx = cap_next[q];
           if (items[q][idx] == null || !items[q][idx].fetched || idx == fetch_next[q]) idx = -1;
@@ -607,37 +663,15 @@ package sched_tb_pkg;
           if (idx < 0) begin
             fail("capture with no fetched descriptor");
           end else begin
-            it          = items[q][idx];
-            it.captured = 1'b1;
-            it.read_err = rd_err[0];
-            it.ctx      = commit_now[q] ? shadow_ctx[q] : active_ctx[q];
-            it.gen      = commit_now[q] ? gen[q] + 16'd1 : gen[q];
-            it.ecc_dbl  = ecc_dbl[q] && !commit_now[q];
-            // a tag read of an aborting queue is not checked
-            if (s_aborting[q]) begin
-              it.aborted = 1'b1;
-              it.ecc_dbl = 1'b0;
-              leave_list.push_back(it);
-            end
-            it.bad      = !it.read_err && !it.aborted && desc_bad(it.desc, it.ctx, it.ecc_dbl);
-            if (!it.aborted && (it.bad || it.read_err)) leave_list.push_back(it);
-            if (it.bad) begin
-              err_entry_t ee;
-              ee       = '0;
-              ee.code  = it.ecc_dbl ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
-              ee.queue = 4'(q);
-              ee.info  = it.desc.tag;
-              ee.addr  = rd_addr[0];
-              err_expect.push_back(ee);
-            end
-            if (!it.read_err && it.ecc_dbl) begin
-              dut_paused[q] = 1'b1;
-              fw_paused[q] = 1'b1;
-              resume_at[q] = cycle + urand(50, 400);
-              hold_check[q] = 1'b1;
-              hold_armed[q] = 1'b0;
-              hold_delay[q] = 1;
-            end
+            ci.q        = q;
+            ci.idx      = idx;
+            ci.due      = cycle + 2;
+            ci.read_err = rd_err[0];
+            ci.addr     = rd_addr[0];
+            ci.ctx      = commit_now[q] ? shadow_ctx[q] : active_ctx[q];
+            ci.gen      = commit_now[q] ? gen[q] + 16'd1 : gen[q];
+            ci.ecc_dbl  = ecc_dbl[q] && !commit_now[q];
+            cap_pipe.push_back(ci);
           end
           rd_addr.pop_front();
           rd_ready_at.pop_front();
@@ -1066,18 +1100,19 @@ package sched_tb_pkg;
       for (int q = 0; q < NQ; q++) begin
         for (int k = 0; k < 128; k++) begin
           job_item it;
+          bit      match;
           it = items[q][(retire_next[q] + k) % 128];
           if (it == null || !it.captured || (retire_next[q] + k) % 128 == cap_next[q]) break;
+          match = it.desc.op[3] && it.ctx.comb_en && !it.lock_held &&
+                  int'(it.desc.comb_buf) == acq_buf && int'(it.desc.op) == acq_op &&
+                  int'(it.desc.a_len) == acq_a && int'(it.desc.e_len) == acq_e &&
+                  it.desc.comb_first == acq_first;
           // an acquire already under way completes when an older job of its
-          // queue is recalled
+          // queue is recalled, or when an abort marks its queue
           if (it.recalled) continue;
+          if (it.aborted && !match) continue;
           if (!it.bad && !it.read_err && !it.lock_bad && !it.presented && !it.dispatched && !it.done) begin
-            if (it.desc.op[3] && it.ctx.comb_en && !it.lock_held &&
-                int'(it.desc.comb_buf) == acq_buf && int'(it.desc.op) == acq_op &&
-                int'(it.desc.a_len) == acq_a && int'(it.desc.e_len) == acq_e &&
-                it.desc.comb_first == acq_first) begin
-              return it;
-            end
+            if (match) return it;
             break;
           end
         end

@@ -59,12 +59,34 @@ module tb;
   logic [NUM_QUEUES-1:0] commit_vec;
   logic [NUM_QUEUES-1:0] ecc_vec;
 
+  ctx_t              cap_ctx_now;
+  logic [15:0]       cap_gen_now;
+  logic              cap_dbl_now;
+  ctx_t              cap_ctx_q  [2];
+  logic [15:0]       cap_gen_q  [2];
+  logic              cap_dbl_q  [2];
+
+  // A commit pulse in the capture cycle is captured. The result comes back
+  // two cycles later, as from the register block.
   always_comb begin
-    qctl.cap_ctx     = commit_vec[qctl.cap_queue] ? shadow_ctx[qctl.cap_queue]
-                                                  : active_ctx[qctl.cap_queue];
-    qctl.cap_gen     = gen[qctl.cap_queue] + 16'(commit_vec[qctl.cap_queue]);
-    qctl.cap_ecc_dbl = ecc_vec[qctl.cap_queue] && !commit_vec[qctl.cap_queue];
+    cap_ctx_now = commit_vec[qctl.cap_queue] ? shadow_ctx[qctl.cap_queue]
+                                             : active_ctx[qctl.cap_queue];
+    cap_gen_now = gen[qctl.cap_queue] + 16'(commit_vec[qctl.cap_queue]);
+    cap_dbl_now = ecc_vec[qctl.cap_queue] && !commit_vec[qctl.cap_queue];
   end
+
+  always @(posedge clk) begin
+    cap_ctx_q[0] <= cap_ctx_now;
+    cap_gen_q[0] <= cap_gen_now;
+    cap_dbl_q[0] <= cap_dbl_now;
+    cap_ctx_q[1] <= cap_ctx_q[0];
+    cap_gen_q[1] <= cap_gen_q[0];
+    cap_dbl_q[1] <= cap_dbl_q[0];
+  end
+
+  assign qctl.cap_ctx     = cap_ctx_q[1];
+  assign qctl.cap_gen     = cap_gen_q[1];
+  assign qctl.cap_ecc_dbl = cap_dbl_q[1];
 
   assign desc_rd.dat_bytes = 5'd16;
 
@@ -248,6 +270,7 @@ module tb;
     env.snapshot_arb();
     env.check_record_order(cpl_hs);
     env.sample_units(eng_hs_vec, enc_hs, rrec_hs);
+    env.capture_arrive();
     env.sample_fetch(req_hs, beat_hs);
     env.sample_dispatch(job_hs);
     env.sample_record(cpl_hs);
