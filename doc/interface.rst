@@ -237,6 +237,11 @@ where a step of 64 from a full ring would otherwise look like no step. A
 write of value c to CQ_CONS is accepted when (c - CQ_CONS) mod 128 is at most
 (CQ_PROD - CQ_CONS) mod 128, and refused with ``pslverr_o`` otherwise.
 
+A write to SQ_PROD while the queue is ABORTING is refused in the same way,
+whatever its value, so that the work of an abort is fixed by the descriptors
+accepted when it was commanded. The first access after the CMD write that
+starts an abort already sees the queue ABORTING.
+
 A job is accepted when its descriptor index lies between SQ_CONS and SQ_PROD.
 SQ_CONS advances when the descriptor read is issued. Records are written and
 CQ_PROD advances as section 12.3 gives.
@@ -285,16 +290,22 @@ Bits    Field        Meaning
 ----------------------
 
 A commit (CMD bit 0) copies SHADOW_CTX into the queue's active context and
-increments its GEN by one, wrapping at 2^16. It takes effect in the cycle in
-which its APB access completes (``psel_i``, ``penable_i`` and ``pready_o``
-high). Reset sets every active context, shadow context and GEN to 0.
+increments its GEN by one, wrapping at 2^16. Let a be the cycle in which its
+APB access completes (``psel_i``, ``penable_i`` and ``pready_o`` high). The
+commit takes effect in cycle a + 1, from which ACTIVE_CTX and GEN hold the
+new values. Reset sets every active context, shadow context and GEN to 0.
 
 Let t be the cycle in which the last R beat of a descriptor's read is accepted
 at the AXI port. The job captures its queue's active context and GEN in cycle
 t + 2. A commit of that queue that takes effect in cycle t + 2 or earlier is
-captured, and one that takes effect later is not. In particular a commit in
-the same cycle as the capture gives the new generation. The job runs to its
-end under the captured values, and its record carries the captured GEN.
+captured, and one that takes effect later is not. A commit is therefore
+captured when its access completes in cycle t + 1 or earlier, and a commit
+whose access completes in the capture cycle t + 2 is not. The captured word
+is checked (section 7.3) in cycle t + 3, and the job enters the job table in
+cycle t + 4 with the checked context, the GEN and the outcome of the checks
+of section 8.3. These two cycles apply to every job alike and stall nothing.
+The job runs to its end under the captured values, and its record carries
+the captured GEN.
 
 A commit writes one context word and stalls no other queue's capture, fetch
 or dispatch. A commit that changes the list size, priority or combining of
@@ -829,12 +840,15 @@ cleared. While it is set, engine e makes no AXI access.
 
 The outcomes below apply when two requests meet on one resource.
 
-* A commit and a capture of the same queue in one cycle: the capture takes the
-  new context and generation.
+* A commit whose access completes in the capture cycle of a job of the same
+  queue: the capture takes the old context and generation. A commit whose
+  access completes one cycle earlier is captured (section 7.2).
 * A commit while the queue is paused or has jobs in flight: allowed, later
   captures take the new context.
 * A doorbell and the fetch of the same queue in one cycle: the fetch sees the
   old SQ_PROD.
+* A doorbell and an abort of the same queue: a doorbell whose access follows
+  the abort's CMD write is refused while the queue is ABORTING (section 6.1).
 * Pause and a descriptor read already issued: the read completes and its job
   runs.
 * Two queues eligible in one cycle: the order of section 6.2.
