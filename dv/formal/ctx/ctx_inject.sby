@@ -1,11 +1,11 @@
 # ==============================================================================
 # ctx_inject.sby
-# Context proof with error injection, bounded at 5 cycles
+# Context proof with error injection, bounded at 7 cycles
 # ==============================================================================
 
 [options]
 mode bmc
-depth 5
+depth 7
 timeout 240
 
 [engines]
