@@ -12,8 +12,15 @@ pulses for the scheduler, the rate-recovery unit and ``mrn_cpl``. Read data is
 a combinational multiplexer over the registers, so every access except a
 statistics read completes in its first access cycle.
 
-The active contexts are held in a flip-flop array of 22-bit SECDED words with
-an independent combinational read port for the scheduler's capture. The
+Every signal by which the unit acts on the scheduler or the rate-recovery
+unit leaves it from a register: ring and base registers, doorbells, the ring
+clear, commits, commands, ENG_CTRL, invalidates and the captured context. No
+APB input reaches another unit's state through logic on those paths. The
+exceptions are the IRQ_STATUS acknowledge, STAT_CLEAR and the statistics read
+strobe to ``mrn_cpl`` (section 6).
+
+The active contexts are held in a flip-flop array of 22-bit SECDED words. The
+capture reads it through two register stages, the read and the check. The
 generation counters are plain 16-bit registers outside that array.
 
 2. Ports
@@ -58,10 +65,13 @@ to it is ignored without ``pslverr_o``.
 ========
 
 S is 2^RING_SIZE for RING_SIZE 1 to 6 and 0 for a disabled queue. A RING_SIZE
-write of 7 stores 0. An accepted RING_SIZE write clears SQ_PROD and CQ_CONS
-and asserts ``qctl.ring_clear`` and ``cq.ring_clear`` for the queue in the same
-cycle, so that the scheduler clears SQ_CONS and ``mrn_cpl`` clears CQ_PROD at
-the same clock edge.
+write of 7 stores 0. An accepted RING_SIZE write registers the queue's clear
+and the new size. In the next cycle ``qctl.ring_clear`` and ``cq.ring_clear``
+are asserted from that register, and at the end of that cycle the new size
+is stored and SQ_PROD and CQ_CONS are cleared, at the same clock edge at
+which the scheduler clears SQ_CONS and ``mrn_cpl`` clears CQ_PROD. The four
+indexes therefore change together, and the next APB access, which completes
+two cycles after the write at the earliest, sees them cleared.
 
 A doorbell of value p and a CQ_CONS write of value c are checked with 7-bit
 modular differences as follows.
@@ -77,28 +87,42 @@ These forms equal the rule of the interface specification for S up to 32.
 At S = 64 the specification's form also accepts a step of exactly 64, which
 moves SQ_PROD from CQ_CONS + 64 back onto CQ_CONS (or CQ_CONS from CQ_PROD to
 CQ_PROD + 64), because the indexes wrap at 2S. Such a write is refused here.
-A refused doorbell keeps SQ_PROD, sets DB_REFUSED and, one cycle later, pushes
-a DOORBELL entry (queue, information p, address 0) through ``err``.
+A doorbell is also refused, whatever its value, while ``qctl.q_aborting`` is
+high for its queue. A refused doorbell keeps SQ_PROD, sets DB_REFUSED and,
+one cycle later, pushes a DOORBELL entry (queue, information p, address 0)
+through ``err``, without ``pslverr_o``.
 
 5. Contexts and generations
 ===========================
 
-A commit takes effect in the cycle its CMD write completes. In that cycle the
-queue's shadow context is encoded, XORed with ECC_INJECT and written to the
-active array, GEN is incremented, ECC_INJECT is cleared and the arbitration
-copies ``q_prio`` and ``q_is_decode`` are loaded from the shadow context.
+A commit is written at the end of the cycle in which its CMD write
+completes. The queue's shadow context is encoded, XORed with ECC_INJECT and
+written to the active array, GEN is incremented, ECC_INJECT is cleared and
+the arbitration copies ``q_prio`` and ``q_is_decode`` are loaded from the
+shadow context. The commit takes effect in the next cycle, in which the
+registered pulse ``qctl.cmd_commit`` is high and the array and GEN hold the
+new values. There is no forwarding path from the APB inputs to the capture.
 
-The capture port is combinational. When a commit of the captured queue
-completes in the capture cycle, the encoded commit word and GEN + 1 are
-forwarded to the port, so the capture sees the new context and generation
-and the commit never stalls a capture. The captured word is decoded on the
-way out. A single error is corrected and counted in ECC_COUNT[15:0], and a
-double error raises ``cap_ecc_dbl`` and is counted in ECC_COUNT[31:16].
-Errors are counted only on captures with ``cap_valid`` high. The error
-flags are registered before the counters to keep the decoder off the
-counter path, so a count lands one cycle after its capture. The counters
-saturate, and a count in the cycle of a clearing write leaves a count of 1.
-ACTIVE_CTX reads go through a second decoder and show the corrected data.
+The capture runs in the stages below, with c the cycle in which
+``qctl.cap_valid`` is high.
+
+======= ========================================================================
+Cycle   Step
+======= ========================================================================
+c       The word and GEN of ``qctl.cap_queue`` are loaded into the read stage.
+        A commit that took effect in cycle c or earlier is seen.
+c + 1   The read stage is decoded and corrected, and the result, its error
+        flags and GEN are loaded into the check stage.
+c + 2   ``cap_ctx``, ``cap_gen`` and ``cap_ecc_dbl`` show the check stage, and
+        the scheduler writes the job into its table at the end of the cycle.
+======= ========================================================================
+
+The data stages load in every cycle. A valid bit follows the capture through
+both stages and qualifies the error counts. A single error is counted in
+ECC_COUNT[15:0] and a double error in ECC_COUNT[31:16], at the end of cycle
+c + 2. The counters saturate, and a count in the cycle of a clearing write
+leaves a count of 1. ACTIVE_CTX reads go through a second decoder and show
+the corrected data.
 
 The code is an extended Hamming code. Data bit j sits at the j-th
 non-power-of-two position from 3 to 21, check bit i (0 to 4) is the parity of
@@ -109,26 +133,29 @@ syndrome that names no bit, is an uncorrectable error.
 6. Commands and status
 ======================
 
-The CMD bits, COMB_INV, LOG_POP and the log overflow clear are registered, so
-each pulse reaches its unit in the cycle after the access completes. A read
+The CMD bits, the ring clear, COMB_INV, LOG_POP and the log overflow clear
+are registered, so each pulse reaches its unit in the cycle after the access
+completes. A read
 that follows on the APB bus starts at least one cycle later and already sees
 the result. The IRQ_STATUS acknowledge and STAT_CLEAR are not registered.
 They reach ``mrn_cpl`` in the completing cycle, because the specification
 fixes their outcome against a signal or a count of that same cycle. The
 commands and their pulses are listed below.
 
-================= ======================================= ==========================
-Write             Pulse                                   Receiver
-================= ======================================= ==========================
-CMD[1] pause      ``qctl.cmd_pause[q]``                   scheduler
-CMD[2] resume     ``qctl.cmd_resume[q]``                  scheduler
-CMD[3] abort      ``qctl.cmd_abort[q]``                   scheduler
-COMB_INV          ``comb.inv_valid``                      rate recovery, buffers below NB only
-IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``  mrn_cpl, same cycle
-LOG_POP           ``cq.log_pop``                          mrn_cpl
-LOG_STATUS[8]     ``cq.log_clear_overflow``               mrn_cpl
-STAT_CLEAR        ``cq.stat_clear``                       mrn_cpl, same cycle
-================= ======================================= ==========================
+================= ========================================= ==========================
+Write             Pulse                                     Receiver
+================= ========================================= ==========================
+CMD[0] commit     ``qctl.cmd_commit[q]``                    scheduler checkers
+CMD[1] pause      ``qctl.cmd_pause[q]``                     scheduler
+CMD[2] resume     ``qctl.cmd_resume[q]``                    scheduler
+CMD[3] abort      ``qctl.cmd_abort[q]``                     scheduler
+RING_SIZE         ``qctl.ring_clear[q]``, ``cq.ring_clear`` scheduler, mrn_cpl
+COMB_INV          ``comb.inv_valid``                        rate recovery, buffers below NB only
+IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``    mrn_cpl, same cycle
+LOG_POP           ``cq.log_pop``                            mrn_cpl
+LOG_STATUS[8]     ``cq.log_clear_overflow``                 mrn_cpl
+STAT_CLEAR        ``cq.stat_clear``                         mrn_cpl, same cycle
+================= ========================================= ==========================
 
 Bits written together all act. STATUS[1] FETCH_STOPPED is set by a pause or
 abort command and cleared by resume, and it also reads 1 while the scheduler
@@ -154,8 +181,9 @@ a_stat_one_wait      a statistics read completes in the next cycle
 a_apb_held           a waiting access keeps its address, direction and data
 a_err_pulse          a log push lasts one cycle
 a_inv_pulse          an invalidate lasts one cycle
-a_cap_gen            a captured GEN equals GEN after the capture cycle
-a_gen_step           GEN moves by one on a commit of its queue and never otherwise
+a_cap_gen            two cycles after a capture, ``cap_gen`` equals GEN of the capture cycle
+a_gen_step           GEN moves by one in the cycle of its queue's commit pulse and never otherwise
+a_db_aborting        SQ_PROD keeps its value while the queue is aborting
 a_ring_order         CQ_CONS, CQ_PROD, SQ_CONS and SQ_PROD are in ring order within S
 a_cmd_pulse          pause, resume and abort pulses last one cycle
 ==================== ======================================================
@@ -166,12 +194,23 @@ a_cmd_pulse          pause, resume and abort pulses last one cycle
 The directed testbench in ``dv/unit/csr`` drives ``mrn_csr`` and ``mrn_cpl``
 together with a scheduler and memory stand-in. It runs on both builds, from
 reset and from a random start state, in the simulator and in Verilator with
-line coverage, and it reaches every line of ``mrn_csr`` and ``mrn_cpl``. It
-checks the register reset values, VERSION before and after a write to it,
-the ring rules (including the S = 64 case), refused writes, a commit with a capture in the same cycle, every single-bit
-and adjacent double-bit injection, the error log and a reset in mid-traffic.
-A random phase then drives doorbells, CQ_CONS writes, fetches and
-completions on one queue at three ring sizes (the first 64 entries) and
+line coverage. It checks the register reset values, VERSION before and after
+a write to it, the ring rules (including the S = 64 case), refused writes, a
+doorbell refused while the queue is aborting, a capture in the access cycle
+of a commit (old values) and in the cycle after it (new values), every
+single-bit and adjacent double-bit injection, the error log and a reset in
+mid-traffic. A random phase then drives doorbells, CQ_CONS writes, fetches
+and completions on one queue at three ring sizes (the first 64 entries) and
 checks every acceptance against the rule of section 4, written apart in the
 testbench.
-No formal proof has been run on this unit.
+
+The context properties of ``mrn_csr_ctx_prop`` compare every capture, GEN
+read, commit pulse and stored word with reference registers. They are bound
+into every simulation and proved by bounded model checking at two queues:
+16 cycles without ECC_INJECT writes (``ctx``) and 7 cycles with writes of one
+or two bits (``ctx_inject``). Seven cycles hold an injection, a commit and
+the check-stage result of a capture of the injected word.
+
+The capture stages of section 5 replaced a combinational read with a commit
+bypass. The bounded proofs and the unit test were run on the new stages. The
+line coverage figure was not read after the change.
