@@ -1246,6 +1246,18 @@ module tb_csrcpl;
     check_read("GEN after reset", qreg(1, Q_GEN), 32'd0);
     check_read("LOG_STATUS after reset", R_LOG_STATUS, 32'd0);
 
+    // A one-cycle reset while the capture stages read a word with a double
+    // error: nothing is counted after it.
+    wr_reg(R_ECC_INJECT, 32'h3);
+    wr_reg(qreg(1, Q_CMD), 32'h1);
+    qctl.cap_queue = QID_W'(1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check_read("ECC_COUNT after a one-cycle reset", R_ECC_COUNT, 32'h0);
+
     // random ring traffic against the index rules
     wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
     for (int round = 0; round < 3; round++) begin
