@@ -242,7 +242,7 @@ module mrn_csr
   assign wr_cq_base = queue_write && (queue_word == Q_CQ_BASE);
   assign wr_ring_size = queue_write && (queue_word == Q_RING_SIZE) && !sel_busy;
   assign db_accept = db_ok && !qctl.q_aborting[queue_sel];
-  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_accept;
+  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_ok;
   assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_accept;
   assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS) && cons_ok;
   assign wr_shadow = queue_write && (queue_word == Q_SHADOW);
@@ -378,7 +378,8 @@ module mrn_csr
           cq_cons_q[q]   <= '0;
         end
 
-        if (wr_sq_prod && selected) sq_prod_q[q] <= write_index;
+        // the aborting refusal is applied per queue, off the select path
+        if (wr_sq_prod && selected && !qctl.q_aborting[q]) sq_prod_q[q] <= write_index;
         if (wr_cq_cons && selected) cq_cons_q[q] <= write_index;
 
         // commit
@@ -503,22 +504,23 @@ module mrn_csr
   end
 
   // ECC counters, counting from the registered check. A clear and a count
-  // in one cycle leave a count of one.
-  logic [ECC_CNT_W-1:0] ecc_single_base;
-  logic [ECC_CNT_W-1:0] ecc_double_base;
+  // in one cycle leave a count of one. The clear only selects, so the APB
+  // decode stays off the saturating adders.
+  logic [ECC_CNT_W-1:0] ecc_single_next;
+  logic [ECC_CNT_W-1:0] ecc_double_next;
   logic                 ecc_count_clear;
 
   assign ecc_count_clear = global_write && (global_word == G_ECC_COUNT);
-  assign ecc_single_base = ecc_count_clear ? '0 : ecc_single_q;
-  assign ecc_double_base = ecc_count_clear ? '0 : ecc_double_q;
+  assign ecc_single_next = ecc_single_q + ECC_CNT_W'(count_single && !(&ecc_single_q));
+  assign ecc_double_next = ecc_double_q + ECC_CNT_W'(count_double && !(&ecc_double_q));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ecc_single_q <= '0;
       ecc_double_q <= '0;
     end else begin
-      ecc_single_q <= ecc_single_base + ECC_CNT_W'(count_single && !(&ecc_single_base));
-      ecc_double_q <= ecc_double_base + ECC_CNT_W'(count_double && !(&ecc_double_base));
+      ecc_single_q <= ecc_count_clear ? ECC_CNT_W'(count_single) : ecc_single_next;
+      ecc_double_q <= ecc_count_clear ? ECC_CNT_W'(count_double) : ecc_double_next;
     end
   end
 
