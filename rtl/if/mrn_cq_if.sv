@@ -3,9 +3,10 @@
 // Completion rings, interrupts, error log and statistics between mrn_csr and mrn_cpl
 // =============================================================================
 
-// ring_clear pulses in the cycle a RING_SIZE write is accepted, and the
-// queue's CQ_PROD must be 0 in the next cycle. irq_clear, err_irq_clear and
-// stat_clear are driven in the cycle in which their APB write completes.
+// ring_clear pulses from a register in the cycle after a RING_SIZE write is
+// accepted, and the queue's CQ_PROD must be 0 in the next cycle. irq_clear,
+// err_irq_clear and stat_clear are driven in the cycle in which their APB
+// write completes.
 interface mrn_cq_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
