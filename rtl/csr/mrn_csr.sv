@@ -131,9 +131,11 @@ module mrn_csr
   assign queue_sel      = queue_raw[QID_W-1:0];
 
   // Statistics reads hold PREADY low for the cycle in which stat_rd is sent.
+  // The write decode leaves out the reset, which has a large fan-out, because
+  // every register it enables is reset in that cycle anyway.
   assign stat_rd        = access && !pwrite_i && is_stat && !stat_wait_q;
   assign pready_o       = rst_ni && !stat_rd;
-  assign access_done    = access && pready_o;
+  assign access_done    = access && !stat_rd;
   assign write_done     = access_done && pwrite_i;
 
   always_ff @(posedge clk_i) begin
@@ -250,7 +252,7 @@ module mrn_csr
 
   assign refused = ((queue_word == Q_SQ_BASE || queue_word == Q_RING_SIZE) && sel_busy) ||
                    ((queue_word == Q_CQ_CONS) && !cons_ok);
-  assign pslverr_o = queue_write && refused;
+  assign pslverr_o = rst_ni && queue_write && refused;
   assign global_write = write_done && is_global;
 
   // ===========================================================================
