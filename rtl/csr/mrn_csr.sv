@@ -192,36 +192,48 @@ module mrn_csr
   logic       [              RIDX_W-1:0] sel_sq_cons;
   logic       [              RIDX_W-1:0] sel_cq_prod;
   logic       [              RIDX_W-1:0] sel_cq_cons;
-  logic       [                RIDX_W:0] sel_entries;
   logic                                  sel_busy;
   logic       [              RIDX_W-1:0] write_index;
-  logic       [              RIDX_W-1:0] db_count;
-  logic       [              RIDX_W-1:0] db_step;
+  logic       [          NUM_QUEUES-1:0] db_ok_vec;
+  logic       [          NUM_QUEUES-1:0] cons_ok_vec;
   logic                                  db_ok;
-  logic       [              RIDX_W-1:0] cons_step;
-  logic       [              RIDX_W-1:0] cons_avail;
   logic                                  cons_ok;
 
   assign sel_sq_prod = sq_prod_q[queue_sel];
   assign sel_sq_cons = qctl.sq_cons[queue_sel];
   assign sel_cq_prod = cq.cq_prod[queue_sel];
   assign sel_cq_cons = cq_cons_q[queue_sel];
-  assign sel_entries = ring_entries(ring_log2_q[queue_sel]);
   assign write_index = pwdata_i[RIDX_W-1:0];
 
   assign sel_busy = !qctl.q_idle[queue_sel] || (sel_sq_prod != sel_sq_cons) ||
                     (sel_sq_cons != sel_cq_prod) || (sel_cq_prod != sel_cq_cons);
 
-  // The advance must not exceed the new count, so that a jump of exactly S on
-  // a full 64-entry ring is not taken as a wrap back to CQ_CONS.
-  assign db_count = write_index - sel_cq_cons;
-  assign db_step = write_index - sel_sq_prod;
-  assign db_ok = ({1'b0, db_count} <= sel_entries) && (db_step <= db_count);
+  // Index checks are formed for every queue from the write data and only
+  // selected by the address, to keep the queue multiplexers off the path
+  // into the index registers.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    logic [  RIDX_W:0] entries;
+    logic [RIDX_W-1:0] db_count;
+    logic [RIDX_W-1:0] db_step;
+    logic [RIDX_W-1:0] cons_step;
+    logic [RIDX_W-1:0] cons_avail;
 
-  // same reasoning for the consumer, which may never pass CQ_PROD
-  assign cons_step = write_index - sel_cq_cons;
-  assign cons_avail = sel_cq_prod - sel_cq_cons;
-  assign cons_ok = (cons_step <= cons_avail) && ({1'b0, cons_avail} <= sel_entries);
+    assign entries = ring_entries(ring_log2_q[q]);
+
+    // The advance must not exceed the new count, so that a jump of exactly
+    // S on a full 64-entry ring is not taken as a wrap back to CQ_CONS.
+    assign db_count     = write_index - cq_cons_q[q];
+    assign db_step      = write_index - sq_prod_q[q];
+    assign db_ok_vec[q] = ({1'b0, db_count} <= entries) && (db_step <= db_count);
+
+    // same reasoning for the consumer, which may never pass CQ_PROD
+    assign cons_step      = write_index - cq_cons_q[q];
+    assign cons_avail     = cq.cq_prod[q] - cq_cons_q[q];
+    assign cons_ok_vec[q] = (cons_step <= cons_avail) && ({1'b0, cons_avail} <= entries);
+  end
+
+  assign db_ok   = db_ok_vec[queue_sel];
+  assign cons_ok = cons_ok_vec[queue_sel];
 
   // ===========================================================================
   // Write events
@@ -244,9 +256,9 @@ module mrn_csr
   assign wr_cq_base = queue_write && (queue_word == Q_CQ_BASE);
   assign wr_ring_size = queue_write && (queue_word == Q_RING_SIZE) && !sel_busy;
   assign db_accept = db_ok && !qctl.q_aborting[queue_sel];
-  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_ok;
+  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD);
   assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_accept;
-  assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS) && cons_ok;
+  assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS);
   assign wr_shadow = queue_write && (queue_word == Q_SHADOW);
   assign wr_cmd = queue_write && (queue_word == Q_CMD);
 
@@ -380,9 +392,11 @@ module mrn_csr
           cq_cons_q[q]   <= '0;
         end
 
-        // the aborting refusal is applied per queue, off the select path
-        if (wr_sq_prod && selected && !qctl.q_aborting[q]) sq_prod_q[q] <= write_index;
-        if (wr_cq_cons && selected) cq_cons_q[q] <= write_index;
+        // the checks are applied per queue, off the select path
+        if (wr_sq_prod && selected && db_ok_vec[q] && !qctl.q_aborting[q]) begin
+          sq_prod_q[q] <= write_index;
+        end
+        if (wr_cq_cons && selected && cons_ok_vec[q]) cq_cons_q[q] <= write_index;
 
         // commit
         if (commit && selected) begin
