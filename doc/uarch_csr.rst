@@ -87,6 +87,9 @@ These forms equal the rule of the interface specification for S up to 32.
 At S = 64 the specification's form also accepts a step of exactly 64, which
 moves SQ_PROD from CQ_CONS + 64 back onto CQ_CONS (or CQ_CONS from CQ_PROD to
 CQ_PROD + 64), because the indexes wrap at 2S. Such a write is refused here.
+Both checks are formed for every queue from the write data and selected by
+the address, and each queue's index register is enabled by its own check.
+
 A doorbell is also refused, whatever its value, while ``qctl.q_aborting`` is
 high for its queue. A refused doorbell keeps SQ_PROD, sets DB_REFUSED and,
 one cycle later, pushes a DOORBELL entry (queue, information p, address 0)
