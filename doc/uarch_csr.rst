@@ -98,13 +98,16 @@ through ``err``, without ``pslverr_o``.
 5. Contexts and generations
 ===========================
 
-A commit is written at the end of the cycle in which its CMD write
-completes. The queue's shadow context is encoded, XORed with ECC_INJECT and
-written to the active array, GEN is incremented, ECC_INJECT is cleared and
-the arbitration copies ``q_prio`` and ``q_is_decode`` are loaded from the
-shadow context. The commit takes effect in the next cycle, in which the
-registered pulse ``qctl.cmd_commit`` is high and the array and GEN hold the
-new values. There is no forwarding path from the APB inputs to the capture.
+A commit is registered at the end of the cycle in which its CMD write
+completes. The queue's shadow context is encoded and XORed with ECC_INJECT
+into the commit register, which also holds the priority and class fields,
+and ECC_INJECT is cleared. The commit takes effect in the next cycle: the
+registered pulse ``qctl.cmd_commit`` is high, a capture of the queue takes
+the registered word and GEN + 1, and at the end of the cycle the word is
+written to the active array, GEN is incremented and the arbitration copies
+``q_prio`` and ``q_is_decode`` are loaded. The next APB access completes one
+cycle later at the earliest and reads the new values. No APB input reaches
+the array, GEN or the capture stages through logic.
 
 The capture runs in the stages below, with c the cycle in which
 ``qctl.cap_valid`` is high.
@@ -112,8 +115,9 @@ The capture runs in the stages below, with c the cycle in which
 ======= ========================================================================
 Cycle   Step
 ======= ========================================================================
-c       The word and GEN of ``qctl.cap_queue`` are loaded into the read stage.
-        A commit that took effect in cycle c or earlier is seen.
+c       The word and GEN of ``qctl.cap_queue`` are loaded into the read stage,
+        from the commit register when a commit of that queue takes effect in
+        cycle c. A commit that took effect earlier is already in the array.
 c + 1   The read stage is decoded and corrected, and the result, its error
         flags and GEN are loaded into the check stage.
 c + 2   ``cap_ctx``, ``cap_gen`` and ``cap_ecc_dbl`` show the check stage, and
@@ -214,6 +218,7 @@ into every simulation and proved by bounded model checking at two queues:
 or two bits (``ctx_inject``). Seven cycles hold an injection, a commit and
 the check-stage result of a capture of the injected word.
 
-The capture stages of section 5 replaced a combinational read with a commit
-bypass. The bounded proofs and the unit test were run on the new stages. The
-line coverage figure was not read after the change.
+The commit register and capture stages of section 5 replaced a combinational
+read with a bypass from the APB inputs. The bounded proofs and the unit test
+were run on the new stages. The line coverage figure was not read after the
+change.

@@ -270,12 +270,17 @@ module mrn_csr
   // ===========================================================================
   // Commit
   // ===========================================================================
-  // The context word and generation are written at the end of the APB
-  // cycle, so the commit takes effect in the next cycle, together with its
-  // registered pulse.
+  // A commit is registered with its coded word at the end of the APB cycle.
+  // It takes effect in the next cycle: its pulse leaves, a capture of its
+  // queue takes the registered word, and the array and GEN are written at
+  // the end of that cycle.
   logic                  commit;
   logic [CTX_WORD_W-1:0] commit_code;
   logic [CTX_WORD_W-1:0] commit_word;
+  logic [NUM_QUEUES-1:0] commit_q;
+  logic [CTX_WORD_W-1:0] commit_word_q;
+  logic [           1:0] commit_prio_q;
+  logic                  commit_decode_q;
 
   assign commit = wr_cmd && pwdata_i[CMD_COMMIT];
 
@@ -286,12 +291,20 @@ module mrn_csr
 
   assign commit_word = commit_code ^ ecc_inject_q;
 
+  // data registers load in every cycle, qualified by commit_q
+  always_ff @(posedge clk_i) begin
+    commit_word_q   <= commit_word;
+    commit_prio_q   <= shadow_q[queue_sel][8:7];
+    commit_decode_q <= shadow_q[queue_sel][0];
+  end
+
   // ===========================================================================
   // Capture
   // ===========================================================================
   // Stage 1 reads the queue's word and generation in the capture cycle.
   // Stage 2 checks the code. The scheduler takes the stage 2 registers.
   logic                  cap_read_q;
+  logic                  cap_bypass;
   logic [CTX_WORD_W-1:0] cap_word_q;
   logic [     GEN_W-1:0] cap_read_gen_q;
   logic [     CTX_W-1:0] cap_data;
@@ -316,9 +329,11 @@ module mrn_csr
   end
 
   // data stages load in every cycle
+  assign cap_bypass = commit_q[qctl.cap_queue];
+
   always_ff @(posedge clk_i) begin
-    cap_word_q     <= active_q[qctl.cap_queue];
-    cap_read_gen_q <= gen_q[qctl.cap_queue];
+    cap_word_q     <= cap_bypass ? commit_word_q : active_q[qctl.cap_queue];
+    cap_read_gen_q <= gen_q[qctl.cap_queue] + GEN_W'(cap_bypass);
   end
 
   mrn_csr_secded_dec u_cap_dec (
@@ -349,7 +364,6 @@ module mrn_csr
   logic [NUM_QUEUES-1:0] commit_pulse;
   logic [NUM_QUEUES-1:0] ring_clear_q;
   logic [           2:0] ring_size_q;
-  logic [NUM_QUEUES-1:0] commit_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic selected;
@@ -399,11 +413,11 @@ module mrn_csr
         if (wr_cq_cons && selected && cons_ok_vec[q]) cq_cons_q[q] <= write_index;
 
         // commit
-        if (commit && selected) begin
-          active_q[q]    <= commit_word;
+        if (commit_q[q]) begin
+          active_q[q]    <= commit_word_q;
           gen_q[q]       <= gen_q[q] + 1'b1;
-          prio_q[q]      <= shadow_q[q][8:7];
-          is_decode_q[q] <= shadow_q[q][0];
+          prio_q[q]      <= commit_prio_q;
+          is_decode_q[q] <= commit_decode_q;
         end
 
         // doorbell refusal flag

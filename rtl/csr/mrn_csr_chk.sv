@@ -60,7 +60,8 @@ module mrn_csr_chk
   // Capture
   // ===========================================================================
   // Two cycles after a capture, the port must show the GEN held in the
-  // capture cycle.
+  // capture cycle, plus one for a commit of its queue that takes effect in
+  // that cycle.
   logic             cap_q      [2];
   logic [GEN_W-1:0] cap_gen_q  [2];
 
@@ -75,7 +76,7 @@ module mrn_csr_chk
   end
 
   always_ff @(posedge clk_i) begin
-    cap_gen_q[0] <= gen_q[qctl.cap_queue];
+    cap_gen_q[0] <= gen_q[qctl.cap_queue] + GEN_W'(qctl.cmd_commit[qctl.cap_queue]);
     cap_gen_q[1] <= cap_gen_q[0];
   end
 
@@ -105,24 +106,23 @@ module mrn_csr_chk
     assign submitted   = sq_prod_q[q] - cq_cons_q[q];
     assign prod        = sq_prod_q[q];
 
-    // GEN moves by one on a commit and never otherwise
+    // GEN moves by one at the end of the cycle of a commit pulse and never
+    // otherwise
     logic [GEN_W-1:0] gen_expect_q;
     logic             gen_live_q;
 
-    // (the pulse comes in the cycle the new GEN is first held)
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         gen_expect_q <= '0;
         gen_live_q   <= 1'b0;
       end else begin
-        gen_expect_q <= gen;
+        gen_expect_q <= gen + GEN_W'(commit_here);
         gen_live_q   <= 1'b1;
       end
     end
 
     a_gen_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gen_live_q |-> gen == gen_expect_q + GEN_W'(commit_here));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gen_live_q |-> gen == gen_expect_q);
 
     // a doorbell of an aborting queue is refused
     logic [RIDX_W-1:0] prod_q;

@@ -62,6 +62,11 @@ module mrn_csr_ctx_prop
   logic [CTX_WORD_W-1:0] mask_ref     [NQ];
   logic [CTX_WORD_W-1:0] inject_ref;
   logic [1:0]            cap_mask_flips;
+  logic                  pend_valid_q;
+  logic [QID_W-1:0]      pend_queue_q;
+  logic [CTX_W-1:0]      pend_ctx_q;
+  logic [CTX_WORD_W-1:0] pend_mask_q;
+  logic [1:0]            pend_flips;
 
   assign done         = rst_ni && psel_i && penable_i && pready_o;
   assign queue_space  = (paddr_i[11:10] == 2'b01);
@@ -73,10 +78,17 @@ module mrn_csr_ctx_prop
   assign write_inject = done && pwrite_i && (paddr_i[11:2] == ADDR_INJ[11:2]);
   assign read_gen     = done && !pwrite_i && queue_ok && (reg_word == REG_GEN);
   assign cap_mask_flips = ($countones(cap_mask) > 1) ? 2'd2 : 2'($countones(cap_mask));
+  assign pend_flips     = ($countones(pend_mask_q) > 1) ? 2'd2 : 2'($countones(pend_mask_q));
 
+  // A commit is held for one cycle (pend_*), in which it takes effect, and
+  // the reference is written at the end of that cycle.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      inject_ref <= '0;
+      inject_ref   <= '0;
+      pend_valid_q <= 1'b0;
+      pend_queue_q <= '0;
+      pend_ctx_q   <= '0;
+      pend_mask_q  <= '0;
       for (int q = 0; q < NQ; q++) begin
         shadow_ref[q] <= '0;
         active_ref[q] <= '0;
@@ -86,11 +98,15 @@ module mrn_csr_ctx_prop
     end else begin
       if (write_inject) inject_ref <= pwdata_i[CTX_WORD_W-1:0];
       if (write_shadow) shadow_ref[reg_queue[QID_W-1:0]] <= pwdata_i[CTX_W-1:0];
-      if (write_commit) begin
-        active_ref[reg_queue[QID_W-1:0]] <= shadow_ref[reg_queue[QID_W-1:0]];
-        gen_ref[reg_queue[QID_W-1:0]]    <= gen_ref[reg_queue[QID_W-1:0]] + 1'b1;
-        mask_ref[reg_queue[QID_W-1:0]]   <= inject_ref;
-        inject_ref                       <= '0;
+      if (write_commit) inject_ref <= '0;
+      pend_valid_q <= write_commit;
+      pend_queue_q <= reg_queue[QID_W-1:0];
+      pend_ctx_q   <= shadow_ref[reg_queue[QID_W-1:0]];
+      pend_mask_q  <= inject_ref;
+      if (pend_valid_q) begin
+        active_ref[pend_queue_q] <= pend_ctx_q;
+        gen_ref[pend_queue_q]    <= gen_ref[pend_queue_q] + 1'b1;
+        mask_ref[pend_queue_q]   <= pend_mask_q;
       end
     end
   end
@@ -98,16 +114,17 @@ module mrn_csr_ctx_prop
   // ===========================================================================
   // Values a capture must see
   // ===========================================================================
-  // A commit takes effect in the cycle after its access, so a capture sees
-  // the reference as it stands in the capture cycle. The result comes back
-  // two cycles later.
+  // A capture sees the reference as it stands in the capture cycle, and a
+  // commit that takes effect in that cycle. The result comes back two cycles
+  // later.
   localparam int unsigned CAP_STAGES = 2;
 
   logic                  exp_valid_q [CAP_STAGES];
   logic [CTX_W-1:0]      exp_ctx_q   [CAP_STAGES];
   logic [GEN_W-1:0]      exp_gen_q   [CAP_STAGES];
   logic [1:0]            exp_flips_q [CAP_STAGES];
-  logic [NQ-1:0]         commit_exp_q;
+  logic [NQ-1:0]         commit_exp;
+  logic                  cap_pend;
   logic                  exp_valid;
   logic [CTX_W-1:0]      exp_ctx;
   logic [GEN_W-1:0]      exp_gen;
@@ -119,18 +136,19 @@ module mrn_csr_ctx_prop
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int k = 0; k < CAP_STAGES; k++) exp_valid_q[k] <= 1'b0;
-      commit_exp_q <= '0;
     end else begin
       exp_valid_q[0] <= cap_valid;
       for (int k = 1; k < CAP_STAGES; k++) exp_valid_q[k] <= exp_valid_q[k-1];
-      commit_exp_q <= write_commit ? NQ'(1) << reg_queue[QID_W-1:0] : '0;
     end
   end
 
+  assign cap_pend   = pend_valid_q && (pend_queue_q == cap_queue);
+  assign commit_exp = pend_valid_q ? NQ'(1) << pend_queue_q : '0;
+
   always_ff @(posedge clk_i) begin
-    exp_ctx_q[0]   <= active_ref[cap_queue];
-    exp_gen_q[0]   <= gen_ref[cap_queue];
-    exp_flips_q[0] <= cap_mask_flips;
+    exp_ctx_q[0]   <= cap_pend ? pend_ctx_q : active_ref[cap_queue];
+    exp_gen_q[0]   <= cap_pend ? gen_ref[cap_queue] + 1'b1 : gen_ref[cap_queue];
+    exp_flips_q[0] <= cap_pend ? pend_flips : cap_mask_flips;
     for (int k = 1; k < CAP_STAGES; k++) begin
       exp_ctx_q[k]   <= exp_ctx_q[k-1];
       exp_gen_q[k]   <= exp_gen_q[k-1];
@@ -163,7 +181,7 @@ module mrn_csr_ctx_prop
   // A commit is seen by the scheduler in the cycle after its access, when it
   // takes effect, and for no other queue.
   a_ctx_commit_pulse : assert property (@(posedge clk_i)
-    !rst_ni || (cmd_commit == commit_exp_q));
+    !rst_ni || (cmd_commit == commit_exp));
 
   // ===========================================================================
   // Stored state

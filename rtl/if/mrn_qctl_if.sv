@@ -8,7 +8,8 @@
 // cap_ctx, cap_gen and cap_ecc_dbl from registers two cycles later. A commit
 // is captured when its cmd_commit pulse falls in the capture cycle or
 // earlier. q_prio and q_is_decode are plain copies of the active context
-// fields used for arbitration only, updated in the cycle of cmd_commit.
+// fields used for arbitration only, updated at the end of the cycle of
+// cmd_commit.
 // ring_clear pulses in the cycle after a RING_SIZE write is accepted, and the
 // queue's SQ_CONS must be 0 in the next cycle. Every output of the csr
 // modport comes from a register.
