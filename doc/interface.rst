@@ -292,8 +292,9 @@ Bits    Field        Meaning
 A commit (CMD bit 0) copies SHADOW_CTX into the queue's active context and
 increments its GEN by one, wrapping at 2^16. Let a be the cycle in which its
 APB access completes (``psel_i``, ``penable_i`` and ``pready_o`` high). The
-commit takes effect in cycle a + 1, from which ACTIVE_CTX and GEN hold the
-new values. Reset sets every active context, shadow context and GEN to 0.
+commit takes effect in cycle a + 1, and every later access reads the new
+ACTIVE_CTX and GEN. Reset sets every active context, shadow context and GEN
+to 0.
 
 Let t be the cycle in which the last R beat of a descriptor's read is accepted
 at the AXI port. The job captures its queue's active context and GEN in cycle
