@@ -19,6 +19,22 @@ package mrn_tb_env_pkg;
   localparam bit [31:0] RING_STRIDE = 32'h0001_0000;
 
   // ===========================================================================
+  // Commit and capture timing
+  // ===========================================================================
+  // A job captures in cycle t + CAPTURE_DELAY, t being its descriptor's last R
+  // beat, and a commit whose APB access completes in cycle w takes effect in
+  // cycle w + COMMIT_DELAY. A commit that takes effect in the capture cycle or
+  // earlier is captured, so the last access captured completes in cycle
+  // t + COMMIT_BOUNDARY.
+  localparam int CAPTURE_DELAY   = 2;
+  localparam int COMMIT_DELAY    = 1;
+  localparam int COMMIT_BOUNDARY = CAPTURE_DELAY - COMMIT_DELAY;
+
+  function automatic bit commit_captured(int unsigned commit_cycle, int unsigned last_beat);
+    return longint'(commit_cycle) + COMMIT_DELAY <= longint'(last_beat) + CAPTURE_DELAY;
+  endfunction
+
+  // ===========================================================================
   // Coverage of the test plan
   // ===========================================================================
   class mrn_tb_cov;
@@ -263,12 +279,13 @@ package mrn_tb_env_pkg;
       return 0;
     endfunction
 
-    function void captured(int q, int unsigned cycle, output bit [15:0] ctx,
+    // Context and generation of a job whose descriptor's last R beat came in last_beat
+    function void captured(int q, int unsigned last_beat, output bit [15:0] ctx,
                            output bit [15:0] gen);
       ctx = '0;
       gen = '0;
       for (int i = 0; i < commits[q].size(); i++) begin
-        if (commits[q][i].cycle > cycle) break;
+        if (!commit_captured(commits[q][i].cycle, last_beat)) break;
         ctx = commits[q][i].ctx;
         gen = commits[q][i].gen;
       end
@@ -335,14 +352,14 @@ package mrn_tb_env_pkg;
       end
     endfunction
 
-    // Jobs of a tag read all take its last beat as capture cycle. Their generation
-    // is not checked, because an ABORTED record's generation is left unchecked.
-    // Only a descriptor with an errored beat of its own loses its tag.
+    // Each job of a merged tag read captures at the second beat of its own
+    // descriptor. Only a descriptor with an errored beat of its own loses its tag.
     virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                     int unsigned cycle);
-      fetch_t    fetch;
-      mrn_tb_job job;
-      int        count;
+      fetch_t      fetch;
+      mrn_tb_job   job;
+      int          count;
+      int unsigned own_beat;
       r_last_cycle[id] = cycle;
       if (id != 0) return;
       if (desc_fifo.size() == 0) begin
@@ -365,11 +382,12 @@ package mrn_tb_env_pkg;
                               memory.beat_cycles[2*k + 1] : cycle;
             last_beat.beats = 2;
             desc_last_beats.push_back(last_beat);
+            own_beat = last_beat.cycle;
           end
           if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
           job = jobs[fetch.q][fetch.idx];
           job.fetched       = 1;
-          job.capture_cycle = cycle;
+          job.capture_cycle = own_beat;
           job.desc_err      = err;
         end
         if (errored > 0 && errored < count) split_err_reads++;
@@ -540,8 +558,9 @@ package mrn_tb_env_pkg;
       bit           comb_job;
       int           list_log2;
 
-      // A commit up to two cycles after the capture cycle is known only now.
-      if (job.fetched) captured(job.q, job.capture_cycle + 2, job.cap_ctx, job.cap_gen);
+      // A commit that completes after the last R beat can still be captured, so the
+      // prediction is made only now.
+      if (job.fetched) captured(job.q, job.capture_cycle, job.cap_ctx, job.cap_gen);
       for (int w = 0; w < 4; w++) word[w] = memory.peek32(addr + 4 * w);
       status = word[0][18:16];
       job.done_count++;
@@ -627,7 +646,7 @@ package mrn_tb_env_pkg;
         tb_error($sformatf("%s: queue field %0d", job.name(), word[0][23:20]));
       if (word[0][30:24] != job.idx[6:0])
         tb_error($sformatf("%s: index field %0d", job.name(), word[0][30:24]));
-      if (status == exp_status && status != ST_ABORTED && job.fetched && word[1][15:0] != job.cap_gen)
+      if (status == exp_status && job.fetched && word[1][15:0] != job.cap_gen)
         tb_error($sformatf("%s: generation expected %0d seen %0d (capture cycle %0d)",
                            job.name(), job.cap_gen, word[1][15:0], job.capture_cycle));
       if (status == exp_status && status inside {ST_OK, ST_CRC_FAIL} &&

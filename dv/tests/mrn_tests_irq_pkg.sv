@@ -262,7 +262,7 @@ package mrn_tests_irq_pkg;
         if (slot != index % env.ring_size(q))
           tb_error($sformatf("q%0d record in slot %0d, expected index %0d", q, slot, index));
         if (env.sb.jobs[q].exists(index)) job = env.sb.jobs[q][index];
-        if (job != null && job.fetched) env.sb.captured(q, job.capture_cycle + 2, ctx, gen);
+        if (job != null && job.fetched) env.sb.captured(q, job.capture_cycle, ctx, gen);
         entry.cycle  = cycle + 1;
         entry.group  = ctx[10:9] % IRQ_GROUPS;
         if (last_group[q] >= 0 && last_group[q] != entry.group && pending[last_group[q]] > 0)
