@@ -30,48 +30,6 @@ package mrn_tests_list_pkg;
   endfunction
 
   // ===========================================================================
-  // Descriptor reads seen on the bus
-  // ===========================================================================
-  class mrn_list_monitor;
-    virtual mrn_tb_axi_if vif;
-    mrn_tb_sb             sb;
-    int                   read_queues[$];
-
-    // last descriptor beat, with its queue
-    event                 desc_done;
-    int                   desc_q;
-    int unsigned          desc_cycle;
-    int unsigned          last_beat[16];
-
-    function new(mrn_tb_env env);
-      vif = env.axi_vif;
-      sb  = env.sb;
-    endfunction
-
-    // Reads on ID 0 return in order, so the queue of each is taken from its address.
-    task run();
-      forever begin
-        @(posedge vif.clk);
-        if (vif.rst_n !== 1'b1) begin
-          read_queues.delete();
-          continue;
-        end
-        if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && vif.arid == 0)
-          read_queues.push_back(sb.queue_of_sq(vif.araddr));
-        if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == 0 &&
-            read_queues.size() > 0) begin
-          desc_q     = read_queues.pop_front();
-          desc_cycle = vif.cycle;
-          if (desc_q >= 0) begin
-            last_beat[desc_q] = desc_cycle;
-            ->desc_done;
-          end
-        end
-      end
-    endtask
-  endclass
-
-  // ===========================================================================
   // Base of the list tests
   // ===========================================================================
   class mrn_list_test extends mrn_test;
@@ -342,7 +300,7 @@ package mrn_tests_list_pkg;
   // N = 32 and N = 1,024 back to back while L changes
   // ===========================================================================
   class test_list_alt_nl extends mrn_list_test;
-    mrn_list_monitor monitor;
+    mrn_desc_monitor monitor;
     int              list_next[16];
     int              commits;
     bit              stop;
@@ -489,7 +447,7 @@ package mrn_tests_list_pkg;
   // Commits in the capture cycle of a fetch on the same queue
   // ===========================================================================
   class test_list_commit_fetch extends mrn_list_test;
-    mrn_list_monitor monitor;
+    mrn_desc_monitor monitor;
     bit              stop;
     int              aimed;
     bit              class_flip[16];
@@ -511,26 +469,28 @@ package mrn_tests_list_pkg;
       return enc_ctx($urandom_range(3, 0), $urandom_range(IRQ_GROUPS - 1, 0));
     endfunction
 
-    // The commit write starts at the edge of the last R beat, so it completes
-    // two cycles later, in the capture cycle. The shadow context is written
-    // ahead for that reason. Some commits come one cycle later on purpose and
-    // must miss the capture.
+    // A commit is aimed at a descriptor read about to return, one cycle before
+    // the capture boundary, at it or one cycle after it. The offset reached is
+    // measured from the real last beat and counted. The shadow context is
+    // written ahead, so the commit is a single access.
     task committer();
       while (!stop) begin
-        int q;
-        @(monitor.desc_done);
-        q = monitor.desc_q;
+        int          q;
+        int unsigned ready;
+        @(posedge env.apb_vif.clk);
+        if (!desc_due(-1, q, ready)) continue;
         if ($urandom_range(3, 0) == 0) continue;
         aimed++;
         fork
           begin
             automatic int          queue = q;
-            automatic int unsigned beat  = monitor.desc_cycle;
-            automatic bit          late  = ($urandom_range(4, 0) == 0);
+            automatic int unsigned due   = ready;
+            automatic int          done  = monitor.done_count[q];
+            automatic int          aim   = COMMIT_BOUNDARY + $urandom_range(2, 0) - 1;
             int                    offset;
-            if (late) @(posedge env.apb_vif.clk);
-            env.apb.qwrite(queue, Q_CMD, CMD_COMMIT);
-            offset = int'(env.apb.last_cycle) - int'(beat);
+            commit_aimed(queue, due, aim);
+            while (monitor.done_count[queue] == done) @(posedge env.apb_vif.clk);
+            offset = int'(env.apb.last_cycle) - int'(monitor.last_beat[queue]);
             offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
             env.apb.qwrite(queue, Q_SHADOW_CTX, next_ctx(queue));
           end
@@ -571,10 +531,16 @@ package mrn_tests_list_pkg;
       end
       env.wait_done(400000);
       stop = 1;
-      $display("TB: %0d commits aimed, %0d in the capture cycle, %0d one cycle later, %0d later still",
-               aimed, hits(2), hits(3), aimed - hits(2) - hits(3));
-      if (hits(2) < count / 4)
-        tb_error($sformatf("only %0d commits landed in the capture cycle", hits(2)));
+      $display("TB: %0d commits aimed, %0d one cycle before the boundary, %0d at it, %0d one cycle after, %0d elsewhere",
+               aimed, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY), hits(COMMIT_BOUNDARY + 1),
+               aimed - hits(COMMIT_BOUNDARY - 1) - hits(COMMIT_BOUNDARY) -
+               hits(COMMIT_BOUNDARY + 1));
+      if (hits(COMMIT_BOUNDARY) < count / 8)
+        tb_error($sformatf("only %0d commits landed on the boundary", hits(COMMIT_BOUNDARY)));
+      for (int side = -1; side <= 1; side += 2)
+        if (hits(COMMIT_BOUNDARY + side) < count / 20)
+          tb_error($sformatf("only %0d commits landed at boundary %0d", hits(COMMIT_BOUNDARY + side),
+                             side));
       check_cycles();
     endtask
   endclass

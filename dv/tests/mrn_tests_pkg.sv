@@ -11,6 +11,50 @@ package mrn_tests_pkg;
   localparam int MAX_LIST_LOG2 = (MAX_L >= 8) ? 3 : 2;
 
   // ===========================================================================
+  // Descriptor reads seen on the bus
+  // ===========================================================================
+  class mrn_desc_monitor;
+    virtual mrn_tb_axi_if vif;
+    mrn_tb_sb             sb;
+    int                   read_queues[$];
+
+    // last descriptor beat, with its queue
+    event                 desc_done;
+    int                   desc_q;
+    int unsigned          desc_cycle;
+    int unsigned          last_beat[16];
+    int unsigned          done_count[16];
+
+    function new(mrn_tb_env env);
+      vif = env.axi_vif;
+      sb  = env.sb;
+    endfunction
+
+    // Reads on ID 0 return in order, so the queue of each is taken from its address.
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          read_queues.delete();
+          continue;
+        end
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && vif.arid == 0)
+          read_queues.push_back(sb.queue_of_sq(vif.araddr));
+        if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 && vif.rid == 0 &&
+            read_queues.size() > 0) begin
+          desc_q     = read_queues.pop_front();
+          desc_cycle = vif.cycle;
+          if (desc_q >= 0) begin
+            last_beat[desc_q] = desc_cycle;
+            done_count[desc_q]++;
+            ->desc_done;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Base test
   // ===========================================================================
   class mrn_test;
@@ -89,6 +133,100 @@ package mrn_tests_pkg;
 
     task ring_all();
       for (int q = 0; q < NUM_QUEUES; q++) if (env.queue_on[q]) env.doorbell(q);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Commits placed around a capture
+    // -------------------------------------------------------------------------
+    // The memory model returns a read from the cycle it is ready, so a
+    // descriptor read at the head of ID 0 that is ready in cycle r has its
+    // last beat in r + 2 when no other burst or gap delays it. A read is
+    // offered once, and only while r lies ahead. The queue is -1 for any.
+    bit [31:0]   due_addr;
+    int unsigned due_ready;
+
+    function bit desc_due(int q, output int queue, output int unsigned ready);
+      axi_txn_t head;
+      queue = -1;
+      ready = 0;
+      if (env.axi.rd_q[0].size() == 0) return 0;
+      head = env.axi.rd_q[0][0];
+      if (head.ready_cycle <= env.apb_vif.cycle + 1) return 0;
+      if (head.addr == due_addr && head.ready_cycle == due_ready) return 0;
+      queue = env.sb.queue_of_sq(head.addr);
+      if (queue < 0 || (q >= 0 && queue != q)) return 0;
+      due_addr  = head.addr;
+      due_ready = head.ready_cycle;
+      ready     = head.ready_cycle;
+      return 1;
+    endfunction
+
+    // The access started at the edge of cycle c completes in cycle c + 2.
+    task commit_aimed(int q, int unsigned ready, int offset);
+      while (int'(env.apb_vif.cycle) < int'(ready) + offset) @(posedge env.apb_vif.clk);
+      env.apb.qwrite(q, Q_CMD, CMD_COMMIT);
+    endtask
+
+    // The job's descriptor read is held in the memory model, its last R beat is
+    // released in a planned cycle t, and a commit of ctx completes in cycle
+    // t + offset. With pause set the queue is paused once the read is issued and
+    // resumed after the commit. The memory model must run without read gaps.
+    task commit_at_offset(mrn_tb_job job, int offset, bit [15:0] ctx, bit pause,
+                          output int unsigned last_beat);
+      int unsigned release_cycle;
+      int unsigned waited = 0;
+      env.axi.hold_desc          = 1;
+      env.axi.desc_release_cycle = 32'hFFFF_FFFF;
+      env.submit(job);
+      while ((env.axi.rd_q[0].size() == 0 ||
+              env.axi.rd_q[0][0].ready_cycle > env.apb_vif.cycle) && waited < 5000) begin
+        env.clocks(1);
+        waited++;
+      end
+      if (pause) env.apb.qwrite(job.q, Q_CMD, CMD_PAUSE);
+      env.apb.qwrite(job.q, Q_SHADOW_CTX, ctx);
+      @(posedge env.apb_vif.clk);
+      release_cycle = env.apb_vif.cycle + 10;
+      last_beat     = release_cycle + 1;
+      env.axi.desc_release_cycle = release_cycle;
+
+      // an access started at the edge of cycle c completes in cycle c + 2
+      while (env.apb_vif.cycle != last_beat + offset - 2) @(posedge env.apb_vif.clk);
+      env.apb.qwrite(job.q, Q_CMD, CMD_COMMIT);
+      if (int'(env.apb.last_cycle) - int'(last_beat) != offset)
+        tb_error($sformatf("commit completed at t + %0d, planned t + %0d",
+                           int'(env.apb.last_cycle) - int'(last_beat), offset));
+      if (pause) env.apb.qwrite(job.q, Q_CMD, CMD_RESUME);
+      while (!job.fetched && env.apb_vif.cycle < last_beat + 100) env.clocks(1);
+      env.axi.hold_desc = 0;
+      if (job.capture_cycle != last_beat)
+        tb_error($sformatf("%s: descriptor last beat at %0d, planned %0d", job.name(),
+                           job.capture_cycle, last_beat));
+    endtask
+
+    // Record fields against the rule of the specification, apart from the scoreboard.
+    // A status below 0 is left to the scoreboard.
+    task expect_capture(mrn_tb_job job, int offset, bit [15:0] gen_before, int status_new,
+                        int status_old);
+      bit        taken = (offset <= COMMIT_BOUNDARY);
+      bit [15:0] gen   = gen_before + 16'(taken);
+      int        status = taken ? status_new : status_old;
+      bit [31:0] word0;
+      bit [31:0] word1;
+      bit [31:0] addr = env.sb.cq_base[job.q] + 16 * (job.idx % env.ring_size(job.q));
+      if (job.done_count != 1) begin
+        tb_error($sformatf("%s: %0d records for the commit at t + %0d", job.name(),
+                           job.done_count, offset));
+        return;
+      end
+      word0 = env.axi.peek32(addr);
+      word1 = env.axi.peek32(addr + 4);
+      tb_info($sformatf("commit %0d cycles from the last beat: generation %0d, status %0d (expected %0d, %0d)",
+                        offset, word1[15:0], word0[18:16], gen, status));
+      if (status < 0) status = word0[18:16];
+      if (word1[15:0] != gen || word0[18:16] != status)
+        tb_error($sformatf("%s: commit at t + %0d gave generation %0d status %0d, expected %0d and %0d",
+                           job.name(), offset, word1[15:0], word0[18:16], gen, status));
     endtask
   endclass
 
@@ -440,40 +578,26 @@ package mrn_tests_pkg;
   // ===========================================================================
   // Generation capture around the descriptor's last R beat
   // ===========================================================================
+  // Every commit switches the queue's class, so a captured commit also shows as
+  // BAD_DESC. Offsets run from four cycles before the boundary to two after it.
   class test_gen_capture extends mrn_test;
     virtual task body();
-      int offsets[] = '{-2, 1, 2, 3, 0, 4};
+      int offsets[] = '{-1, 0, 1, 2, -4, -2};
+      bit decode = 0;
       env.setup_queue(0, 4, enc_ctx(0));
       env.axi.set_backpressure(0, 0);
       env.poll_on = 0;
       foreach (offsets[i]) begin
         mrn_tb_job   job;
-        int unsigned release_cycle;
         int unsigned last_beat;
-        int unsigned waited = 0;
-        env.axi.hold_desc          = 1;
-        env.axi.desc_release_cycle = 32'hFFFF_FFFF;
-        job = enc_job(0, OP_ENC_DCI, 30, 108);
-        env.submit(job);
-        while ((env.axi.rd_q[0].size() == 0 ||
-                env.axi.rd_q[0][0].ready_cycle > env.apb_vif.cycle) && waited < 5000) begin
-          env.clocks(1);
-          waited++;
-        end
-        env.apb.qwrite(0, Q_SHADOW_CTX, enc_ctx(i % 4));
-        @(posedge env.apb_vif.clk);
-        release_cycle = env.apb_vif.cycle + 10;
-        last_beat     = release_cycle + 1;
-        env.axi.desc_release_cycle = release_cycle;
-        while (env.apb_vif.cycle != last_beat + offsets[i] - 2) @(posedge env.apb_vif.clk);
-        env.apb.qwrite(0, Q_CMD, CMD_COMMIT);
+        int          offset = COMMIT_BOUNDARY + offsets[i];
+        bit [15:0]   gen_before = env.sb.current_gen(0);
+        bit [15:0]   ctx = decode ? enc_ctx(i % 4) : dec_ctx(0, 0, 0, i % 4);
+        job = decode ? dec_job(0, OP_DEC_UCI, 30, 108) : enc_job(0, OP_ENC_DCI, 30, 108);
+        commit_at_offset(job, offset, ctx, 1'b0, last_beat);
         env.wait_done(20000);
-        if (job.capture_cycle != last_beat)
-          tb_error($sformatf("descriptor last beat at %0d, planned %0d", job.capture_cycle,
-                             last_beat));
-        tb_info($sformatf("commit at t + (%0d): generation %0d captured", int'(env.apb.last_cycle) -
-                          int'(job.capture_cycle), job.cap_gen));
-        env.axi.hold_desc = 0;
+        expect_capture(job, offset, gen_before, ST_BAD_DESC, ST_OK);
+        decode = !decode;
       end
     endtask
   endclass
@@ -1439,11 +1563,13 @@ package mrn_tests_pkg;
     localparam int JOBS_EACH  = 14;
     localparam int LIMIT      = 16;
 
-    mrn_tb_job   plan[$];
-    bit          stop_commits;
-    bit          commits_done;
-    int unsigned commit_count;
-    int unsigned replay_seed;
+    mrn_tb_job       plan[$];
+    bit              stop_commits;
+    bit              commits_done;
+    int unsigned     commit_count;
+    int unsigned     replay_seed;
+    mrn_desc_monitor monitor;
+    int              offsets[int];
 
     function bit [15:0] ctx_of(int q);
       case (q)
@@ -1471,16 +1597,45 @@ package mrn_tests_pkg;
         end
     endfunction
 
+    function bit [15:0] neutral_ctx();
+      bit [15:0] ctx = ctx_of(COMMIT_Q);
+      ctx[15:11] = 5'(commit_count);
+      ctx[10:9]  = 2'(commit_count % IRQ_GROUPS);
+      return ctx;
+    endfunction
+
+    function int hits(int offset);
+      return offsets.exists(offset) ? offsets[offset] : 0;
+    endfunction
+
+    // A commit every 20 cycles, except that a descriptor read of the queue
+    // about to return gets a commit aimed one cycle before its capture
+    // boundary, at it or one cycle after it, the hardest first.
     task committer();
-      bit [15:0] ctx;
+      int aims = 0;
+      int aim_order[] = '{-1, 0, -1, 1};
       commits_done = 0;
+      env.apb.qwrite(COMMIT_Q, Q_SHADOW_CTX, neutral_ctx());
       while (!stop_commits) begin
-        env.clocks(20);
-        ctx        = ctx_of(COMMIT_Q);
-        ctx[15:11] = 5'(commit_count);
-        ctx[10:9]  = 2'(commit_count % IRQ_GROUPS);
-        env.commit(COMMIT_Q, ctx);
+        int unsigned wait_start = env.apb_vif.cycle;
+        int unsigned ready;
+        int          queue;
+        bit          due = 0;
+        while (env.apb_vif.cycle < wait_start + 20 && !due) begin
+          @(posedge env.apb_vif.clk);
+          due = desc_due(COMMIT_Q, queue, ready);
+        end
+        if (due) begin
+          int done   = monitor.done_count[COMMIT_Q];
+          int offset = COMMIT_BOUNDARY + aim_order[aims % aim_order.size()];
+          aims++;
+          commit_aimed(COMMIT_Q, ready, offset);
+          while (monitor.done_count[COMMIT_Q] == done && !stop_commits) @(posedge env.apb_vif.clk);
+          offset = int'(env.apb.last_cycle) - int'(monitor.last_beat[COMMIT_Q]);
+          offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
+        end else env.apb.qwrite(COMMIT_Q, Q_CMD, CMD_COMMIT);
         commit_count++;
+        env.apb.qwrite(COMMIT_Q, Q_SHADOW_CTX, neutral_ctx());
       end
       commits_done = 1;
     endtask
@@ -1519,6 +1674,10 @@ package mrn_tests_pkg;
       env.axi.latency   = 40;
       env.axi.b_latency = 20;
       env.axi.set_backpressure(4, 30);
+      monitor = new(env);
+      fork
+        monitor.run();
+      join_none
       make_plan();
       replay(1'b0, quiet, quiet_start);
       replay(1'b1, busy, busy_start);
@@ -1539,6 +1698,12 @@ package mrn_tests_pkg;
       end
       tb_info($sformatf("%0d commits on q%0d, %0d jobs of other queues compared, delta %0d to %0d",
                         commit_count, COMMIT_Q, compared, best, worst));
+      tb_info($sformatf("commits on q%0d at the boundary - 1, at it and + 1: %0d, %0d, %0d",
+                        COMMIT_Q, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY),
+                        hits(COMMIT_BOUNDARY + 1)));
+      for (int side = -1; side <= 1; side++)
+        if (hits(COMMIT_BOUNDARY + side) == 0)
+          tb_error($sformatf("no commit landed at boundary %0d of a q%0d capture", side, COMMIT_Q));
       $display("MEASURE commit isolation max delta %0d cycles", worst);
     endtask
   endclass

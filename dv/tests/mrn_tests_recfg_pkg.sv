@@ -731,6 +731,30 @@ package mrn_tests_recfg_pkg;
       tb_info($sformatf("%0d jobs of other queues compared up to cycle %0d, %0d of them after the commit, worst delay %0d cycles",
                         compared, diverge, after_commit, worst));
       if (after_commit < 5) tb_error($sformatf("only %0d jobs compared after the commit", after_commit));
+      boundary();
+    endtask
+
+    // Pause with a descriptor read of the queue issued, commit of the other list
+    // size around that job's capture boundary, resume. The scoreboard decodes
+    // at the list size the rule gives, and the generation is checked here.
+    task boundary();
+      int        offsets[] = '{-1, 0, 1};
+      bit        high = 0;
+      bit [15:0] gen_before;
+      env.poll_on = 0;
+      env.axi.set_backpressure(0, 0);
+      env.commit(commit_q, dec_ctx(list_hi, 1));
+      foreach (offsets[i]) begin
+        mrn_tb_job   job = dec_job(commit_q, OP_DEC_UCI, 60, 400, 1.0);
+        int          offset = COMMIT_BOUNDARY + offsets[i];
+        int unsigned last_beat;
+        gen_before = env.sb.current_gen(commit_q);
+        commit_at_offset(job, offset, dec_ctx(high ? list_hi : list_lo, high ? 1 : 3), 1'b1, last_beat);
+        env.wait_done(40000);
+        expect_capture(job, offset, gen_before, -1, -1);
+        high = !high;
+      end
+      env.poll_on = 1;
     endtask
   endclass
 
