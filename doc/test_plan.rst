@@ -63,6 +63,14 @@ The top-level tests below run in ``make test-top``. A test named in
 ``dv/tests/known_issues.txt`` still runs and is reported, but does not fail the
 target.
 
+The scoreboard predicts the context and generation of every job from the
+commit history and the R channel. A job whose descriptor's last R beat is
+accepted in cycle t captures a commit whose access completes in cycle a when
+a + 1 is at most t + 2 (interface specification, section 7.2), so the last
+captured access completes in cycle t + 1, the capture boundary. For a merged
+tag read t is the last beat of the job's own descriptor. The generation of
+every record is checked, ABORTED records included.
+
 ================ ==================================================================
 Test             Stimulus and check
 ================ ==================================================================
@@ -84,7 +92,11 @@ cpl_err          SLVERR on a completion write, then recovery through CQ_BASE and
                  resume
 ring_wrap        Ring wrap and the doorbell and CQ_CONS rules
 priority_age     Strict priority, round robin and age promotion
-gen_capture      Commits at t - 2 to t + 4 around a capture in cycle t
+gen_capture      The descriptor's last R beat placed on a known cycle and a commit
+                 of the other operation class completing 4, 2 and 1 cycles before
+                 the capture boundary, on it, and 1 and 2 cycles after it; the
+                 generation and status (BAD_DESC when captured) of each record
+                 are checked against the rule as well as by the scoreboard
 bad_desc         Every BAD_DESC rule
 unaligned        Payloads and LLRs at many byte offsets and lengths
 outstanding      Outstanding limits under heavy backpressure
@@ -97,7 +109,10 @@ occupancy        Decode occupancy at N = 1,024 and K = 128
 ecc_inject       Single and double errors injected into context words, with jobs
                  running
 commit_isolation Seeded traffic replayed with and without timing-neutral commits on
-                 one queue, every other job's completion compared
+                 one queue, every other job's completion compared; commits on
+                 that queue are aimed from the ready cycle of its descriptor
+                 reads at one cycle before, on and one cycle after the capture
+                 boundary, and each of the three must be reached
 irq              Group and error interrupts, enables, W1C, the error log and its
                  overflow
 doorbell_s64     The doorbell and CQ_CONS rules at 64 entries
@@ -201,7 +216,12 @@ abort_comb_wb        Abort while a repetition's write-back is issued and its
 pause_commit         Pause, commit of a smaller L and resume on a combining queue in
                      traffic, run twice from one seed with and without the commit;
                      other queues' jobs are compared up to the first capture of the
-                     new generation and may be at most 16 cycles later
+                     new generation and may be at most 16 cycles later. Then three
+                     times a pause with a descriptor read of the queue issued, a
+                     commit of another L and LLR shift one cycle before, on and one
+                     cycle after that job's capture boundary, and a resume; the
+                     generation is checked against the rule and the decode by the
+                     model at the captured context
 abort_contend        Rule V1: queue 0 at priority 0 with a full 64-entry ring of
                      decodes at the build's largest L is aborted while every other
                      queue (3 small, 15 large) keeps a full 16-entry ring of encodes
@@ -315,6 +335,33 @@ cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
                  record and codeword write responses held and the codeword
                  responses released first
 ================ ==================================================================
+
+4.4 Jobs in flight of an aborted queue
+--------------------------------------
+
+The test below checks that an aborted queue keeps its jobs in flight until
+the write response of its last record (interface specification, sections
+5.3 and 17.2).
+
+============== ================================================================
+Test           Stimulus and check
+============== ================================================================
+abort_inflight A full 64-entry ring of decodes at the build's largest L is
+               aborted after four descriptor reads. Once 48 records are issued
+               the memory model holds the record write responses, and when no
+               record has been issued for 300 cycles, STATUS, RING_SIZE and
+               SQ_BASE are accessed in turn for 400 cycles while every
+               completed record is consumed. Every STATUS read up to the last
+               record's B handshake must show ABORTING set, PAUSED clear and
+               jobs in flight above 0 (while the responses are held, exactly
+               SQ_CONS less the completed records), and every RING_SIZE and
+               SQ_BASE write up to it must be refused with PSLVERR, leave the
+               register unchanged and not clear SQ_CONS. From 33 cycles after
+               that handshake STATUS must show ABORTING clear, PAUSED set and 0
+               jobs, and PAUSED is never set with ABORTING. Once the records
+               are consumed the ring writes are accepted, and the resized ring
+               runs four more decodes
+============== ================================================================
 
 5. Cover points
 ===============
@@ -586,10 +633,11 @@ list_rep_sat      E = 8,192 at the smallest N the construction allows (256 for U
                   saturate the shifted input and the 6-bit sum, at LLR shifts 0 and
                   7, with and without combining sequences
 list_commit_fetch Random decode and encode traffic on four queues, where a commit
-                  is started at the edge of the last R beat of a descriptor read,
-                  so that it takes effect in that job's capture cycle, and some
-                  one cycle later; some commits change the operation class, which
-                  makes a capture visible as BAD_DESC
+                  is aimed from the ready cycle of a descriptor read at one cycle
+                  before, on or one cycle after that job's capture boundary. The
+                  offsets reached are measured from the last R beat and each of
+                  the three must be hit; some commits change the operation class,
+                  which makes a capture visible as BAD_DESC
 ================= =================================================================
 
 E = 8,192 cannot run at N = 32 or 64, because section 10.1 of the interface
