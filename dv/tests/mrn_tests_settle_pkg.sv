@@ -1,0 +1,462 @@
+// =============================================================================
+// mrn_tests_settle_pkg.sv
+// Abort settle tests of whole rings
+// =============================================================================
+
+package mrn_tests_settle_pkg;
+  import mrn_cfg_pkg::*;
+  import mrn_tb_pkg::*;
+  import mrn_tb_env_pkg::*;
+  import mrn_tests_pkg::*;
+  import mrn_tests_recfg_pkg::*;
+
+  // ===========================================================================
+  // Shared steps
+  // ===========================================================================
+  class mrn_settle_test extends test_abort_contend;
+    localparam int SETTLE_LIMIT = 3000;
+    localparam int FULL_RING    = 64;
+
+    bit          ring_stop[16];
+    bit          ring_busy[16];
+    int unsigned abort_at[16];
+
+    // The memory and the polling of the abort tests of the specification
+    function void settle_bus();
+      env.axi.latency   = 100;
+      env.axi.b_latency = 100;
+      env.axi.set_backpressure(3, 20);
+      env.poll_gap = 20;
+    endfunction
+
+    // Each ring queue gets its own generation, so that a record carrying another
+    // queue's generation or the reset value is caught.
+    task setup_ring(int q, int prio);
+      env.setup_queue(q, 6, dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio));
+      repeat (q + 1) env.commit(q, dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio));
+    endtask
+
+    // Keeps up to depth jobs of long decodes at the build's largest L submitted.
+    task feed_ring(int q, int depth = FULL_RING);
+      ring_busy[q] = 1;
+      while (!ring_stop[q]) begin
+        if ((env.sq_prod[q] - env.cq_cons[q] + 128) % 128 < depth) begin
+          mrn_tb_job job = dec_job(q, OP_DEC_UCI, 117, 1024, 4.0);
+          job.abort_ok = 1;
+          env.submit(job);
+        end else env.clocks(10);
+      end
+      ring_busy[q] = 0;
+    endtask
+
+    task start_ring(int q, int depth = FULL_RING);
+      fork
+        feed_ring(q, depth);
+      join_none
+    endtask
+
+    task stop_ring(int q);
+      ring_stop[q] = 1;
+      wait (!ring_busy[q]);
+    endtask
+
+    function int in_flight(int q);
+      int count = 0;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].done_count == 0 &&
+            !env.sb.all_jobs[i].no_record)
+          count++;
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Aborts by consecutive APB writes
+    // -------------------------------------------------------------------------
+    // The poller is held off and the bus left idle first, because an access of
+    // its own between two abort writes would space them apart.
+    task abort_together(int queues[$]);
+      bit poll_was = env.poll_on;
+      env.poll_on = 0;
+      env.apb.bus_lock.get();
+      env.apb.bus_lock.put();
+      foreach (queues[i]) begin
+        int unsigned cycle;
+        abort_queue(queues[i], cycle);
+        abort_at[queues[i]] = cycle;
+      end
+      env.poll_on = poll_was;
+      for (int i = 1; i < queues.size(); i++)
+        if (abort_at[queues[i]] != abort_at[queues[i-1]] + 2)
+          tb_error($sformatf("abort of q%0d at cycle %0d, not back to back with q%0d at %0d",
+                             queues[i], abort_at[queues[i]], queues[i-1], abort_at[queues[i-1]]));
+      foreach (queues[i])
+        tb_info($sformatf("abort of q%0d at cycle %0d with %0d jobs without a record", queues[i],
+                          abort_at[queues[i]], in_flight(queues[i])));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Settle of one queue to the B response of its last record
+    // -------------------------------------------------------------------------
+    function int settle_of(int q, output mrn_tb_job last_job);
+      int settle = 0;
+      last_job = null;
+      if (in_flight(q) > 0) return -1;
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job job = env.sb.all_jobs[i];
+        if (job.q != q || job.done_count == 0 || job.done_cycle <= abort_at[q]) continue;
+        if (job.done_cycle - abort_at[q] > settle) begin
+          settle   = job.done_cycle - abort_at[q];
+          last_job = job;
+        end
+      end
+      return settle;
+    endfunction
+
+    task wait_settled(int queues[$], int unsigned max_cycles);
+      int unsigned start = env.apb_vif.cycle;
+      bit          open;
+      do begin
+        open = 0;
+        foreach (queues[i]) if (in_flight(queues[i]) > 0) open = 1;
+        if (open) env.clocks(10);
+      end while (open && env.apb_vif.cycle < start + max_cycles);
+    endtask
+
+    // Reports the settle of each queue and returns the worst, or -1 if any is open.
+    function int report_settle(int queues[$], bit limited);
+      int worst = 0;
+      foreach (queues[i]) begin
+        int        q = queues[i];
+        mrn_tb_job last_job;
+        int        settle = settle_of(q, last_job);
+        if (settle < 0) begin
+          tb_error($sformatf("q%0d: %0d jobs without a record after its abort", q, in_flight(q)));
+          worst = -1;
+          continue;
+        end
+        tb_info($sformatf("settle q%0d %0d cycles", q, settle));
+        if (last_job != null && last_job.status_seen != ST_ABORTED)
+          tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
+        if (limited && settle > SETTLE_LIMIT)
+          tb_error($sformatf("q%0d abort settled in %0d cycles, limit %0d", q, settle,
+                             SETTLE_LIMIT));
+        if (worst >= 0 && settle > worst) worst = settle;
+      end
+      return worst;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Generation of every record written after the abort
+    // -------------------------------------------------------------------------
+    // No commit follows the setup, so every job of the queue captured its last
+    // generation. The ring is not written again before this check, so each slot
+    // still holds the record of the job that last used it.
+    function void check_generations(int q);
+      bit [15:0] expected = env.sb.current_gen(q);
+      int        wrong    = 0;
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job job = env.sb.all_jobs[i];
+        bit [31:0] addr;
+        bit [31:0] word;
+        if (job.q != q || job.done_count == 0 || job.done_cycle <= abort_at[q]) continue;
+        addr = env.sb.cq_base[q] + 16 * (job.idx % (1 << env.sb.ring_log2[q]));
+        word = env.axi.peek32(addr + 4);
+        if (word[15:0] != expected) begin
+          if (wrong < 4)
+            tb_error($sformatf("%s: status %0d generation %0d, expected %0d", job.name(),
+                               job.status_seen, word[15:0], expected));
+          wrong++;
+        end
+      end
+      if (wrong > 4) tb_error($sformatf("q%0d: %0d records with a wrong generation", q, wrong));
+    endfunction
+
+    // A settled queue is paused, has read its whole ring and has nothing in flight.
+    task check_stopped(int q);
+      bit [31:0] value;
+      env.apb.qread(q, Q_STATUS, value);
+      if (!value[0] || value[15:8] != 0)
+        tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
+      env.apb.qread(q, Q_SQ_CONS, value);
+      if (value[6:0] != env.sq_prod[q][6:0])
+        tb_error($sformatf("q%0d SQ_CONS %0d differs from SQ_PROD %0d after its abort", q,
+                           value[6:0], env.sq_prod[q]));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // End of test
+    // -------------------------------------------------------------------------
+    // Queues still loaded are aborted too, because draining their decodes would
+    // take far longer than the test, and every queue is resumed once settled.
+    task wind_down();
+      int rest[$];
+      stop_feed = 1;
+      wait (feeders == 0);
+      for (int q = 0; q < NUM_QUEUES; q++) if (ring_busy[q]) stop_ring(q);
+      for (int q = 0; q < NUM_QUEUES; q++)
+        if (env.queue_on[q] && !env.sb.aborting[q] && in_flight(q) > 0) rest.push_back(q);
+      foreach (rest[i]) begin
+        int unsigned cycle;
+        abort_queue(rest[i], cycle);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) if (env.queue_on[q]) wait_queue(q, 40000);
+      for (int q = 0; q < NUM_QUEUES; q++) if (env.sb.aborting[q]) resume_after_abort(q);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Abort while another decode queue holds job-table entries
+  // ===========================================================================
+  // Queue 1 at priority 3 keeps a full ring of long decodes, so two of its jobs
+  // wait and the engines hold more. The other queues run rings of 16 encodes or
+  // decodes at priority 1 or 2, and queue 0 at priority 0 is aborted with a
+  // full ring in a cycle in which queue 1 holds its most job-table entries, so
+  // nearly all of queue 0's jobs are left to the tag reads.
+  class test_abort_hold extends mrn_settle_test;
+    // two waiting, and one decoding and one buffered on each engine
+    localparam int HELD = 2 + 2 * NUM_ENGINES;
+
+    function int held_of(int q);
+      int count = 0;
+      foreach (env.sb.all_jobs[i])
+        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].fetched &&
+            env.sb.all_jobs[i].done_count == 0)
+          count++;
+      return count;
+    endfunction
+
+    virtual task body();
+      int          worst;
+      int          held;
+      int unsigned start;
+      bit [15:0]   ctx;
+
+      settle_bus();
+      setup_ring(0, 0);
+      setup_ring(1, 3);
+      for (int q = 2; q < NUM_QUEUES; q++) begin
+        ctx = other_ctx(q);
+        if (ctx[8:7] == 2'd3) ctx[8:7] = 2'd2;
+        env.setup_queue(q, OTHER_LOG2, ctx);
+      end
+      start_ring(0);
+      start_ring(1);
+      for (int q = 2; q < NUM_QUEUES; q++) begin
+        automatic int fq = q;
+        fork
+          feed_other(fq);
+        join_none
+      end
+
+      // Steady state, then the abort once queue 1 holds its most entries. Age
+      // promotion is turned off after every queue has run, because promoted
+      // decode queues would otherwise take queue 1's share of the decode room.
+      while (!all_running() && env.apb_vif.cycle < 80000) env.clocks(50);
+      if (!all_running()) tb_error("not every queue completed a job before the abort");
+      env.apb.write(REG_AGE_LIMIT, 32'h0);
+      env.clocks(2000);
+      start = env.apb_vif.cycle;
+      while (held_of(1) < HELD && env.apb_vif.cycle < start + 40000) @(posedge env.apb_vif.clk);
+      stop_ring(0);
+      held = held_of(1);
+      abort_together('{0});
+      tb_info($sformatf("q1 holds %0d fetched decodes without a record at the abort", held));
+      if (in_flight(0) < 60) tb_error($sformatf("only %0d jobs of q0 in flight at the abort",
+                                                in_flight(0)));
+      if (held < HELD)
+        tb_error($sformatf("q1 held at most %0d fetched decodes, %0d wanted", held, HELD));
+
+      wait_settled('{0}, 40000);
+      worst = report_settle('{0}, 1);
+      if (worst >= 0) $display("TB: abort settle with entries held: %0d cycles (limit %0d)", worst,
+                               SETTLE_LIMIT);
+      check_generations(0);
+      wind_down();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Four full rings aborted by consecutive writes
+  // ===========================================================================
+  class test_abort_four extends mrn_settle_test;
+    virtual task body();
+      int queues[$] = '{0, 1, 2, 3};
+      int worst;
+      bit seen;
+
+      settle_bus();
+      foreach (queues[i]) setup_ring(queues[i], 0);
+      foreach (queues[i]) start_ring(queues[i]);
+      while (env.apb_vif.cycle < 80000) begin
+        bit running = 1;
+        foreach (queues[i]) if (env.sb.first_record_cycle[queues[i]] == 0) running = 0;
+        if (running) break;
+        env.clocks(50);
+      end
+      env.clocks(2000);
+      env.wait_ar(0, env.sb.sq_base[0], env.sb.sq_base[3] + 64 * 32 - 1, 20000, seen);
+      if (!seen) tb_error("no descriptor read to start the aborts on");
+      foreach (queues[i]) stop_ring(queues[i]);
+      abort_together(queues);
+      foreach (queues[i])
+        if (in_flight(queues[i]) < 60)
+          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", in_flight(queues[i]),
+                             queues[i]));
+
+      wait_settled(queues, 40000);
+      worst = report_settle(queues, 1);
+      if (worst >= 0) $display("TB: abort settle of four rings: worst %0d cycles (limit %0d)",
+                               worst, SETTLE_LIMIT);
+      foreach (queues[i]) begin
+        check_generations(queues[i]);
+        check_stopped(queues[i]);
+      end
+      wind_down();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Every queue aborted at once
+  // ===========================================================================
+  // The settle of each queue is reported. The specification's limit covers up
+  // to four aborts, so none is compared with it here.
+  class test_abort_all extends mrn_settle_test;
+    virtual task body();
+      int queues[$];
+      int worst;
+
+      settle_bus();
+      for (int q = 0; q < NUM_QUEUES; q++) queues.push_back(q);
+      foreach (queues[i]) setup_ring(queues[i], 0);
+      foreach (queues[i]) start_ring(queues[i]);
+      while (env.apb_vif.cycle < 80000) begin
+        bit full = 1;
+        foreach (queues[i]) if (in_flight(queues[i]) < FULL_RING) full = 0;
+        if (full && env.sb.first_record_cycle[0] != 0) break;
+        env.clocks(50);
+      end
+      env.clocks(2000);
+      foreach (queues[i]) stop_ring(queues[i]);
+      abort_together(queues);
+      foreach (queues[i])
+        if (in_flight(queues[i]) < 60)
+          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", in_flight(queues[i]),
+                             queues[i]));
+
+      wait_settled(queues, 100000);
+      worst = report_settle(queues, 0);
+      if (worst >= 0) begin
+        tb_info($sformatf("settle worst %0d cycles", worst));
+        $display("TB: abort settle of %0d rings at once: worst %0d cycles", NUM_QUEUES, worst);
+      end
+      foreach (queues[i]) begin
+        check_generations(queues[i]);
+        check_stopped(queues[i]);
+      end
+      wind_down();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Doorbell while the queue is ABORTING
+  // ===========================================================================
+  // Queue 1 keeps 48 jobs so that a doorbell of 4 or 8 more passes the ring
+  // rule and only the abort can refuse it. Queue 2 is aborted with a full ring
+  // in the next APB write and must settle within the limit meanwhile.
+  class test_abort_doorbell extends mrn_settle_test;
+    localparam int DEPTH = 48;
+
+    // One refused doorbell on queue 1 and everything it must leave behind
+    task refused_doorbell(int step, string what);
+      bit [31:0] value;
+      bit [6:0]  written = 7'((env.sq_prod[1] + step) % 128);
+      bit        err;
+      bit        found = 0;
+      int        code;
+      int        q;
+      int        info;
+      bit [31:0] addr;
+      int        held;
+
+      env.apb.write_err(QREG_BASE + QREG_STRIDE * 1 + Q_SQ_PROD, 32'(written), err);
+      if (err) tb_error($sformatf("%s: doorbell got PSLVERR", what));
+      env.apb.qread(1, Q_SQ_PROD, value);
+      if (value[6:0] != env.sq_prod[1][6:0])
+        tb_error($sformatf("%s: SQ_PROD %0d after the doorbell of %0d, expected %0d", what,
+                           value[6:0], written, env.sq_prod[1]));
+      env.apb.qread(1, Q_STATUS, value);
+      if (!value[4]) tb_error($sformatf("%s: DB_REFUSED clear, STATUS 0x%04h", what, value[15:0]));
+      for (int i = 0; i < 8 && !found; i++) begin
+        env.pop_log(code, q, info, addr, held);
+        if (held == 0) break;
+        found = code == LOG_DOORBELL && q == 1 && info == int'(written);
+      end
+      if (!found) tb_error($sformatf("%s: no DOORBELL log entry of q1 with %0d", what, written));
+      env.apb.qwrite(1, Q_CMD, CMD_CLR_DBREF);
+    endtask
+
+    virtual task body();
+      bit [31:0]   value;
+      int          worst;
+      bit          seen;
+      int unsigned start;
+
+      settle_bus();
+      setup_ring(1, 0);
+      setup_ring(2, 0);
+      start_ring(1, DEPTH);
+      start_ring(2);
+      while ((env.sb.first_record_cycle[1] == 0 || env.sb.first_record_cycle[2] == 0) &&
+             env.apb_vif.cycle < 80000)
+        env.clocks(50);
+      env.clocks(2000);
+      env.wait_ar(0, env.sb.sq_base[1], env.sb.sq_base[1] + 64 * 32 - 1, 20000, seen);
+      if (!seen) tb_error("no descriptor read of queue 1 to start the abort on");
+      stop_ring(1);
+      stop_ring(2);
+      env.clear_log();
+      abort_together('{1, 2});
+
+      // at once after the abort command
+      env.apb.qread(1, Q_STATUS, value);
+      if (!value[2]) tb_error($sformatf("q1 STATUS 0x%04h just after its abort", value[15:0]));
+      refused_doorbell(4, "doorbell after the abort command");
+
+      // once the tag reads have reached SQ_PROD
+      start = env.apb_vif.cycle;
+      do begin
+        env.apb.qread(1, Q_SQ_CONS, value);
+        if (value[6:0] != env.sq_prod[1][6:0]) env.clocks(4);
+      end while (value[6:0] != env.sq_prod[1][6:0] && env.apb_vif.cycle < start + 20000);
+      env.apb.qread(1, Q_STATUS, value);
+      if (value[2]) refused_doorbell(8, "doorbell once the tag reads reached SQ_PROD");
+      else tb_info($sformatf("q1 no longer ABORTING when its tag reads reached SQ_PROD (cycle %0d)",
+                             env.apb.last_cycle));
+
+      wait_settled('{1, 2}, 40000);
+      worst = report_settle('{2}, 1);
+      void'(report_settle('{1}, 0));
+      if (worst >= 0) $display("TB: abort settle beside a refused doorbell: %0d cycles (limit %0d)",
+                               worst, SETTLE_LIMIT);
+      check_generations(1);
+      check_generations(2);
+      check_stopped(1);
+      check_stopped(2);
+      wind_down();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+  function automatic mrn_test mrn_settle_test_select(string name);
+    case (name)
+      "abort_hold":     begin test_abort_hold     t = new(); return t; end
+      "abort_four":     begin test_abort_four     t = new(); return t; end
+      "abort_all":      begin test_abort_all      t = new(); return t; end
+      "abort_doorbell": begin test_abort_doorbell t = new(); return t; end
+      default:          return null;
+    endcase
+  endfunction
+
+endpackage
