@@ -123,6 +123,7 @@ package mrn_tb_env_pkg;
     int          q;
     int unsigned cycle;
     int          beats;
+    bit [31:0]   addr;
   } bus_event_t;
 
   typedef struct {
@@ -323,6 +324,7 @@ package mrn_tb_env_pkg;
         read.q     = fetch.q;
         read.cycle = cycle;
         read.beats = beats;
+        read.addr  = addr;
         desc_reads.push_back(read);
       end
       for (int k = 0; k < count; k++) begin
@@ -364,6 +366,8 @@ package mrn_tb_env_pkg;
             last_beat.cycle = (memory.beat_cycles.size() == beats && beats == 2 * count) ?
                               memory.beat_cycles[2*k + 1] : cycle;
             last_beat.beats = 2;
+            last_beat.addr  = (fetch.q < 0 || fetch.idx < 0) ? '0 :
+                              sq_base[fetch.q] + 32 * (fetch.idx % (1 << ring_log2[fetch.q]));
             desc_last_beats.push_back(last_beat);
           end
           if (fetch.idx < 0 || !jobs[fetch.q].exists(fetch.idx)) continue;
@@ -406,6 +410,7 @@ package mrn_tb_env_pkg;
         write.q     = q;
         write.cycle = cycle;
         write.beats = beats;
+        write.addr  = addr;
         record_aws.push_back(write);
       end
       size = 1 << ring_log2[q];

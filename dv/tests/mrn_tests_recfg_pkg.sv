@@ -737,50 +737,99 @@ package mrn_tests_recfg_pkg;
   // ===========================================================================
   // Record bursts of an abort
   // ===========================================================================
-  // Rule V2 groups only records that are ready in consecutive cycles. A record
-  // of a tag read is ready with the last R beat of its own descriptor, so a run
-  // of descriptors whose last beats fall in consecutive cycles is one group and
-  // every other record may leave alone. R records after the abort, of which T
-  // were read for their tags in G such runs, need at most G + R - T bursts.
+  // Records of one tag read leave as consecutive beats of one burst. A pair of
+  // them may be split only where the burst of the first already holds 16
+  // records, where the second opens a 4 KB page of the completion ring, or
+  // where a commit of another IRQ_GROUP fell between their captures. Every
+  // descriptor read of the queue after the abort is a tag read, and a read of
+  // one descriptor gives no pair. Bursts are taken from the AW channel and
+  // only the first write of each slot after the abort counts, because a
+  // record written again after a failed write is not one of a tag read's.
   task automatic check_abort_bursts(mrn_tb_env env, int q, int unsigned start,
                                     int unsigned last_record);
-    int  bursts      = 0;
-    int  records     = 0;
-    int  longest     = 0;
-    int  reads       = 0;
-    int  descriptors = 0;
-    int  groups      = 0;
-    int  alone;
-    int unsigned previous = 0;
-    real average;
-    real minimum;
+    int        burst_of[int];
+    int        beat_of[int];
+    int        size_of[int];
+    int        lengths[17];
+    int        bursts    = 0;
+    int        records   = 0;
+    int        reads     = 0;
+    int        pairs     = 0;
+    int        allowed   = 0;
+    int        split     = 0;
+    int        size      = 1 << env.sb.ring_log2[q];
+    bit        regrouped = 0;
+    bit [15:0] group;
+    string     histogram = "";
+
+    // bursts of the queue after the abort, by ring slot
     foreach (env.sb.record_aws[i]) begin
       bus_event_t write = env.sb.record_aws[i];
+      int         first;
       if (write.q != q || write.cycle <= start || write.cycle > last_record) continue;
-      bursts++;
+      first = (write.addr - env.sb.cq_base[q]) / 16;
+      size_of[bursts] = write.beats;
+      for (int k = 0; k < write.beats; k++) begin
+        int slot = (first + k) % size;
+        if (burst_of.exists(slot)) continue;
+        burst_of[slot] = bursts;
+        beat_of[slot]  = k;
+      end
+      if (write.beats <= 16) lengths[write.beats]++;
       records += write.beats;
-      if (write.beats > longest) longest = write.beats;
+      bursts++;
     end
+
+    // interrupt group changes after the abort
+    group = env.sb.commits[q].size() > 0 ? env.sb.commits[q][0].ctx : '0;
+    foreach (env.sb.commits[q][i]) begin
+      if (env.sb.commits[q][i].cycle > start && env.sb.commits[q][i].cycle <= last_record &&
+          env.sb.commits[q][i].ctx[10:9] != group[10:9])
+        regrouped = 1;
+      group = env.sb.commits[q][i].ctx;
+    end
+
+    // neighbours within each tag read
     foreach (env.sb.desc_reads[i]) begin
       bus_event_t read = env.sb.desc_reads[i];
+      int         first;
       if (read.q != q || read.cycle <= start || read.cycle > last_record) continue;
       reads++;
+      first = (read.addr - env.sb.sq_base[q]) / 32;
+      for (int k = 0; k + 1 < read.beats / 2; k++) begin
+        int        slot = first + k;
+        int        next = first + k + 1;
+        bit [31:0] next_addr = env.sb.cq_base[q] + 16 * next;
+        pairs++;
+        if (!burst_of.exists(slot) || !burst_of.exists(next)) begin
+          tb_error($sformatf("q%0d tag read of slot %0d: no record burst holds slot %0d or %0d",
+                             q, first, slot, next));
+          continue;
+        end
+        if (burst_of[slot] == burst_of[next] && beat_of[next] == beat_of[slot] + 1) continue;
+        if ((size_of[burst_of[slot]] == 16 && beat_of[slot] == 15) || next_addr[11:0] == 0 ||
+            regrouped) begin
+          allowed++;
+          continue;
+        end
+        if (split < 8)
+          tb_error($sformatf("q%0d tag read of %0d descriptors from slot %0d (cycle %0d): record %0d is beat %0d of a burst of %0d, record %0d beat %0d of a burst of %0d",
+                             q, read.beats / 2, first, read.cycle, slot, beat_of[slot],
+                             size_of[burst_of[slot]], next, beat_of[next],
+                             size_of[burst_of[next]]));
+        split++;
+      end
     end
-    foreach (env.sb.desc_last_beats[i]) begin
-      bus_event_t beat = env.sb.desc_last_beats[i];
-      if (beat.q != q || beat.cycle <= start || beat.cycle > last_record) continue;
-      if (descriptors == 0 || beat.cycle != previous + 1) groups++;
-      descriptors++;
-      previous = beat.cycle;
-    end
-    alone   = (records > descriptors) ? records - descriptors : 0;
-    average = (bursts > 0) ? real'(records) / real'(bursts) : 0.0;
-    minimum = (groups + alone > 0) ? real'(records) / real'(groups + alone) : 0.0;
-    $display("TB: abort record bursts: %0d records in %0d bursts, average %0.2f, longest %0d, %0d tag reads of %0d descriptors in %0d groups ready in consecutive cycles (minimum %0.2f)",
-             records, bursts, average, longest, reads, descriptors, groups, minimum);
+
+    for (int n = 1; n <= 16; n++) histogram = {histogram, $sformatf(" %0d:%0d", n, lengths[n])};
+    $display("TB: abort record bursts: %0d records in %0d bursts, lengths%s", records, bursts,
+             histogram);
+    $display("TB: abort tag reads: %0d reads, %0d neighbour pairs, %0d split where allowed, %0d split against the rule",
+             reads, pairs, allowed, split);
     if (records == 0) tb_error("no record bursts after the abort");
-    else if (average < minimum)
-      tb_error($sformatf("abort records average %0.2f a burst, minimum %0.2f", average, minimum));
+    if (pairs == 0) tb_error("no tag read of two or more descriptors, so the burst rule was not tested");
+    if (split > 0)
+      tb_error($sformatf("q%0d: %0d pairs of one tag read's records in different bursts", q, split));
   endtask
 
   // ===========================================================================
@@ -943,7 +992,7 @@ package mrn_tests_recfg_pkg;
   endclass
 
   // ===========================================================================
-  // Abort of a full ring with its record bursts counted
+  // Abort of a full ring with the bursts of its tag records checked
   // ===========================================================================
   class test_abort_burst extends test_abort;
     virtual task body();
