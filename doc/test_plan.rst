@@ -207,8 +207,9 @@ abort_contend        Rule V1: queue 0 at priority 0 with a full 64-entry ring of
                      queue (3 small, 15 large) keeps a full 16-entry ring of encodes
                      or decodes at priority 1 to 3 throughout; the settle time is
                      measured as in ``abort`` and the record bursts are counted
-abort_burst          Rule V2: ``abort`` with the record bursts of the aborted queue
-                     counted
+abort_burst          Rule V2: ``abort`` with the records of every tag read of the
+                     aborted queue checked against its record bursts at the AXI
+                     write port
 comb_wb_recall       Rule V3, large build: SLVERR on a repetition's write-back while
                      it waits on engine 1 behind a long decode, then engine 1 offline;
                      the record is AXI_ERR, the LLRs are read once, no payload is
@@ -245,8 +246,10 @@ Rule  Requirement
 ===== ==========================================================================
 V1    An abort settles within 3,000 cycles under any traffic on other queues,
       measured as ``abort`` measures it, with no tolerance.
-V2    Records of one queue that are ready in consecutive cycles leave in one
-      write burst of up to 16 records, also when the write channel is idle.
+V2    Two consecutive records of one tag read leave as consecutive beats of
+      one write burst, unless the burst of the first already holds 16
+      records, the second opens a 4 KB page of the completion ring, or a
+      commit between their captures changed the queue's IRQ_GROUP.
 V3    A combining job whose write-back got SLVERR and whose engine then goes
       offline retires AXI_ERR, releases its lock without a flip and is not
       decoded again.
@@ -267,23 +270,19 @@ error on its payload) reports its own cycle count from its own start. The
 busy counters count every job an engine reports, payload or not. VERSION
 (0x038) reads 0x0000_0100.
 
-The record bursts of an abort are checked against a minimum average length
-drawn from rule V2, which groups only records that are ready in consecutive
-cycles. A record of a tag read cannot be ready before the last R beat of its
-own descriptor, because that beat decides its TAG and the cycle t of its
-capture (interface specification, sections 7.2 and 17.2). Descriptors whose last R
-beats arrive in consecutive cycles therefore form one group, and every other
-record of the abort may leave alone. R records after the abort, of which T
-were read for their tags in G such groups, need at most G + R - T bursts,
-and the minimum average is R / (G + R - T). The test takes the cycle of each
-descriptor's last beat from the R channel.
-
-A descriptor is two R beats long, so the last beats of two descriptors are
-at least two cycles apart, G equals T and the minimum is one record a burst.
-The average then cannot fall below it and the test does not test rule V2,
-because no top-level test creates records that the specification makes ready
-in consecutive cycles. The test still reports the average burst length it
-sees.
+The record bursts of an abort are checked against rule V2 from the ports
+alone. Every descriptor read of the queue issued after the abort's APB write
+is a tag read, and its address and length give the ring slots of its
+descriptors. Every record write burst of the queue up to the last ABORTED
+record gives, from its AW address and length, the burst and beat of each
+slot it carries. For each pair of neighbouring descriptors of one tag read,
+the two records must be consecutive beats of one burst, or one of the
+exceptions of rule V2 must hold. Any other split fails the test, so a design
+that sends the records one at a time fails on the first tag read of two or
+more descriptors. An abort without such a read fails too, because it leaves
+the rule untested. Only the first write of a slot after the abort is used,
+and no test that calls the check gives a record write an error response.
+``abort_contend`` applies the same check to its aborted queue.
 
 COMB_BUF is six bits wide, so the large build with 64 buffers cannot be given
 a descriptor at or above its count, and ``abort_comb_range`` runs on the small
@@ -315,6 +314,48 @@ cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
                  record and codeword write responses held and the codeword
                  responses released first
 ================ ==================================================================
+
+4.4 Abort settle tests
+----------------------
+
+The tests below measure the abort settle time as the interface specification
+defines it (section 17.2): from the cycle in which the abort's APB write
+completes to the B handshake of the last ABORTED record of the queue. Every
+aborted queue has a full 64-entry ring of DEC_UCI at A = 117 and E = 1,024
+(N = 1,024) at the build's largest L, the memory has 100-cycle read and
+write latency and random backpressure, and the jobs of the queue are spread
+over fetch, construction, rate recovery, the engines and the records when
+the abort comes. Aborts of several queues are written back to back, one APB
+write every two cycles, with the completion poller held off so that no other
+access falls between them. Every record is checked by the scoreboard, and a
+job that completed before its abort took it must carry its own status. The
+generation of every record written after the abort is compared with the
+queue's generation, which differs from queue to queue.
+
+============== ================================================================
+Test           Stimulus and check
+============== ================================================================
+abort_hold     Case W1 of the design review: queue 1 at priority 3 keeps a
+               full ring of long decodes, the other queues run rings of 16
+               encodes or decodes at priority 1 and 2, and age promotion is
+               turned off once every queue has run. Queue 0 at priority 0 is
+               aborted once queue 1 holds two waiting decodes and two on each
+               engine. Settle at most 3,000 cycles.
+abort_four     Queues 0 to 3 with full rings aborted by four consecutive
+               writes. Each settles within 3,000 cycles of its own write, is
+               left paused with SQ_CONS equal to SQ_PROD and nothing in flight.
+abort_all      Every queue of the build (16 large, 4 small) with a full ring,
+               aborted by consecutive writes. The settle of each queue and the
+               worst are reported and have no limit. Every job posts one
+               record.
+abort_doorbell Case T5 of the design review: queues 1 (48 jobs) and 2 (full
+               ring) aborted by consecutive writes, then doorbells on queue 1
+               that the ring rule would accept, one just after the abort and
+               one once SQ_CONS has reached SQ_PROD while ABORTING is still
+               set. Each must be refused with SQ_PROD unchanged, DB_REFUSED
+               set, a DOORBELL log entry holding the written value and no
+               PSLVERR. Queue 2 settles within 3,000 cycles.
+============== ================================================================
 
 5. Cover points
 ===============

@@ -122,9 +122,10 @@ package mrn_tests_settle_pkg;
       end while (open && env.apb_vif.cycle < start + max_cycles);
     endtask
 
-    // Reports the settle of each queue and returns the worst, or -1 if any is open.
-    function int report_settle(int queues[$], bit limited);
-      int worst = 0;
+    // Reports the settle of each queue, checks the bursts of its tag records and
+    // returns the worst settle, or -1 if any queue is still open.
+    task report_settle(int queues[$], bit limited, output int worst);
+      worst = 0;
       foreach (queues[i]) begin
         int        q = queues[i];
         mrn_tb_job last_job;
@@ -135,6 +136,7 @@ package mrn_tests_settle_pkg;
           continue;
         end
         tb_info($sformatf("settle q%0d %0d cycles", q, settle));
+        check_abort_bursts(env, q, abort_at[q], abort_at[q] + settle);
         if (last_job != null && last_job.status_seen != ST_ABORTED)
           tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
         if (limited && settle > SETTLE_LIMIT)
@@ -142,8 +144,7 @@ package mrn_tests_settle_pkg;
                              SETTLE_LIMIT));
         if (worst >= 0 && settle > worst) worst = settle;
       end
-      return worst;
-    endfunction
+    endtask
 
     // -------------------------------------------------------------------------
     // Generation of every record written after the abort
@@ -171,12 +172,20 @@ package mrn_tests_settle_pkg;
       if (wrong > 4) tb_error($sformatf("q%0d: %0d records with a wrong generation", q, wrong));
     endfunction
 
-    // A settled queue is paused, has read its whole ring and has nothing in flight.
+    // A settled queue has read its whole ring and has nothing in flight, and it
+    // is paused once no engine still holds a skipped job of it.
     task check_stopped(int q);
-      bit [31:0] value;
-      env.apb.qread(q, Q_STATUS, value);
-      if (!value[0] || value[15:8] != 0)
-        tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      do begin
+        env.apb.qread(q, Q_STATUS, value);
+        if (value[15:8] != 0)
+          tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
+        if (!value[0]) env.clocks(8);
+      end while (!value[0] && value[15:8] == 0 && env.apb_vif.cycle < start + 40000);
+      if (!value[0] || value[2])
+        tb_error($sformatf("q%0d STATUS 0x%04h 40000 cycles after its abort settled", q,
+                           value[15:0]));
       env.apb.qread(q, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[q][6:0])
         tb_error($sformatf("q%0d SQ_CONS %0d differs from SQ_PROD %0d after its abort", q,
@@ -267,7 +276,7 @@ package mrn_tests_settle_pkg;
         tb_error($sformatf("q1 held at most %0d fetched decodes, %0d wanted", held, HELD));
 
       wait_settled('{0}, 40000);
-      worst = report_settle('{0}, 1);
+      report_settle('{0}, 1, worst);
       if (worst >= 0) $display("TB: abort settle with entries held: %0d cycles (limit %0d)", worst,
                                SETTLE_LIMIT);
       check_generations(0);
@@ -304,7 +313,7 @@ package mrn_tests_settle_pkg;
                              queues[i]));
 
       wait_settled(queues, 40000);
-      worst = report_settle(queues, 1);
+      report_settle(queues, 1, worst);
       if (worst >= 0) $display("TB: abort settle of four rings: worst %0d cycles (limit %0d)",
                                worst, SETTLE_LIMIT);
       foreach (queues[i]) begin
@@ -344,7 +353,7 @@ package mrn_tests_settle_pkg;
                              queues[i]));
 
       wait_settled(queues, 100000);
-      worst = report_settle(queues, 0);
+      report_settle(queues, 0, worst);
       if (worst >= 0) begin
         tb_info($sformatf("settle worst %0d cycles", worst));
         $display("TB: abort settle of %0d rings at once: worst %0d cycles", NUM_QUEUES, worst);
@@ -434,8 +443,8 @@ package mrn_tests_settle_pkg;
                              env.apb.last_cycle));
 
       wait_settled('{1, 2}, 40000);
-      worst = report_settle('{2}, 1);
-      void'(report_settle('{1}, 0));
+      report_settle('{1}, 0, worst);
+      report_settle('{2}, 1, worst);
       if (worst >= 0) $display("TB: abort settle beside a refused doorbell: %0d cycles (limit %0d)",
                                worst, SETTLE_LIMIT);
       check_generations(1);
