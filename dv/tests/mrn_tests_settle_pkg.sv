@@ -456,6 +456,70 @@ package mrn_tests_settle_pkg;
   endclass
 
   // ===========================================================================
+  // Tag record runs of 1 to 16
+  // ===========================================================================
+  // The write channel is filled first with eight single-record bursts of an
+  // encode queue whose write responses are held. A paused queue with n
+  // accepted descriptors is then aborted, so its n tag records are ready
+  // before any of them can be written, and the responses are released. The
+  // specification lets the block split the run, so the lengths are reported
+  // and not checked, and every record is checked by the scoreboard.
+  class test_abort_lengths extends mrn_settle_test;
+    localparam int WRITES_OUT = 8;
+
+    task fill_write_channel();
+      bit seen;
+      for (int i = 0; i < WRITES_OUT; i++) begin
+        env.submit(enc_job(1, OP_ENC_DCI, 40, 108));
+        env.wait_aw(0, env.sb.cq_base[1], env.sb.cq_base[1] + 16 * 16 - 1, 5000, seen);
+        if (!seen) tb_error($sformatf("record write %0d of q1 not seen", i));
+      end
+    endtask
+
+    task wait_paused(int q);
+      bit [31:0]   value;
+      int unsigned start = env.apb_vif.cycle;
+      do begin
+        env.apb.qread(q, Q_STATUS, value);
+        if (!(value[0] && !value[2])) env.clocks(8);
+      end while (!(value[0] && !value[2]) && env.apb_vif.cycle < start + 40000);
+      if (!value[0] || value[2])
+        tb_error($sformatf("q%0d STATUS 0x%04h after its abort", q, value[15:0]));
+    endtask
+
+    virtual task body();
+      int longest[17];
+      env.setup_queue(1, 4, enc_ctx());
+      for (int count = 1; count <= 16; count++) begin
+        int unsigned cycle;
+        int          first;
+        string       lengths = "";
+
+        // a fresh ring, so that no run passes its end
+        env.setup_queue(0, 6, dec_ctx(MAX_LIST_LOG2, 0));
+        env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+        for (int i = 0; i < count; i++) env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
+        env.doorbell(0);
+
+        env.axi.hold_b[0] = 1;
+        fill_write_channel();
+        first = env.sb.record_aws.size();
+        abort_queue(0, cycle);
+        env.clocks(400 + 40 * count);
+        env.axi.hold_b[0] = 0;
+        wait_queue(0, 20000);
+        wait_queue(1, 20000);
+        for (int i = first; i < env.sb.record_aws.size(); i++)
+          if (env.sb.record_aws[i].q == 0)
+            lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
+        tb_info($sformatf("%0d tag records left in bursts of%s", count, lengths));
+        wait_paused(0);
+        env.wait_done(20000);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_settle_test_select(string name);
@@ -464,6 +528,7 @@ package mrn_tests_settle_pkg;
       "abort_four":     begin test_abort_four     t = new(); return t; end
       "abort_all":      begin test_abort_all      t = new(); return t; end
       "abort_doorbell": begin test_abort_doorbell t = new(); return t; end
+      "abort_lengths":  begin test_abort_lengths  t = new(); return t; end
       default:          return null;
     endcase
   endfunction
