@@ -206,7 +206,8 @@ abort_contend        Rule V1: queue 0 at priority 0 with a full 64-entry ring of
                      decodes at the build's largest L is aborted while every other
                      queue (3 small, 15 large) keeps a full 16-entry ring of encodes
                      or decodes at priority 1 to 3 throughout; the settle time is
-                     measured as in ``abort`` and the record bursts are counted
+                     measured as in ``abort`` and the record bursts are checked
+                     as in ``abort_burst``
 abort_burst          Rule V2: ``abort`` with the records of every tag read of the
                      aborted queue checked against its record bursts at the AXI
                      write port
@@ -322,15 +323,15 @@ The tests below measure the abort settle time as the interface specification
 defines it (section 17.2): from the cycle in which the abort's APB write
 completes to the B handshake of the last ABORTED record of the queue. Every
 aborted queue has a full 64-entry ring of DEC_UCI at A = 117 and E = 1,024
-(N = 1,024) at the build's largest L, the memory has 100-cycle read and
-write latency and random backpressure, and the jobs of the queue are spread
-over fetch, construction, rate recovery, the engines and the records when
-the abort comes. Aborts of several queues are written back to back, one APB
-write every two cycles, with the completion poller held off so that no other
-access falls between them. Every record is checked by the scoreboard, and a
-job that completed before its abort took it must carry its own status. The
-generation of every record written after the abort is compared with the
-queue's generation, which differs from queue to queue.
+(N = 1,024) at the build's largest L, and the memory has 100-cycle read and
+write latency and random backpressure. Aborts of several queues are written
+back to back, one APB write every two cycles, with the completion poller
+held off so that no other access falls between them. Every record is
+checked by the scoreboard, and a job that completed before its abort took it
+must carry its own status. The generation of every record written after the
+abort is compared with the queue's generation, which differs from queue to
+queue, and the record bursts of every aborted queue are checked against
+rule V2 as in ``abort_burst``.
 
 ============== ================================================================
 Test           Stimulus and check
@@ -340,21 +341,30 @@ abort_hold     Case W1 of the design review: queue 1 at priority 3 keeps a
                encodes or decodes at priority 1 and 2, and age promotion is
                turned off once every queue has run. Queue 0 at priority 0 is
                aborted once queue 1 holds two waiting decodes and two on each
-               engine. Settle at most 3,000 cycles.
-abort_four     Queues 0 to 3 with full rings aborted by four consecutive
+               engine, so nearly all of its jobs are left to the tag reads.
+               Settle at most 3,000 cycles.
+abort_four     Queues 0 to 3 with full rings in steady state, so that their
+               jobs are spread over every unit, aborted by four consecutive
                writes. Each settles within 3,000 cycles of its own write, is
                left paused with SQ_CONS equal to SQ_PROD and nothing in flight.
 abort_all      Every queue of the build (16 large, 4 small) with a full ring,
                aborted by consecutive writes. The settle of each queue and the
                worst are reported and have no limit. Every job posts one
                record.
-abort_doorbell Case T5 of the design review: queues 1 (48 jobs) and 2 (full
-               ring) aborted by consecutive writes, then doorbells on queue 1
+abort_doorbell Case T5 of the design review: queue 1 with 48 jobs and queue 2
+               with a full ring aborted by consecutive writes, then doorbells on queue 1
                that the ring rule would accept, one just after the abort and
                one once SQ_CONS has reached SQ_PROD while ABORTING is still
                set. Each must be refused with SQ_PROD unchanged, DB_REFUSED
                set, a DOORBELL log entry holding the written value and no
                PSLVERR. Queue 2 settles within 3,000 cycles.
+abort_lengths  Runs of 1 to 16 tag records: the write channel is filled with
+               eight record writes of an encode queue whose responses are held,
+               a paused queue with that many accepted descriptors is aborted,
+               and the responses are released once its tag reads are in. The
+               burst lengths are reported for the record burst cover points and
+               not checked, because the block chooses where runs of several tag
+               reads split.
 ============== ================================================================
 
 5. Cover points
