@@ -146,6 +146,31 @@ package mrn_tests_settle_pkg;
       end
     endtask
 
+    // Descriptor reads are answered in order on their ID, so the n-th read ends
+    // with the last beat of its last descriptor in the list of last beats.
+    function void report_reads(int unsigned from, int unsigned to);
+      int          cursor = 0;
+      int          reads  = 0;
+      int          most   = 0;
+      int unsigned ends[$];
+      foreach (env.sb.desc_reads[i]) begin
+        bus_event_t  read  = env.sb.desc_reads[i];
+        int          count = read.beats / 2;
+        int unsigned last;
+        if (cursor + count > env.sb.desc_last_beats.size()) break;
+        last = env.sb.desc_last_beats[cursor + count - 1].cycle;
+        cursor += count;
+        if (read.cycle <= from || read.cycle > to) continue;
+        reads++;
+        while (ends.size() > 0 && ends[0] < read.cycle) void'(ends.pop_front());
+        ends.push_back(last);
+        ends.sort();
+        if (ends.size() > most) most = ends.size();
+      end
+      tb_info($sformatf("%0d descriptor reads from cycle %0d to %0d, at most %0d in flight", reads,
+                        from, to, most));
+    endfunction
+
     // -------------------------------------------------------------------------
     // Generation of every record written after the abort
     // -------------------------------------------------------------------------
@@ -314,6 +339,7 @@ package mrn_tests_settle_pkg;
 
       wait_settled(queues, 40000);
       report_settle(queues, 1, worst);
+      report_reads(abort_at[queues[0]], env.apb_vif.cycle);
       if (worst >= 0) $display("TB: abort settle of four rings: worst %0d cycles (limit %0d)",
                                worst, SETTLE_LIMIT);
       foreach (queues[i]) begin
@@ -354,6 +380,7 @@ package mrn_tests_settle_pkg;
 
       wait_settled(queues, 100000);
       report_settle(queues, 0, worst);
+      report_reads(abort_at[queues[0]], env.apb_vif.cycle);
       if (worst >= 0) begin
         tb_info($sformatf("settle worst %0d cycles", worst));
         $display("TB: abort settle of %0d rings at once: worst %0d cycles", NUM_QUEUES, worst);
@@ -458,14 +485,17 @@ package mrn_tests_settle_pkg;
   // ===========================================================================
   // Tag record runs of 1 to 16
   // ===========================================================================
-  // The write channel is filled first with eight single-record bursts of an
-  // encode queue whose write responses are held. A paused queue with n
-  // accepted descriptors is then aborted, so its n tag records are ready
-  // before any of them can be written, and the responses are released. The
+  // The write channel is filled first with eight single-record bursts of
+  // queue 1 whose write responses are held. Queue 0 then gets two encodes,
+  // whose records wait, is paused with n more accepted descriptors and is
+  // aborted, so its n tag records are ready before any of them can be
+  // written, and the responses are released. The two waiting records take the
+  // writer's first bursts, so that a later burst can gather the run. The
   // specification lets the block split the run, so the lengths are reported
   // and not checked, and every record is checked by the scoreboard.
   class test_abort_lengths extends mrn_settle_test;
     localparam int WRITES_OUT = 8;
+    localparam int LEAD       = 2;
 
     task fill_write_channel();
       bit seen;
@@ -496,14 +526,18 @@ package mrn_tests_settle_pkg;
         string       lengths = "";
 
         // a fresh ring, so that no run passes its end
-        env.setup_queue(0, 6, dec_ctx(MAX_LIST_LOG2, 0));
-        env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
-        for (int i = 0; i < count; i++) env.queue_job(dec_job(0, OP_DEC_UCI, 117, 1024, 4.0));
-        env.doorbell(0);
-
+        env.setup_queue(0, 6, enc_ctx());
         env.axi.hold_b[0] = 1;
         fill_write_channel();
         first = env.sb.record_aws.size();
+        repeat (LEAD) begin
+          env.submit(enc_job(0, OP_ENC_DCI, 40, 108));
+          env.clocks(400);
+        end
+        env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+        for (int i = 0; i < count; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+        env.doorbell(0);
+
         abort_queue(0, cycle);
         env.clocks(400 + 40 * count);
         env.axi.hold_b[0] = 0;
@@ -512,7 +546,8 @@ package mrn_tests_settle_pkg;
         for (int i = first; i < env.sb.record_aws.size(); i++)
           if (env.sb.record_aws[i].q == 0)
             lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
-        tb_info($sformatf("%0d tag records left in bursts of%s", count, lengths));
+        tb_info($sformatf("%0d tag records after %0d waiting records left in bursts of%s", count,
+                          LEAD, lengths));
         wait_paused(0);
         env.wait_done(20000);
       end
