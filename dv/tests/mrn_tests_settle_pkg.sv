@@ -21,7 +21,7 @@ package mrn_tests_settle_pkg;
     bit          ring_busy[16];
     int unsigned abort_at[16];
 
-    // The memory and the polling of the abort tests of the specification
+    // 100-cycle memory with backpressure, as an abort settle is measured
     function void settle_bus();
       env.axi.latency   = 100;
       env.axi.b_latency = 100;
