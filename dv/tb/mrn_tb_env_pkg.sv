@@ -139,6 +139,7 @@ package mrn_tb_env_pkg;
     int          q;
     int unsigned cycle;
     int          beats;
+    bit [31:0]   addr;
   } bus_event_t;
 
   typedef struct {
@@ -340,6 +341,7 @@ package mrn_tb_env_pkg;
         read.q     = fetch.q;
         read.cycle = cycle;
         read.beats = beats;
+        read.addr  = addr;
         desc_reads.push_back(read);
       end
       for (int k = 0; k < count; k++) begin
@@ -381,6 +383,8 @@ package mrn_tb_env_pkg;
             last_beat.cycle = (memory.beat_cycles.size() == beats && beats == 2 * count) ?
                               memory.beat_cycles[2*k + 1] : cycle;
             last_beat.beats = 2;
+            last_beat.addr  = (fetch.q < 0 || fetch.idx < 0) ? '0 :
+                              sq_base[fetch.q] + 32 * (fetch.idx % (1 << ring_log2[fetch.q]));
             desc_last_beats.push_back(last_beat);
             own_beat = last_beat.cycle;
           end
@@ -424,6 +428,7 @@ package mrn_tb_env_pkg;
         write.q     = q;
         write.cycle = cycle;
         write.beats = beats;
+        write.addr  = addr;
         record_aws.push_back(write);
       end
       size = 1 << ring_log2[q];

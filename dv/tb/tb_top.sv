@@ -13,6 +13,7 @@ module tb_top;
   import mrn_tests_irq_pkg::*;
   import mrn_tests_cov_pkg::*;
   import mrn_tests_inflight_pkg::*;
+  import mrn_tests_settle_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -129,6 +130,7 @@ module tb_top;
     if (test == null) test = mrn_irq_test_select(name);
     if (test == null) test = mrn_cov_test_select(name);
     if (test == null) test = mrn_inflight_test_select(name);
+    if (test == null) test = mrn_settle_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);
