@@ -43,6 +43,8 @@ module mrn_enc_in
   localparam int unsigned BEAT_W = AXI_DATA_W;
   localparam int unsigned LANES = 8;
   localparam int unsigned IL_LANES = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned STEP_W = $clog2(MAX_N / LANES);
 
   localparam logic [CRC_W-1:0] POLY_24C = 24'hB2B117;
   localparam logic [CRC_W-1:0] POLY_11 = 24'(11'h621) << 13;
@@ -59,6 +61,7 @@ module mrn_enc_in
     ST_ILV,
     ST_ILV_LAST,
     ST_UBUILD,
+    ST_UBUILD_LAST,
     ST_HANDOFF
   } state_e;
 
@@ -93,9 +96,15 @@ module mrn_enc_in
   logic   [  ALEN_W-1:0] index_q;
   logic   [IL_LANES-1:0] gather_q;
   logic   [         7:0] gather_dst_q;
-  logic   [         7:0] gather_src_q [IL_LANES];
+  logic   [         7:0] gather_src_q  [IL_LANES];
   logic   [         3:0] beat_q;
   logic   [         4:0] y_q;
+  logic                  build_q;
+  logic   [  STEP_W-1:0] build_step_q;
+  logic   [   LANES-1:0] frozen_lane_q;
+  logic   [   LANES-1:0] pc_lane_q;
+  logic   [  LANE_W-1:0] lane_src_q    [   LANES];
+  logic   [         3:0] info_count_q;
 
   logic   [  ALEN_W-1:0] a_len;
   logic   [         4:0] crc_len;
@@ -110,6 +119,7 @@ module mrn_enc_in
   logic   [         3:0] info_count;
   logic   [   LANES-1:0] frozen_lane;
   logic   [   LANES-1:0] pc_lane;
+  logic   [  LANE_W-1:0] lane_src      [   LANES];
   logic   [  NLOG_W-1:0] n_log;
   logic   [  ALEN_W-1:0] u_steps;
   logic                  is_dci;
@@ -205,7 +215,11 @@ module mrn_enc_in
 
         ST_UBUILD: begin
           index_q <= index_q + 1'b1;
-          if (index_q == u_steps - 1'b1) state_q <= ST_HANDOFF;
+          if (index_q == u_steps - 1'b1) state_q <= ST_UBUILD_LAST;
+        end
+
+        ST_UBUILD_LAST: begin
+          state_q <= ST_HANDOFF;
         end
 
         ST_HANDOFF: begin
@@ -342,47 +356,73 @@ module mrn_enc_in
       for (int l = 0; l < IL_LANES; l++) begin
         if (gather_q[l]) c_q[int'(gather_dst_q)+l] <= pay_q[10'(gather_src_q[l])];
       end
-    end else if (state_q == ST_UBUILD) begin
-      c_q <= c_q >> info_count;
+    end else if (build_q) begin
+      c_q <= c_q >> info_count_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // u vector, eight positions a cycle with the PC register
   // ---------------------------------------------------------------------------
-  assign frozen_lane = frozen_i[LANES*int'(index_q[6:0])+:LANES];
-  assign pc_lane     = pc_i[LANES*int'(index_q[6:0])+:LANES];
+  // The lanes of a step are read a cycle ahead of the build, with the source
+  // in c of each information lane and their count, so the build cycle holds
+  // only the PC register chain and the shift of c
+  assign frozen_lane = frozen_i[LANES*int'(index_q[STEP_W-1:0])+:LANES];
+  assign pc_lane     = pc_i[LANES*int'(index_q[STEP_W-1:0])+:LANES];
 
   always_comb begin
     logic [3:0] taken;
+    taken = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_src[l] = LANE_W'(taken);
+      if (!frozen_lane[l] && !pc_lane[l]) taken = taken + 1'b1;
+    end
+    info_count = taken;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      build_q <= 1'b0;
+    end else begin
+      build_q <= (state_q == ST_UBUILD);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    build_step_q  <= index_q[STEP_W-1:0];
+    frozen_lane_q <= frozen_lane;
+    pc_lane_q     <= pc_lane;
+    lane_src_q    <= lane_src;
+    info_count_q  <= info_count;
+  end
+
+  // Build
+  always_comb begin
     logic       temp;
     logic [4:0] y;
-    y     = y_q;
-    taken = '0;
+    y = y_q;
     for (int l = 0; l < LANES; l++) begin
       temp = y[0];
       y    = {temp, y[4:1]};
-      if (frozen_lane[l]) begin
+      if (frozen_lane_q[l]) begin
         u_lane[l] = 1'b0;
-      end else if (pc_lane[l]) begin
+      end else if (pc_lane_q[l]) begin
         u_lane[l] = y[0];
       end else begin
-        u_lane[l] = c_q[10'(taken)];
+        u_lane[l] = c_q[10'(lane_src_q[l])];
         y[0]      = y[0] ^ u_lane[l];
-        taken     = taken + 1'b1;
       end
     end
-    y_next     = y;
-    info_count = taken;
+    y_next = y;
   end
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_WAIT_TBL) begin
       y_q <= '0;
       u_q <= '0;
-    end else if (state_q == ST_UBUILD) begin
+    end else if (build_q) begin
       y_q <= y_next;
-      u_q[LANES*int'(index_q[6:0])+:LANES] <= u_lane;
+      u_q[LANES*int'(build_step_q)+:LANES] <= u_lane;
     end
   end
 
