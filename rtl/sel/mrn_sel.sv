@@ -19,6 +19,7 @@ module mrn_sel
 
   localparam int unsigned BEAT_A_W = $clog2(BITMEM_D);
   localparam int unsigned BIT_A_W = $clog2(BITMEM_W);
+  localparam int unsigned HALF_W = CYCLE_W / 2;
 
   // Slot numbers index the per-slot state directly, so every index of
   // SLOT_W bits must name a slot.
@@ -47,6 +48,7 @@ module mrn_sel
   // verilator lint_on UNUSEDSIGNAL
   logic     [  MAX_L-1:0] active_q;
   logic     [CYCLE_W-1:0] cycles_q;
+  logic                   cycles_ones_q;
   logic                   fire;
 
   assign fire = op.valid && op.ready_list && op.ready_sel;
@@ -353,19 +355,22 @@ module mrn_sel
   logic                trace_we;
   logic [  UIDX_W-1:0] trace_addr;
   logic                trace_bit;
+  logic                trace_we_q;
+  logic [  UIDX_W-1:0] trace_addr_q;
+  logic                trace_bit_q;
   logic [  UIDX_W-1:0] bank_addr;
 
   assign bit_we    = decide && (node_kind_q == NK_REP) && !node_fork_q && active_q[0];
-  assign bank_addr = trace_we ? trace_addr : node_addr_q;
+  assign bank_addr = trace_we_q ? trace_addr_q : node_addr_q;
 
   mrn_ram_1r1w #(
       .WIDTH(BITMEM_W),
       .DEPTH(BITMEM_D)
   ) u_bits (
       .clk_i  (clk_i),
-      .we_i   (trace_we || bit_we),
+      .we_i   (trace_we_q || bit_we),
       .waddr_i(bank_addr[BIT_A_W+:BEAT_A_W]),
-      .wdata_i({BITMEM_W{trace_we ? trace_bit : bits.dec_bit[0]}}),
+      .wdata_i({BITMEM_W{trace_we_q ? trace_bit_q : bits.dec_bit[0]}}),
       .wmask_i(BITMEM_W'(1) << bank_addr[BIT_A_W-1:0]),
       .re_i   (state_q == S_DATA_RD),
       .raddr_i(beat_q),
@@ -442,6 +447,22 @@ module mrn_sel
   assign trace_we   = trace_rd_q && log_rdata[HAS_BIT];
   assign trace_addr = log_rdata[UIDX_W-1:0];
   assign trace_bit  = log_rdata[BIT_LSB+32'(trace_slot_q)];
+
+  // The traceback writes the bank a cycle after the fork log read, to keep
+  // the bank's write decode off the macro's read data. The last write lands
+  // before S_REQ, ahead of the first bank read in S_DATA_RD.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trace_we_q <= 1'b0;
+    end else begin
+      trace_we_q <= trace_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trace_addr_q <= trace_addr;
+    trace_bit_q  <= trace_bit;
+  end
 
   mrn_ram_1r1w #(
       .WIDTH(LOG_W),
@@ -520,6 +541,7 @@ module mrn_sel
       job_q         <= '0;
       active_q      <= '0;
       cycles_q      <= '0;
+      cycles_ones_q <= 1'b0;
       scan_q        <= '0;
       best_pass_q   <= 1'b0;
       best_metric_q <= '0;
@@ -528,9 +550,17 @@ module mrn_sel
       metric_q      <= '0;
     end else begin
       // The count is cleared all through S_IDLE rather than on the start,
-      // which keeps the stream handshake off its adder.
-      if (state_q == S_IDLE) cycles_q <= '0;
-      else if (state_q != S_RPT) cycles_q <= cycles_q + 1'b1;
+      // which keeps the stream handshake off its adder. The upper half steps
+      // on a registered flag that the lower half is all ones, so no carry
+      // runs through all 32 bits in one cycle.
+      if (state_q == S_IDLE) begin
+        cycles_q      <= '0;
+        cycles_ones_q <= 1'b0;
+      end else if (state_q != S_RPT) begin
+        cycles_q[HALF_W-1:0] <= cycles_q[HALF_W-1:0] + 1'b1;
+        if (cycles_ones_q) cycles_q[CYCLE_W-1:HALF_W] <= cycles_q[CYCLE_W-1:HALF_W] + 1'b1;
+        cycles_ones_q <= (cycles_q[HALF_W-1:0] == {{(HALF_W - 1) {1'b1}}, 1'b0});
+      end
 
       case (state_q)
         S_IDLE: begin
