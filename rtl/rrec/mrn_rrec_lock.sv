@@ -54,7 +54,14 @@ module mrn_rrec_lock
   logic             rel_last_q;
   logic             rel_first_q;
 
+  // An abort invalidate is applied one cycle after the request in the same
+  // way, to keep the retire point's send logic off the table's update.
+  // owned_q then holds the owners of the request cycle, grants included.
+  logic             abort_pend_q;
+  logic [IDX_W-1:0] abort_idx_q;
+
   logic [NB-1:0]    rel_hit;
+  logic [NB-1:0]    abort_hit;
   logic [NB-1:0]    owned;
   logic [NB-1:0]    slot;
   logic [NB-1:0]    cvalid;
@@ -62,19 +69,22 @@ module mrn_rrec_lock
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      rel_hit[b] = rel_pend_q && (rel_idx_q == IDX_W'(b));
+      rel_hit[b]   = rel_pend_q && (rel_idx_q == IDX_W'(b));
+      abort_hit[b] = abort_pend_q && (abort_idx_q == IDX_W'(b));
     end
   end
 
-  // table after the registered release
+  // table after the registered release and abort invalidate
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
       owned[b]    = owned_q[b] && !rel_hit[b];
       slot[b]     = slot_q[b] ^ (rel_hit[b] && rel_flip_q);
-      inv_pend[b] = inv_pend_q[b] && !rel_hit[b];
-      if (!rel_hit[b]) begin
+      inv_pend[b] = (inv_pend_q[b] || (abort_hit[b] && owned_q[b])) && !rel_hit[b];
+      if (abort_hit[b] && !owned_q[b]) begin
+        cvalid[b] = 1'b0;
+      end else if (!rel_hit[b]) begin
         cvalid[b] = cvalid_q[b];
-      end else if (inv_pend_q[b]) begin
+      end else if (inv_pend_q[b] || abort_hit[b]) begin
         cvalid[b] = 1'b0;
       end else if (rel_flip_q) begin
         cvalid[b] = !rel_last_q;
@@ -128,11 +138,21 @@ module mrn_rrec_lock
   // owner's release. A release in the same cycle takes it at once.
   logic [IDX_W-1:0] abort_inv_idx;
   logic             abort_inv_range;
-  logic             abort_inv_owned;
 
   assign abort_inv_idx   = lock.inv_buf[IDX_W-1:0];
   assign abort_inv_range = lock.inv_valid && (32'(lock.inv_buf) < NB);
-  assign abort_inv_owned = owned[abort_inv_idx] || (acq_grant && (acq_idx == abort_inv_idx));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abort_pend_q <= 1'b0;
+    end else begin
+      abort_pend_q <= abort_inv_range;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    abort_idx_q <= abort_inv_idx;
+  end
 
   // ---------------------------------------------------------------------------
   // Release
@@ -191,8 +211,8 @@ module mrn_rrec_lock
   // Table update
   // ---------------------------------------------------------------------------
   // A release sent in this cycle still owns its buffer here. The abort
-  // invalidate it meets is marked pending and applied by the registered
-  // release in the next cycle, as rel_valid_after has already reported.
+  // invalidate it meets is marked pending in the next cycle and applied by
+  // the registered release there, as rel_valid_after has already reported.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       owned_q    <= '0;
@@ -206,11 +226,6 @@ module mrn_rrec_lock
       inv_pend_q <= inv_pend;
 
       if (inv_apply) cvalid_q[inv_idx] <= 1'b0;
-
-      if (abort_inv_range) begin
-        if (abort_inv_owned) inv_pend_q[abort_inv_idx] <= 1'b1;
-        else cvalid_q[abort_inv_idx] <= 1'b0;
-      end
 
       if (acq_grant) owned_q[acq_idx] <= 1'b1;
     end
