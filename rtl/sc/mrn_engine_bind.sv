@@ -65,5 +65,6 @@ bind mrn_sel mrn_sel_chk u_sel_chk (
     .rpt_job_id(rpt.job_id),
     .rpt_status(rpt.status),
     .rpt_metric(rpt.metric),
-    .rpt_cycles(rpt.cycles)
+    .rpt_cycles(rpt.cycles),
+    .bank_we(trace_we_q || bit_we)
 );

@@ -26,7 +26,8 @@ module mrn_sel_chk
     input logic    [  JOB_ID_W-1:0] rpt_job_id,
     input status_e                  rpt_status,
     input logic    [  METRIC_W-1:0] rpt_metric,
-    input logic    [   CYCLE_W-1:0] rpt_cycles
+    input logic    [   CYCLE_W-1:0] rpt_cycles,
+    input logic                     bank_we
 );
 
   logic [ 1:0] jobs_q;
@@ -105,6 +106,10 @@ module mrn_sel_chk
   a_rpt_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid |-> !wr_open_q)
   else $error("report before the write response");
+
+  a_bank_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_we |-> (jobs_q == 2'd1))
+  else $error("path bit memory written outside a job");
 
   a_one_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_q <= 2'd1)
