@@ -144,8 +144,9 @@ module mrn_sc_node
   // Lanes are ordered by (|a|, lane) with the lanes outside the node last, and
   // the first MAX_L of that order are kept with their magnitudes. Every lane
   // starts as a sorted list of one. Each round merges pairs of sorted lists
-  // and keeps at most MAX_L of the lowest. As in the reduction tree, only the
-  // even rounds and the last are registered, two rounds a cycle.
+  // and keeps at most MAX_L of the lowest. Rounds are registered in pairs
+  // counted back from the last, so an odd round count leaves the first round
+  // alone in the cycle in which the node enters, behind the lane decode.
   //
   // A merge needs one comparison per pair of entries and no adder. With
   // before[i][j] set when b[j] < a[i], row i is a run of ones followed by
@@ -241,7 +242,7 @@ module mrn_sc_node
         end
       end
 
-      if ((r % 2 == 0) || (r == ROUNDS)) begin : g_reg
+      if ((ROUNDS - r) % 2 == 0) begin : g_reg
         always_ff @(posedge clk_i) begin
           if (!rst_ni) valid_q <= 1'b0;
           else valid_q <= g_round[r-1].valid_q;
