@@ -7,7 +7,7 @@ mrn_cons microarchitecture
 
 ``mrn_cons`` builds the code of every job that the scheduler dispatches. It
 serves one job at a time in arrival order. The job is registered, its code
-parameters are derived in the next three cycles, and a good job is forwarded with
+parameters are derived in the next four cycles, and a good job is forwarded with
 its ``code_t`` to ``mrn_enc`` (encode) or ``mrn_rrec`` (decode) while its
 tables are being built. The tables are then written one 64-bit word a cycle
 into the consumer's input buffer, and the TBL_HDR word is written last.
@@ -54,7 +54,9 @@ Phase       Work
 PARAM       ceil(log2 E), ceil(log2 K) and 16K < 9E are registered inside
             ``mrn_cons_param``
 LENGTH      n is registered inside ``mrn_cons_param``
-LIMIT       ``code_t``, K + nPC and the punctured prefix are registered
+LIMIT       ``code_t`` and K + nPC are registered, and the terms of the
+            punctured prefix inside ``mrn_cons_param``
+PREFIX      The punctured prefix is registered
 START       Forward is raised, the reliability stream and interleaver start
 LEAF        Node words N/16 to N/8 - 1 (leaves, all OTHER) are written while
             the stream runs (decode)
@@ -176,7 +178,7 @@ test-unit-cons`` with no backpressure, are given below.
 =============================================== ======
 Job                                             Cycles
 =============================================== ======
-DEC_UCI, A = 117, E = 1024 (N = 1024, K = 128)  171
+DEC_UCI, A = 117, E = 1024 (N = 1024, K = 128)  172
 =============================================== ======
 
 A decode job at N = 1024 writes 161 words (128 node, 16 frozen, 16 PC and

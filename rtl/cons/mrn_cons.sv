@@ -25,6 +25,7 @@ module mrn_cons
     PH_PARAM,
     PH_LENGTH,
     PH_LIMIT,
+    PH_PREFIX,
     PH_START,
     PH_LEAF,
     PH_WAIT_REL,
@@ -198,8 +199,8 @@ module mrn_cons
     if (phase_q == PH_LIMIT) begin
       code_q      <= code_new;
       sel_total_q <= sel_total_new;
-      pf_limit_q  <= pf_limit_new;
     end
+    if (phase_q == PH_PREFIX) pf_limit_q <= pf_limit_new;
   end
 
   // ---------------------------------------------------------------------------
@@ -240,6 +241,10 @@ module mrn_cons
         end
 
         PH_LIMIT: begin
+          phase_q <= PH_PREFIX;
+        end
+
+        PH_PREFIX: begin
           phase_q <= PH_START;
         end
 

@@ -9,7 +9,8 @@ module mrn_cons_param
 (
     input logic clk_i,
 
-    // Held for two cycles, the outputs follow a cycle later
+    // Held for two cycles, the outputs follow a cycle later and the prefix
+    // limit two cycles later
     input logic              capture_i,
     input logic [       3:0] op_i,
     input logic [ALEN_W-1:0] a_len_i,
@@ -57,6 +58,10 @@ module mrn_cons_param
   rm_mode_e              rm_mode;
   logic     [WIDE_W-1:0] pf_three;
   logic     [WIDE_W-1:0] pf_nine;
+  logic     [WIDE_W-1:0] pf_three_q;
+  logic     [WIDE_W-1:0] pf_nine_q;
+  logic                  pf_three_sel_q;
+  logic                  punct_q;
   // Only the low bits of the prefix limit matter, it never exceeds 9N/16
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [WIDE_W-1:0] pf_value;
@@ -175,15 +180,24 @@ module mrn_cons_param
   assign pf_three = (WIDE_W'(n_full) << 1) + WIDE_W'(n_full) - (WIDE_W'(e_len_i) << 1);
   assign pf_nine  = (WIDE_W'(n_full) << 3) + WIDE_W'(n_full) - (WIDE_W'(e_len_i) << 2);
 
+  // The terms are registered ahead of the rounding, to keep the limit's
+  // arithmetic out of the cycle of the mother code length
+  always_ff @(posedge clk_i) begin
+    pf_three_q     <= pf_three;
+    pf_nine_q      <= pf_nine;
+    pf_three_sel_q <= (WIDE_W'(e_len_i) << 2) >= (WIDE_W'(n_full) << 1) + WIDE_W'(n_full);
+    punct_q        <= (rm_mode == RM_PUNCT);
+  end
+
   always_comb begin
-    if ((WIDE_W'(e_len_i) << 2) >= (WIDE_W'(n_full) << 1) + WIDE_W'(n_full)) begin
-      pf_value = (pf_three + WIDE_W'('d3)) >> 2;
+    if (pf_three_sel_q) begin
+      pf_value = (pf_three_q + WIDE_W'('d3)) >> 2;
     end else begin
-      pf_value = (pf_nine + WIDE_W'('d15)) >> 4;
+      pf_value = (pf_nine_q + WIDE_W'('d15)) >> 4;
     end
   end
 
-  assign pf_limit_o  = (rm_mode == RM_PUNCT) ? pf_value[KLEN_W-1:0] : '0;
+  assign pf_limit_o  = punct_q ? pf_value[KLEN_W-1:0] : '0;
 
   // ---------------------------------------------------------------------------
   // Outputs
