@@ -138,11 +138,16 @@ DCI_E = [108, 140, 216, 300, 432, 500, 864, 1024, 2000, 8192]
 UCI_A = [12, 15, 19, 20, 32, 64, 117, 200, 359, 512, 1012]
 UCI_E = [108, 216, 432, 600, 1024, 1087, 1088, 2000, 8192]
 
+# Puncturing with 4E >= 3N where the rounding of the prefix 3N/4 - E/2 moves
+# an information position
+PREFIX_POINTS = [(10, 12, 96), (9, 13, 48)]
+
 
 def vector_points():
     points = [(2, 32, 864)]
     points += [(10, a, e) for a in DCI_A for e in DCI_E]
     points += [(9, a, e) for a in UCI_A for e in UCI_E]
+    points += PREFIX_POINTS
     return [p for p in points if construct(*p) is not None]
 
 
