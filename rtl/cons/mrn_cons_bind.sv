@@ -23,5 +23,8 @@ bind mrn_cons mrn_cons_chk u_chk (
     .tbl_kind   (out_kind_q),
     .tbl_addr   (out_addr_q),
     .tbl_data   (out_data_q),
-    .tbl_buf_sel(out_enc_q ? enc_buf_q : job_q.ibuf)
+    .tbl_buf_sel(out_enc_q ? enc_buf_q : job_q.ibuf),
+    .rel_start  (rel_start),
+    .rel_done   (rel_done),
+    .pf_limit   (pf_limit_q)
 );

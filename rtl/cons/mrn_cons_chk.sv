@@ -29,8 +29,21 @@ module mrn_cons_chk
     input tbl_kind_e                  tbl_kind,
     input logic      [TBL_ADDR_W-1:0] tbl_addr,
     input logic      [TBL_DATA_W-1:0] tbl_data,
-    input logic                       tbl_buf_sel
+    input logic                       tbl_buf_sel,
+
+    input logic              rel_start,
+    input logic              rel_done,
+    input logic [KLEN_W-1:0] pf_limit
 );
+
+  // reliability stream running
+  logic rel_run_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) rel_run_q <= 1'b0;
+    else if (rel_start) rel_run_q <= 1'b1;
+    else if (rel_done) rel_run_q <= 1'b0;
+  end
 
   // The formatter splits $stable() calls over lines, so properties are kept
   // as written
@@ -62,6 +75,9 @@ module mrn_cons_chk
 
   a_no_bad_enc_tbl: assert property (@(posedge clk_i) disable iff (!rst_ni)
     tbl_valid && tbl_enc |-> !enc_code.bad);
+
+  a_prefix_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_run_q |-> $stable(pf_limit));
 
   a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({job_ready, enc_valid, rrec_valid, tbl_valid}));
