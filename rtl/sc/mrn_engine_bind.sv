@@ -1,6 +1,6 @@
 // =============================================================================
 // mrn_engine_bind.sv
-// Binds the engine checkers into mrn_sc, mrn_list and mrn_sel
+// Binds the engine checkers into mrn_sc, its node units, mrn_list and mrn_sel
 // =============================================================================
 
 bind mrn_sc mrn_sc_chk #(
@@ -67,4 +67,11 @@ bind mrn_sel mrn_sel_chk u_sel_chk (
     .rpt_metric(rpt.metric),
     .rpt_cycles(rpt.cycles),
     .bank_we(trace_we_q || bit_we)
+);
+
+bind mrn_sc_node mrn_sc_node_chk u_node_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .spec_start(spec_in),
+    .spec_valid(spec_valid_o)
 );
