@@ -67,7 +67,11 @@ gathered through the table. The table read is registered ahead of the gather,
 which therefore takes ceil(K/4) + 1 cycles. The u vector is built eight
 positions a cycle in increasing u order: frozen positions give 0, PC positions
 give y0 of the cyclic register of 3GPP TS 38.212 clause 5.3.1.2, and
-information positions take the next bit of c'.
+information positions take the next bit of c'. The frozen and PC bits of the
+eight positions are read from the table one cycle ahead of the build and
+registered with the position in c' of each information bit and their count.
+The build cycle therefore holds only the PC register and the shift of c', and
+the build takes N/8 + 1 cycles.
 
 4.2 Transform stage
 -------------------
@@ -127,7 +131,7 @@ write-response latency and no backpressure.
 =================================== =========
 Measurement                         Cycles
 =================================== =========
-Average report interval, 39 jobs    195
+Average report interval, 39 jobs    196
 =================================== =========
 
 7. Verification

@@ -188,8 +188,11 @@ outside the node last. Each lane is then a sorted list of one entry. Each of
 the following log2(P) rounds merges pairs of sorted lists and keeps at most
 MAX_L of the lowest entries of each pair, so the last round holds the
 positions and magnitudes of ranks 0 to MAX_L - 1 and raises ``spec_valid``.
-Only the even rounds and the last are registered, so the first two rounds
-run in the cycle in which the node enters and the later ones two a cycle.
+The rounds are registered in pairs counted back from the last one, so the
+later rounds run two a cycle. With an odd number of rounds (large build) the
+first round runs alone in the cycle in which the node enters, behind the
+decode of the node's lanes. With an even number (small build) the first two
+rounds run in that cycle.
 The hard decisions and their parity are registered once when the node
 enters and are held, because no operation enters the datapath before the
 search has ended.
@@ -468,19 +471,27 @@ Every unit meets 12.5 ns on both builds, as listed below.
 =========== ====== ======== ====================================================
 Unit        Build  WNS, ns  Worst path
 =========== ====== ======== ====================================================
-mrn_sc      large  0.413    ``s2_lanes_q`` to the second search round
+mrn_sc      large  0.608    ``bits.psum`` into a half-bank of slot 3
 mrn_sc      small  1.559    ``s2_lanes_q`` to the second search round
 mrn_list    large  2.339    ``step_q`` to ``cand_key_q``
 mrn_list    small  3.454    ``step_q`` to ``cand_key_q``
-mrn_sel     large  0.754    fork log read to the path bit memory
-mrn_sel     small  0.604    fork log read to the path bit memory
+mrn_sel     large  1.874    ``op.stage`` to the left-child partial sums
+mrn_sel     small  1.968    ``op.stage`` to the left-child partial sums
 =========== ====== ======== ====================================================
 
 The runs before and after the changes of this revision are compared in the
-synthesis notes (maroon-scl synthesis, section 7). The cycle count of
+synthesis notes (maroon-scl synthesis, section 7). The rows of ``mrn_sel``
+and the large build's row of ``mrn_sc`` come from later runs, after the
+registration of the search rounds given above and the two changes below.
+The cycle count of
 ``mrn_sel`` is cleared through the whole idle state, because its clear on
 the start operation put the stream handshake ahead of its adder and missed
-the clock on both builds.
+the clock on both builds. Its upper 16 bits step on a registered flag that
+the lower 16 bits are all ones, so no carry runs through all 32 bits in one
+cycle. The traceback writes the bit bank one cycle after the fork log read,
+which keeps the bank's write decode off the macro's read data. The last
+write lands in the cycle in which the traceback ends, ahead of the first
+bank read of the payload write.
 
 11.2 Area
 ---------

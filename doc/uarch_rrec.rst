@@ -213,11 +213,14 @@ leaves open.
   release, whose ``rel_valid_after`` is 0, and the next owner's release is
   not affected.
 
-The release is written into the table one cycle after the scheduler sends
-it, so that the table's update logic is not behind the retire point. Every
-acquire, invalidate, lookup and ``rel_valid_after`` of the next cycle reads
-the table through a view in which the registered release is already
-applied, so the delay is not visible at the interface.
+The release and the abort invalidate are written into the table one cycle
+after the scheduler sends them, so that the table's update logic is not
+behind the retire point. Every acquire, invalidate, lookup and
+``rel_valid_after`` of the next cycle reads the table through a view in which
+both are already applied, so the delay is not visible at the interface. The
+view decides between a pending and an immediate abort invalidate from the
+owners registered at the end of the request cycle, which include a grant of
+that cycle.
 
 7. Storage
 ==========
@@ -253,10 +256,10 @@ DEC_UCI, A = 117, E = 8,192     1,324        1,266
 
 Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_rrec``, at
 the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
-met the clock on both builds before placement. The worst slack was 0.087 ns
-on the large build (the job's channel-interleaving flag into the
-de-interleaver's input window) and 0.386 ns on the small build (the
-accumulator's read-add path). Synthesis buffers high-fanout registers with
+met the clock on both builds before placement. In the run after the abort
+invalidate was registered, the worst slack was 0.688 ns on the large build
+(the de-interleaver's window count into its input window) and 0.274 ns on
+the small build (the accumulator's macro read into the write-back sum). Synthesis buffers high-fanout registers with
 chains of small inverters, so these paths moved by up to 0.9 ns between runs
 of slightly different RTL. Placement and resizing were not run.
 
