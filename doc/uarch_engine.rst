@@ -491,7 +491,8 @@ the lower 16 bits are all ones, so no carry runs through all 32 bits in one
 cycle. The traceback writes the bit bank one cycle after the fork log read,
 which keeps the bank's write decode off the macro's read data. The last
 write lands in the cycle in which the traceback ends, ahead of the first
-bank read of the payload write.
+bank read of the payload write. A fork log read that returns after an abort
+is not written, so the bank is never written after the job's report.
 
 11.2 Area
 ---------

@@ -450,12 +450,13 @@ module mrn_sel
 
   // The traceback writes the bank a cycle after the fork log read, to keep
   // the bank's write decode off the macro's read data. The last write lands
-  // before S_REQ, ahead of the first bank read in S_DATA_RD.
+  // before S_REQ, ahead of the first bank read in S_DATA_RD. A read that
+  // returns after an abort is not written, so no write follows the report.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       trace_we_q <= 1'b0;
     end else begin
-      trace_we_q <= trace_we;
+      trace_we_q <= trace_we && (state_q == S_TRACE);
     end
   end
 
