@@ -475,8 +475,8 @@ mrn_sc      large  0.608    ``bits.psum`` into a half-bank of slot 3
 mrn_sc      small  1.559    ``s2_lanes_q`` to the second search round
 mrn_list    large  2.339    ``step_q`` to ``cand_key_q``
 mrn_list    small  3.454    ``step_q`` to ``cand_key_q``
-mrn_sel     large  1.874    ``op.stage`` to the left-child partial sums
-mrn_sel     small  1.968    ``op.stage`` to the left-child partial sums
+mrn_sel     large  1.574    ``op.stage`` to the left-child partial sums
+mrn_sel     small  1.725    ``op.stage`` to the left-child partial sums
 =========== ====== ======== ====================================================
 
 The runs before and after the changes of this revision are compared in the
