@@ -254,12 +254,14 @@ queue that has been eligible and unserved for more than AGE_LIMIT cycles is
 promoted above every priority until it is served, oldest first.
 
 The tag reads of an aborting queue (section 17.2) come ahead of this order.
-While a queue is aborting, has accepted descriptors left to read and its
-completion stream is not stopped, it takes every free job-table entry, and
-no other queue is fetched, promoted queues included. Other queues keep
-counting their age meanwhile, so a queue that was promoted is served first
-once the tag reads end. The hold starts and ends one cycle after the state
-that causes it.
+A queue has a tag read to issue while it is aborting, holds a share of the
+tag buffer with a free entry, has accepted descriptors left to read, and its
+completion stream is neither stopped nor waiting for write results after a
+stop. While any queue has a tag read to issue, no other queue is fetched,
+promoted queues included. Other queues keep counting their age meanwhile, so
+a queue that was promoted is served first once the tag reads end. The hold
+starts and ends one cycle after the state that causes it. A tag read takes no
+job-table entry and needs no class room.
 
 7. Contexts and generations
 ===========================
@@ -551,7 +553,8 @@ queue that are ready together are written as one burst on write ID 0, with
 one 16-byte beat a record. A burst holds at most 16 records and never
 crosses a 4 KB boundary or the end of the ring, where the next record goes
 to slot 0. The block chooses where bursts split, and a testbench must accept
-any split that keeps these rules. Records of different queues are written as
+any split that keeps these rules and the rule for the records of a tag read
+in section 17.2. Records of different queues are written as
 section 18 gives.
 
 Let b be the cycle of a burst's B handshake at the AXI port. A burst completes
@@ -713,26 +716,51 @@ of the queue's jobs is in flight. Resume restarts fetching.
 Abort stops fetching, marks every job of the queue in flight, and then reads
 the queue's remaining accepted descriptors for their tags. Every such job is
 retired once with ABORTED, in index order, and the queue is left paused with
-SQ_CONS equal to SQ_PROD. An abort settles within 3,000 cycles of its APB
-write. While the queue's completion stream is stopped by a failed record
-write, the abort reads no further descriptors.
+SQ_CONS equal to SQ_PROD. A job is in flight from the issue of its
+descriptor read (the step of SQ_CONS) until its record completes (section
+12.3), whether the job held a job-table entry or was read for its tag.
 
 The abort marks only jobs whose record has not yet been handed to the
 completion writer. A record that is written again after a failed record
 write (section 12) keeps the status, COMB_VALID, metric and cycle count of
 its first hand-off, so a combining job whose slot flipped at that hand-off
-is never reported ABORTED. Descriptors accepted while the queue is still
-ABORTING (a doorbell after the abort command) are read for their tags and
-returned ABORTED like the others.
+is never reported ABORTED.
 
-The tag reads come ahead of every other queue's fetch (section 6.2): while
-the aborting queue has accepted descriptors left and its completion stream
-runs, each job-table entry that is freed goes to its tag reads, so jobs of
-other queues, whatever their priority or age, cannot keep the entries the
-abort needs. The 3,000-cycle limit holds under any traffic on other queues
-(measured from the APB write of the abort to the write response of the last
-ABORTED record, for a full 64-entry ring at the build's largest L and
-100-cycle memory latency).
+The descriptors that the abort reads hold no job-table entry. They go into
+a tag buffer of 64 entries, split into four shares of 16, on both builds.
+An aborting queue with descriptors left to read and a running completion
+stream takes a free share, the lowest-numbered waiting queue first, and
+keeps it until it has read and handed off all of them. Up to four queues
+therefore read at once, and a fifth waits for a share. The tag reads come
+ahead of every other queue's fetch (section 6.2), so jobs of other queues,
+whatever their priority or age, cannot hold the abort back.
+
+The tag reads of consecutive descriptors are merged into reads of up to four
+descriptors (128 bytes), which never pass the end of the ring or the free
+entries of the queue's share. Each job of such a read captures its context
+and GEN as section 7.2 gives, with t the cycle of the second R beat of its
+own descriptor, and its record carries that GEN and that context's
+IRQ_GROUP. A tag read is not checked against section 8.3. An error response
+on a beat of a tag read gives TAG 0 in the record of the descriptor that
+beat carried, and only in that record: the other descriptors of a merged
+read keep their tags. Every record of the read has status ABORTED, a metric
+and cycle count of 0, and COMB_VALID 0.
+
+The records of a tag read are handed to the completion writer once every
+descriptor of the read has arrived and every earlier job of the queue has
+been handed off, one record a cycle, and the completion writer keeps them in
+one burst. Two consecutive records of one tag read are therefore always
+consecutive beats of one burst, except in the cases below.
+
+* The burst that holds the first record already holds 16 records.
+* The second record is the first slot of a 4 KB page of the completion ring.
+* The two records have different IRQ_GROUP, because a commit between their
+  captures changed the queue's interrupt group.
+
+Records of consecutive tag reads of a queue, and the queue's records from
+the job table, may share a burst with them or not, as section 12.3 allows.
+A run of tag records of one queue holds at most 16 records before records of
+other queues are started again (section 18).
 
 A decode job of the queue that waits in an engine's input buffer when the
 abort comes, with its rate recovery done, is not decoded: the engine skips
@@ -745,26 +773,68 @@ take the rest of a decode on that engine, although the job no longer counts
 among the jobs in flight of STATUS once its record is written. Firmware
 waits for ABORTING to clear before it resumes the queue.
 
-The tag reads of consecutive descriptors are merged into reads of up to four
-descriptors (128 bytes), which never pass the end of the ring. Each job of
-such a read captures its context and GEN as section 7.2 gives, with t the
-cycle of the second R beat of its own descriptor. A tag read is not checked
-against section 8.3. An error response on a beat of a tag read gives TAG 0
-in the record of the descriptor that beat carried, and only in that record:
-the other descriptors of a merged read keep their tags. Every record of the
-read has status ABORTED.
+During the abort STATUS shows the fields below.
+
+============== ================================================================
+Field          Value during an abort
+============== ================================================================
+ABORTING       Set from the cycle after the abort's APB write until SQ_CONS
+               equals SQ_PROD, every job of the queue has completed its
+               record and no engine still holds a skipped job of the queue
+PAUSED         Clear while ABORTING is set, and set in the cycle ABORTING
+               clears
+jobs in flight SQ_CONS - CQ_PROD mod 128, which counts the tag reads from
+               their issue until their records complete
+CPL_STOPPED    Set by a failed record write, tag records included
+============== ================================================================
+
+After the burst that completes the last record of the queue, ABORTING clears
+and PAUSED sets within 32 cycles of that burst's B handshake, unless an
+engine still holds a skipped job. A write to SQ_BASE or RING_SIZE is refused
+while the queue has a job in flight, so it is refused during the whole abort
+(section 5.3).
+
+A doorbell, a write to SQ_PROD while ABORTING is set, is refused and logged
+like any refused doorbell (section 6.1), so the work of each abort is fixed
+by its command. Firmware rings the doorbell again after ABORTING has cleared
+and the queue has been resumed.
+
+A failed write of a tag record stops the queue's completion stream as any
+failed record does (section 15.2). The queue then drops its tag entries that
+were not yet handed off, gives up its share once its tag reads in flight have
+returned, and sets SQ_CONS back to the index of its first tag job whose
+record has not completed, which is the first failed tag record, or the first
+dropped entry when the failed record came from the job table. The other
+aborting queues take the share. An abort of a queue whose stream is already
+stopped issues no tag read and holds no other queue. After the resume, once
+every record of the queue handed to the completion writer has its write
+result, the records of the job table are written again and the descriptors
+from SQ_CONS are read again. Each record of a descriptor read again carries
+the GEN and IRQ_GROUP of that read, which can differ from those of the
+failed record after a commit. The abort settles only after the resume.
+
+An abort settles within 3,000 cycles of its APB write. The settle time is
+measured from the APB write of the abort to the B handshake of the last
+ABORTED record of the queue, for a full 64-entry ring with jobs of the queue
+in every unit, at the build's largest L and 100-cycle memory latency. It
+holds under any traffic on other queues, and for each queue when up to four
+queues with full rings are aborted by consecutive APB writes, each measured
+from its own write. The settle of all sixteen queues of the large build
+aborted at once with full rings has no limit and is measured and reported.
 
 A COMB_FIRST job of a combining queue that is aborted before it holds its
 buffer's lock (a job still waiting, or one whose descriptor the abort read)
-clears contents-valid of that buffer. The buffer is cleared at the job's
-record when it has no owner then, and otherwise when its owner releases it,
-whatever that owner's status. The aborted job's record has COMB_VALID 0, and
-so has the record of an owner whose release applies the clear. A COMB_FIRST
-job aborted while it holds the lock clears contents-valid at its release,
-as section 16 gives. A COMB_FIRST descriptor whose COMB_BUF is NB or above
-(possible only for a tag read, which is not checked against rule 6) names
-no buffer and clears none. Its record has status ABORTED and COMB_VALID 0,
-like every other job the abort returns.
+clears contents-valid of that buffer. The clear is raised at the hand-off of
+the job's record, also for a record from the tag buffer, which keeps
+COMB_FIRST, COMB_BUF and COMB_EN of its descriptor and context. The buffer
+is cleared at once when it has no owner then, and otherwise when its owner
+releases it, whatever that owner's status. The aborted job's record has
+COMB_VALID 0, and so has the record of an owner whose release applies the
+clear. A COMB_FIRST job aborted while it holds the lock clears
+contents-valid at its release, as section 16 gives. A COMB_FIRST descriptor
+whose COMB_BUF is NB or above (possible only for a tag read, which is not
+checked against rule 6) names no buffer and clears none. A tag read whose
+descriptor beat had an error response clears nothing.
 
 17.3 Engine offline
 -------------------
@@ -855,6 +925,11 @@ The outcomes below apply when two requests meet on one resource.
   one cycle: the abort wins.
 * An aborting queue's tag reads and other queues' fetches: the tag reads go
   first, promoted queues included (sections 6.2 and 17.2).
+* Tag reads of several aborting queues: up to four queues read at once, each
+  in its own share of the tag buffer, and a further queue waits for a share
+  (section 17.2).
+* A doorbell and an abort of the same queue: a doorbell whose APB access
+  completes while ABORTING is set is refused (sections 6.1 and 17.2).
 * A recall and a rate-recovery report of AXI_ERR for the same job: the job
   retires with AXI_ERR and is not decoded again (section 17.3).
 * ENG_CTRL changes while a job waits behind a running decode: the value in
