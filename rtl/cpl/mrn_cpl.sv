@@ -7,7 +7,7 @@ module mrn_cpl
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
 #(
-  parameter  int unsigned DEPTH = JOB_ENTRIES,
+  parameter  int unsigned DEPTH = (JOB_ENTRIES > MAX_BURST) ? JOB_ENTRIES : MAX_BURST,
   localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
   input logic clk_i,
@@ -35,7 +35,7 @@ module mrn_cpl
 
   typedef struct packed {
     cpl_rec_t            rec;
-    logic [JOB_ID_W-1:0] job_id;
+    logic [JOB_ID_W:0]   job_id;
     logic [GRP_W-1:0]    group;
   } slot_t;
 
@@ -101,9 +101,11 @@ module mrn_cpl
   // 4 KB page or ring end in between (the ring end breaks the address step).
   // The run is closed by a record that does not continue it, by its
   // sixteenth record, or by a cycle with no record in either stage while no
-  // earlier burst waits for its request. Records that arrive with gaps of
-  // one cycle therefore still form one burst, and a run keeps growing for as
-  // long as the write channel is busy.
+  // earlier burst waits for its request and its last record is not joined
+  // to the next. Records that arrive with gaps of one cycle therefore still
+  // form one burst, a run keeps growing for as long as the write channel is
+  // busy, and the records of one tag read stay together also when the slots
+  // are full.
   logic                                   rec_valid_q;
   logic          [             QID_W-1:0] rec_queue_q;
   logic          [             GRP_W-1:0] rec_group_q;
@@ -111,6 +113,7 @@ module mrn_cpl
   logic          [            SLOT_W-1:0] rec_slot_q;
   logic                                   rec_page_start_q;
   logic          [          STATUSES-1:0] rec_status_q;
+  logic                                   rec_joined_q;
   logic          [          STATUSES-1:0] acc_status;
   logic          [        AXI_ADDR_W-1:0] rec_addr;
 
@@ -131,6 +134,7 @@ module mrn_cpl
       rec_slot_q       <= acc_slot;
       rec_page_start_q <= (acc_page == '0);
       rec_status_q     <= acc_status;
+      rec_joined_q     <= cpl.joined;
     end
   end
 
@@ -147,6 +151,7 @@ module mrn_cpl
   logic          [        AXI_ADDR_W-1:0] run_addr_q;
   logic          [           BURST_W-1:0] run_length_q;
   status_count_t                          run_counts_q;
+  logic                                   run_joined_q;
 
   logic                                   extend;
   logic                                   close_old;
@@ -164,7 +169,8 @@ module mrn_cpl
   assign extend = run_open_q && (rec_queue_q == run_queue_q) && (rec_group_q == run_group_q) &&
                   (rec_base_q == run_base_q) && ({1'b0, rec_slot_q} == run_slot_next_q) &&
                   !rec_page_start_q;
-  assign close_old = run_open_q && (rec_valid_q ? !extend : (!accept && !burst_waiting));
+  assign close_old = run_open_q &&
+                     (rec_valid_q ? !extend : (!accept && !burst_waiting && !run_joined_q));
   assign close_full = rec_valid_q && extend && (run_length_q == BURST_W'(MAX_BURST - 1));
 
   always_comb begin
@@ -195,7 +201,10 @@ module mrn_cpl
       run_length_q <= run_length_q + 1'b1;
       run_counts_q <= grown_counts;
     end
-    if (rec_valid_q) run_slot_next_q <= {1'b0, rec_slot_q} + 1'b1;
+    if (rec_valid_q) begin
+      run_slot_next_q <= {1'b0, rec_slot_q} + 1'b1;
+      run_joined_q    <= rec_joined_q;
+    end
   end
 
   // ===========================================================================
@@ -348,7 +357,7 @@ module mrn_cpl
   // One record a cycle goes back to the retire point after its burst's
   // response, and its slot is freed.
   logic                done_q;
-  logic [JOB_ID_W-1:0] done_job_id_q;
+  logic [JOB_ID_W:0]   done_job_id_q;
   logic                done_err_q;
   logic                done_next;
 
