@@ -31,6 +31,13 @@ module mrn_sched
   localparam int unsigned PEND_W = $clog2(JE + 1);
   localparam int unsigned ENG_CNT_W = $clog2(NE + 1);
 
+  // tag buffer, four shares of 16 descriptors (fewer and smaller for the
+  // two-queue proof configuration)
+  localparam int unsigned SH = (NQ < 4) ? NQ : 4;
+  localparam int unsigned SD = (NQ < 4) ? 4 : 16;
+  localparam int unsigned SW = (SH > 1) ? $clog2(SH) : 1;
+  localparam int unsigned DW = $clog2(SD);
+
   // per-queue waiting jobs and per-class room
   localparam int unsigned Q_PEND_MAX   = 2;
   localparam int unsigned ENC_PEND_MAX = 2;
@@ -83,6 +90,12 @@ module mrn_sched
   logic [NQ-1:0]     stop;
   logic [PEND_W-1:0] inflight      [NQ];
   logic [NQ-1:0]     owed;
+  logic [NQ-1:0]     flight;
+  logic [RIDX_W-1:0] tag_base_q    [NQ];
+  logic [NQ-1:0]     tag_hold_q;
+  logic [NQ-1:0]     tag_idle;
+  logic              tag_ok;
+  logic [QW-1:0]     tag_ok_queue;
 
   logic              cap_pause;
   logic [QW-1:0]     cap_queue;
@@ -129,16 +142,19 @@ module mrn_sched
   assign dec_room = dec_room_by[online_count];
   assign enc_room = 32'(enc_pend) < ENC_PEND_MAX;
 
-  // An aborting queue reads its remaining descriptors for their tags only.
-  // Those jobs retire at capture, so neither class room nor the queue limit
-  // holds them back, but a stopped completion stream does.
+  // An aborting queue reads its remaining descriptors for their tags only,
+  // into its share of the tag buffer, so neither a job-table entry, class
+  // room nor the queue limit holds them back. A stopped completion stream
+  // does, and after a stop so do the queue's records still in flight.
   //
-  // While some queue has tag reads left, it takes every free job-table entry
-  // ahead of the other queues, promoted ones included, so that the abort
-  // does not wait for entries that higher priorities keep. The hold is seen
-  // one cycle late (abort_hold_q) to keep the reduction over the queues off
-  // the pick path; it starts and ends one cycle after the tag reads.
-  logic abort_hold_q;
+  // While some queue has a tag read to issue, no other queue is fetched,
+  // promoted ones included. The hold is seen one cycle late (abort_hold_q)
+  // to keep the reduction over the queues off the pick path; it starts and
+  // ends one cycle after the tag reads.
+  logic          abort_hold_q;
+  logic [NQ-1:0] tag_want;
+  logic [NQ-1:0] tag_keep;
+  logic [NQ-1:0] tag_room;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) abort_hold_q <= 1'b0;
@@ -176,9 +192,12 @@ module mrn_sched
     for (int unsigned q = 0; q < NQ; q++) begin
       waiting[q]    = ring_on_q[q] && !paused_q[q] && has_desc_q[q] &&
                       (32'(q_pend[q]) < Q_PEND_MAX) && !lock_wait[q];
-      abort_read[q] = aborting_q[q] && !cpl_stopped_q[q] && ring_on_q[q] && has_desc_q[q];
+      tag_want[q]   = aborting_q[q] && !cpl_stopped_q[q] && !tag_hold_q[q] && ring_on_q[q] &&
+                      has_desc_q[q];
+      tag_keep[q]   = aborting_q[q] && has_desc_q[q];
+      abort_read[q] = tag_want[q] && tag_room[q];
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
-                        !abort_hold_q) || abort_read[q]) && free_valid && fetch_room &&
+                        !abort_hold_q && free_valid) || abort_read[q]) && fetch_room &&
                       (!group_open || (group_queue == QW'(q)));
     end
   end
@@ -272,6 +291,9 @@ module mrn_sched
   // ===========================================================================
   logic       cap_fire;
   logic [JW-1:0] cap_entry;
+  logic       tag_fire;
+  logic       tag_last;
+  logic [SW-1:0] tag_share;
   logic       fetch_err_valid;
   err_entry_t fetch_err_entry;
   job_t       cap_job;
@@ -285,7 +307,7 @@ module mrn_sched
     .pick_valid_i  (pick),
     .pick_queue_i  (grant_queue),
     .pick_idx_i    (pick_idx),
-    .pick_entry_i  (free_entry),
+    .pick_entry_i  (pick_abort ? JW'(tag_share) : free_entry),
     .pick_abort_i  (pick_abort),
     .pick_ring_end_i (pick_ring_end),
     .take_o        (fetch_take),
@@ -312,6 +334,8 @@ module mrn_sched
     .cap_job_o     (cap_job),
     .cap_status_o  (cap_status),
     .cap_pause_o   (cap_pause),
+    .tag_fire_o    (tag_fire),
+    .tag_last_o    (tag_last),
     .err_valid_o   (fetch_err_valid),
     .err_entry_o   (fetch_err_entry)
   );
@@ -333,6 +357,9 @@ module mrn_sched
   logic [GRP_W-1:0]    ent_group [JE];
   logic                bad_log;
   logic [JW-1:0]       bad_log_entry;
+  logic                table_inv;
+  logic [CBUF_W-1:0]   table_inv_buf;
+  logic [CBUF_W-1:0]   table_rel_buf;
 
   mrn_sched_table #(
     .NQ (NQ),
@@ -341,7 +368,7 @@ module mrn_sched
   ) u_table (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .alloc_i           (pick),
+    .alloc_i           (pick && !pick_abort),
     .alloc_queue_i     (grant_queue),
     .alloc_oh_i        (grant_oh),
     .alloc_idx_i       (pick_idx),
@@ -373,13 +400,13 @@ module mrn_sched
     .acq_granted_i     (lock.acq_granted),
     .acq_bad_i         (lock.acq_bad),
     .rel_valid_o       (lock.rel_valid),
-    .rel_buf_o         (lock.rel_buf),
+    .rel_buf_o         (table_rel_buf),
     .rel_flip_o        (lock.rel_flip),
     .rel_last_o        (lock.rel_last),
     .rel_first_o       (lock.rel_first),
     .rel_valid_after_i (lock.rel_valid_after),
-    .inv_valid_o       (lock.inv_valid),
-    .inv_buf_o         (lock.inv_buf),
+    .inv_valid_o       (table_inv),
+    .inv_buf_o         (table_inv_buf),
     .bad_log_o         (bad_log),
     .bad_log_entry_o   (bad_log_entry),
     .abort_mark_i      (qctl.cmd_abort),
@@ -469,15 +496,73 @@ module mrn_sched
   assign err.entry = fetch_err_valid ? fetch_err_entry : rule8_entry_q;
 
   // ===========================================================================
+  // Tag buffer
+  // ===========================================================================
+  logic [SH-1:0]    share_live;
+  logic [QW-1:0]    share_queue  [SH];
+  logic [DW:0]      share_avail  [SH];
+  logic [SH-1:0]    share_joined;
+  logic [SH-1:0]    share_fire;
+  logic [SH-1:0]    share_busy;
+  logic             tag_hand;
+  cpl_rec_t         tag_rec;
+  logic [GRP_W-1:0] tag_group;
+  logic             tag_joined;
+  logic             tag_inv;
+  logic [CBUF_W-1:0] tag_inv_buf;
+
+  mrn_sched_tag #(
+    .NQ          (NQ),
+    .SHARES      (SH),
+    .SHARE_DEPTH (SD)
+  ) u_tag (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .want_i         (tag_want),
+    .keep_i         (tag_keep),
+    .stopped_i      (cpl_stopped_q),
+    .room_o         (tag_room),
+    .alloc_i        (pick && pick_abort),
+    .alloc_queue_i  (grant_queue),
+    .alloc_share_o  (tag_share),
+    .fill_i         (tag_fire),
+    .fill_share_i   (SW'(cap_entry)),
+    .fill_last_i    (tag_last),
+    .fill_job_i     (cap_job),
+    .share_live_o   (share_live),
+    .share_queue_o  (share_queue),
+    .share_avail_o  (share_avail),
+    .share_joined_o (share_joined),
+    .fire_i         (share_fire),
+    .busy_i         (share_busy),
+    .hand_i         (tag_hand),
+    .rec_o          (tag_rec),
+    .group_o        (tag_group),
+    .joined_o       (tag_joined),
+    .inv_valid_o    (tag_inv),
+    .inv_buf_o      (tag_inv_buf),
+    .valid_after_i  (lock.rel_valid_after)
+  );
+
+  // The table and the tag buffer act on the lock table only at a hand-off,
+  // one record a cycle, so they never meet. A tag hand-off names its buffer
+  // on rel_buf, with no release, to read its contents-valid.
+  assign lock.inv_valid = table_inv || tag_inv;
+  assign lock.inv_buf   = tag_inv ? tag_inv_buf : table_inv_buf;
+  assign lock.rel_buf   = tag_hand ? tag_inv_buf : table_rel_buf;
+
+  // ===========================================================================
   // Retire point
   // ===========================================================================
   mrn_sched_retire #(
     .NQ (NQ),
-    .JE (JE)
+    .JE (JE),
+    .SH (SH),
+    .SD (SD)
   ) u_retire (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .alloc_i        (pick),
+    .alloc_i        (pick && !pick_abort),
     .alloc_queue_i  (grant_queue),
     .alloc_entry_i  (free_entry),
     .ready_vec_i    (ready_vec),
@@ -485,11 +570,22 @@ module mrn_sched
     .ent_rec_i      (ent_rec),
     .ent_group_i    (ent_group),
     .cpl_stopped_i  (cpl_stopped_q),
+    .share_live_i   (share_live),
+    .share_queue_i  (share_queue),
+    .share_avail_i  (share_avail),
+    .share_joined_i (share_joined),
+    .share_fire_o   (share_fire),
+    .share_busy_o   (share_busy),
+    .tag_hand_o     (tag_hand),
+    .tag_rec_i      (tag_rec),
+    .tag_group_i    (tag_group),
+    .tag_joined_i   (tag_joined),
     .cpl_valid_o    (cpl.valid),
     .cpl_ready_i    (cpl.ready),
     .cpl_job_id_o   (cpl.job_id),
     .cpl_group_o    (cpl.irq_group),
     .cpl_rec_o      (cpl.rec),
+    .cpl_joined_o   (cpl.joined),
     .cpl_done_i     (cpl.done),
     .cpl_done_id_i  (cpl.done_job_id),
     .cpl_done_err_i (cpl.done_err),
@@ -499,7 +595,10 @@ module mrn_sched
     .done_err_o     (done_err),
     .done_entry_o   (done_entry),
     .stop_o         (stop),
-    .inflight_o     (inflight)
+    .inflight_o     (inflight),
+    .flight_o       (flight),
+    .tag_ok_o       (tag_ok),
+    .tag_ok_queue_o (tag_ok_queue)
   );
 
   // ===========================================================================
@@ -508,10 +607,32 @@ module mrn_sched
   // Pause and resume of one queue in the same cycle leave it paused. A resume
   // during an abort restarts a stopped completion stream but leaves the queue
   // paused, because an abort always ends paused.
+  // Tag jobs run from SQ_CONS back to tag_base_q, the oldest tag job whose
+  // record has not completed. Outside an abort the base follows SQ_CONS.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
+      tag_idle[q]  = (tag_base_q[q] == sq_cons_q[q]);
       abort_end[q] = aborting_q[q] && !qctl.cmd_abort[q] && (inflight[q] == '0) && !owed[q] &&
-                     (qctl.sq_prod[q] == sq_cons_q[q]);
+                     tag_idle[q] && (qctl.sq_prod[q] == sq_cons_q[q]);
+    end
+  end
+
+  // After a stop the tag reads wait for the resume and for every record of
+  // the queue in flight to come back. Meanwhile SQ_CONS is held at the base,
+  // so the descriptors of failed and dropped tag records are read again.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_hold_q <= '0;
+      for (int unsigned q = 0; q < NQ; q++) tag_base_q[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (stop[q]) tag_hold_q[q] <= 1'b1;
+        else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_q[q] <= 1'b0;
+
+        if (qctl.ring_clear[q]) tag_base_q[q] <= '0;
+        else if (!aborting_q[q]) tag_base_q[q] <= sq_cons_q[q] + RIDX_W'(pick && grant_oh[q]);
+        else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_q[q] <= tag_base_q[q] + 1'b1;
+      end
     end
   end
 
@@ -524,6 +645,7 @@ module mrn_sched
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         if (qctl.ring_clear[q]) sq_cons_q[q] <= '0;
+        else if (aborting_q[q] && (cpl_stopped_q[q] || tag_hold_q[q])) sq_cons_q[q] <= tag_base_q[q];
         else if (pick && grant_oh[q]) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
 
         if (qctl.cmd_abort[q]) aborting_q[q] <= 1'b1;
@@ -545,8 +667,8 @@ module mrn_sched
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       qctl.sq_cons[q]       = sq_cons_q[q];
-      qctl.q_idle[q]        = (inflight[q] == '0) && !owed[q];
-      qctl.q_paused[q]      = paused_q[q] && (inflight[q] == '0) && !owed[q];
+      qctl.q_idle[q]        = (inflight[q] == '0) && !owed[q] && tag_idle[q];
+      qctl.q_paused[q]      = paused_q[q] && !aborting_q[q] && (inflight[q] == '0) && !owed[q];
       qctl.q_cpl_stopped[q] = cpl_stopped_q[q];
     end
   end

@@ -54,16 +54,22 @@ module mrn_sched_fetch
   output status_e               cap_status_o,
   output logic                  cap_pause_o,
 
+  // captured tag read into the tag buffer
+  output logic                  tag_fire_o,
+  output logic                  tag_last_o,
+
   // error log
   output logic                  err_valid_o,
   output err_entry_t            err_entry_o
 );
 
-  localparam int unsigned PEND_W   = QW + JOB_ID_W + RIDX_W + AXI_ADDR_W;
+  localparam int unsigned PEND_W   = QW + 1 + JOB_ID_W + RIDX_W + AXI_ADDR_W;
   localparam int unsigned GROUP_W  = $clog2(GROUP_MAX + 1);
 
+  // A tag read carries its tag-buffer share in place of a job-table entry.
   typedef struct packed {
     logic [QW-1:0]         qid;
+    logic                  tag_read;
     logic [JOB_ID_W-1:0]   entry;
     logic [RIDX_W-1:0]     idx;
     logic [AXI_ADDR_W-1:0] addr;
@@ -157,7 +163,13 @@ module mrn_sched_fetch
   pend_t pend_q;
   logic  pend_valid_q;
 
-  assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr_i};
+  assign pend_in = '{
+    qid: pick_queue_i,
+    tag_read: pick_abort_i,
+    entry: pick_entry_i,
+    idx: pick_idx_i,
+    addr: pick_addr_i
+  };
   assign room_o  = (32'(fifo_count) + 32'(pend_valid_q)) < FETCH_DEPTH;
 
   always_ff @(posedge clk_i) begin
@@ -268,7 +280,9 @@ module mrn_sched_fetch
     else cap_status_o = ST_OK;
   end
 
-  assign cap_fire_o  = last_beat;
+  assign cap_fire_o  = last_beat && !head.tag_read;
+  assign tag_fire_o  = last_beat && head.tag_read;
+  assign tag_last_o  = dat_last_i;
   assign cap_entry_o = head.entry;
   assign cap_pause_o = last_beat && !read_err && !abort_read && rule_fail[2];
 

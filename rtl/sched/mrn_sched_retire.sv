@@ -9,9 +9,13 @@ module mrn_sched_retire
 #(
   parameter int unsigned NQ = NUM_QUEUES,
   parameter int unsigned JE = JOB_ENTRIES,
+  parameter int unsigned SH = 4,
+  parameter int unsigned SD = 16,
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
   localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
-  localparam int unsigned CNT_W = $clog2(JE + 1)
+  localparam int unsigned CNT_W = $clog2(JE + 1),
+  localparam int unsigned DW = $clog2(SD),
+  localparam int unsigned SW = (SH > 1) ? $clog2(SH) : 1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -28,14 +32,27 @@ module mrn_sched_retire
   input  logic [GRP_W-1:0] ent_group_i [JE],
   input  logic [NQ-1:0]    cpl_stopped_i,
 
+  // tag buffer view
+  input  logic [SH-1:0]    share_live_i,
+  input  logic [QW-1:0]    share_queue_i  [SH],
+  input  logic [DW:0]      share_avail_i  [SH],
+  input  logic [SH-1:0]    share_joined_i,
+  output logic [SH-1:0]    share_fire_o,
+  output logic [SH-1:0]    share_busy_o,
+  output logic             tag_hand_o,
+  input  cpl_rec_t         tag_rec_i,
+  input  logic [GRP_W-1:0] tag_group_i,
+  input  logic             tag_joined_i,
+
   // completion hand-off
   output logic             cpl_valid_o,
   input  logic             cpl_ready_i,
-  output logic [JW-1:0]    cpl_job_id_o,
+  output logic [JW:0]      cpl_job_id_o,
   output logic [GRP_W-1:0] cpl_group_o,
   output cpl_rec_t         cpl_rec_o,
+  output logic             cpl_joined_o,
   input  logic             cpl_done_i,
-  input  logic [JW-1:0]    cpl_done_id_i,
+  input  logic [JW:0]      cpl_done_id_i,
   input  logic             cpl_done_err_i,
 
   // table updates and queue state
@@ -45,7 +62,10 @@ module mrn_sched_retire
   output logic             done_err_o,
   output logic [JW-1:0]    done_entry_o,
   output logic [NQ-1:0]    stop_o,
-  output logic [CNT_W-1:0] inflight_o  [NQ]
+  output logic [CNT_W-1:0] inflight_o  [NQ],
+  output logic [NQ-1:0]    flight_o,
+  output logic             tag_ok_o,
+  output logic [QW-1:0]    tag_ok_queue_o
 );
 
   // ---------------------------------------------------------------------------
@@ -85,19 +105,24 @@ module mrn_sched_retire
     end
   end
 
+  // A write result of a tag record names its queue in place of an entry.
+  logic          done_tag;
+  logic [JW-1:0] done_entry;
   logic [QW-1:0] done_queue;
   logic [NQ-1:0] alloc_hit;
   logic [NQ-1:0] done_hit;
   logic [NQ-1:0] free_hit;
   logic [NQ-1:0] fail_hit;
 
-  assign done_queue = ent_queue_i[cpl_done_id_i];
+  assign done_tag   = cpl_done_id_i[JW];
+  assign done_entry = cpl_done_id_i[JW-1:0];
+  assign done_queue = done_tag ? done_entry[QW-1:0] : ent_queue_i[done_entry];
 
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       alloc_hit[q] = alloc_q && (alloc_queue_q == QW'(q));
       done_hit[q]  = cpl_done_i && (done_queue == QW'(q));
-      free_hit[q]  = done_hit[q] && !cpl_done_err_i;
+      free_hit[q]  = done_hit[q] && !done_tag && !cpl_done_err_i;
       fail_hit[q]  = done_hit[q] && cpl_done_err_i;
     end
   end
@@ -110,10 +135,12 @@ module mrn_sched_retire
   logic [JW-1:0]    send_q   [NQ];
   logic [CNT_W-1:0] count_q  [NQ];
   logic [CNT_W-1:0] unsent_q [NQ];
-  logic [CNT_W-1:0] flight_q [NQ];
+  logic [RIDX_W-1:0] flight_q [NQ];
   logic [JW-1:0]    next_q   [JE];
 
   logic [NQ-1:0]    fire;
+  logic [NQ-1:0]    queue_fire;
+  logic [NQ-1:0]    table_fire;
   logic [NQ-1:0]    refill;
   logic [NQ-1:0]    send_refill;
 
@@ -125,7 +152,7 @@ module mrn_sched_retire
       refill[q]      = alloc_hit[q] && ((count_q[q] == '0) ||
                        (free_hit[q] && (count_q[q] == CNT_W'(1'b1))));
       send_refill[q] = alloc_hit[q] && ((unsent_q[q] == '0) ||
-                       (fire[q] && (unsent_q[q] == CNT_W'(1'b1))));
+                       (table_fire[q] && (unsent_q[q] == CNT_W'(1'b1))));
     end
   end
 
@@ -142,7 +169,7 @@ module mrn_sched_retire
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         count_q[q]  <= count_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(free_hit[q]);
-        flight_q[q] <= flight_q[q] + CNT_W'(fire[q]) - CNT_W'(done_hit[q]);
+        flight_q[q] <= flight_q[q] + RIDX_W'(queue_fire[q]) - RIDX_W'(done_hit[q]);
 
         if (free_hit[q]) head_q[q] <= next_q[head_q[q]];
         if (alloc_hit[q]) begin
@@ -155,8 +182,8 @@ module mrn_sched_retire
           send_q[q]   <= head_q[q];
           unsent_q[q] <= count_q[q] + CNT_W'(alloc_hit[q]);
         end else begin
-          unsent_q[q] <= unsent_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(fire[q]);
-          if (fire[q]) send_q[q] <= next_q[send_q[q]];
+          unsent_q[q] <= unsent_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(table_fire[q]);
+          if (table_fire[q]) send_q[q] <= next_q[send_q[q]];
           if (send_refill[q]) send_q[q] <= alloc_entry_q;
         end
       end
@@ -169,7 +196,10 @@ module mrn_sched_retire
 
   // a job still counts while its allocation waits in the input register
   always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) inflight_o[q] = count_q[q] + CNT_W'(alloc_hit[q]);
+    for (int unsigned q = 0; q < NQ; q++) begin
+      inflight_o[q] = count_q[q] + CNT_W'(alloc_hit[q]);
+      flight_o[q]   = (flight_q[q] != '0);
+    end
   end
 
   // ===========================================================================
@@ -180,84 +210,182 @@ module mrn_sched_retire
   // queue's ready records leave back to back. The oldest record of a queue
   // is offered only while none of the queue is in flight, which holds a
   // record rewound by a failed write until every result before it is back.
-  logic [JE-1:0] after_ready;
-  logic [NQ-1:0] offer;
-  logic [NQ-1:0] cand_q;
-
-  always_comb begin
-    for (int unsigned e = 0; e < JE; e++) after_ready[e] = ready_vec_i[next_q[e]];
-    for (int unsigned q = 0; q < NQ; q++) begin
-      if (fire[q]) begin
-        offer[q] = (unsent_q[q] > CNT_W'(1'b1)) && after_ready[send_q[q]];
-      end else begin
-        offer[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
-                   ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
-      end
-      offer[q] = offer[q] && !cpl_stopped_i[q] && !fail_hit[q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) cand_q <= '0;
-    else cand_q <= offer;
-  end
-
-  // ===========================================================================
-  // Round robin and record register
-  // ===========================================================================
-  // One-hot search from the queue above the last pick. The pick is the
-  // hand-off: the job table marks the entry sent and releases its lock in
-  // the same cycle, and the record register takes the entry's record with
-  // the COMB_VALID that the release returns.
+  //
+  // Once a queue has no record left in the table to hand off, it offers the
+  // oldest record of its share of the tag buffer whose read has fully
+  // arrived. A record that is not the last of its read keeps the pick on its
+  // share for the next cycle (chain_q), so the records of a read leave back
+  // to back, also past a stop of the queue.
+  logic [JE-1:0]    after_ready;
+  logic [NQ-1:0]    offer;
+  logic [NQ-1:0]    table_offer;
+  logic [SH-1:0]    share_offer;
+  logic [NQ-1:0]    share_pick;
+  logic [SW-1:0]    share_index [NQ];
+  logic [NQ-1:0]    cand_q;
+  logic [NQ-1:0]    cand_share_q;
+  logic [SW-1:0]    cand_index_q [NQ];
+  logic [NQ-1:0]    table_empty;
+  logic [SH-1:0]    fire_share;
+  logic [SH-1:0]    chain;
+  logic             chain_q;
+  logic [SH-1:0]    chain_share_q;
+  logic [NQ-1:0]    chain_queue_q;
+  logic             take_pick;
   logic [NQ-1:0]    mask_q;
+  logic [NQ-1:0]    cand;
   logic [NQ-1:0]    cand_high;
   logic [NQ-1:0]    grant;
-  logic             take;
+  logic             take_rec;
   logic             pick;
+  logic             pick_share;
+  logic [SW-1:0]    pick_index;
+  logic             hand;
   logic [JW-1:0]    pick_entry;
+  logic             pick_valid_q;
+  logic             pick_tag_q;
+  logic [JW-1:0]    pick_entry_q;
   logic             rec_valid_q;
+  logic             rec_tag_q;
   logic [JW-1:0]    rec_entry_q;
   logic [GRP_W-1:0] rec_group_q;
   cpl_rec_t         rec_q;
 
-  assign cand_high = cand_q & mask_q;
-  assign grant     = (cand_high != '0) ? lowest_one(cand_high) : lowest_one(cand_q);
-  assign take      = !rec_valid_q || cpl_ready_i;
-  assign pick      = take && (cand_q != '0);
-  assign fire      = grant & {NQ{take}};
+  always_comb begin
+    for (int unsigned e = 0; e < JE; e++) after_ready[e] = ready_vec_i[next_q[e]];
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (table_fire[q]) begin
+        table_offer[q] = (unsent_q[q] > CNT_W'(1'b1)) && after_ready[send_q[q]];
+      end else begin
+        table_offer[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
+                         ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
+      end
+      table_offer[q] = table_offer[q] && !cpl_stopped_i[q] && !fail_hit[q];
+      table_empty[q] = (unsent_q[q] == '0) && !alloc_hit[q] && !fail_hit[q];
+    end
+    for (int unsigned s = 0; s < SH; s++) begin
+      logic [QW-1:0] owner;
+      owner          = share_queue_i[s];
+      chain[s]       = fire_share[s] && share_joined_i[s];
+      share_offer[s] = chain[s] || (chain_q && chain_share_q[s] && !fire_share[s]) ||
+                       (share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner] &&
+                        (fire_share[s] ? (share_avail_i[s] > (DW + 1)'(1)) :
+                                         (share_avail_i[s] != '0)));
+    end
+    share_pick = '0;
+    for (int unsigned q = 0; q < NQ; q++) share_index[q] = '0;
+    for (int unsigned s = 0; s < SH; s++) begin
+      if (share_offer[s]) begin
+        share_pick[share_queue_i[s]]  = 1'b1;
+        share_index[share_queue_i[s]] = SW'(s);
+      end
+    end
+    for (int unsigned q = 0; q < NQ; q++) offer[q] = table_offer[q] || share_pick[q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cand_q        <= '0;
+      cand_share_q  <= '0;
+      chain_q       <= 1'b0;
+      chain_share_q <= '0;
+      chain_queue_q <= '0;
+    end else begin
+      cand_q       <= offer;
+      cand_share_q <= share_pick & ~table_offer;
+      if (take_pick) begin
+        chain_q       <= (chain != '0);
+        chain_share_q <= chain;
+        chain_queue_q <= grant;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned q = 0; q < NQ; q++) cand_index_q[q] <= share_index[q];
+  end
+
+  assign share_busy_o = fire_share | (chain_q ? chain_share_q : '0);
+
+  // ===========================================================================
+  // Round robin, hand-off and record register
+  // ===========================================================================
+  // One-hot search over the queues from the queue above the last pick. A
+  // queue's offer comes from the job table or from its share of the tag
+  // buffer, never both. The picked entry is registered (pick_q), and the
+  // hand-off follows in the next cycle: the job table marks the entry sent
+  // and releases its lock, the record register takes the entry's record with
+  // the COMB_VALID that the release returns, and a tag entry is read from the
+  // tag buffer. A new pick is made whenever the picked entry moves on or
+  // there is none.
+
+  assign cand      = chain_q ? (cand_q & chain_queue_q) : cand_q;
+  assign cand_high = cand & mask_q;
+  assign grant     = (cand_high != '0) ? lowest_one(cand_high) : lowest_one(cand);
+  assign take_rec  = !rec_valid_q || cpl_ready_i;
+  assign hand      = pick_valid_q && take_rec;
+  assign take_pick = !pick_valid_q || take_rec;
+  assign pick      = take_pick && (cand != '0);
+  assign fire      = grant & {NQ{take_pick}};
 
   always_comb begin
     pick_entry = '0;
+    pick_index = '0;
     for (int unsigned q = 0; q < NQ; q++) begin
-      if (grant[q]) pick_entry = pick_entry | send_q[q];
+      if (grant[q]) begin
+        pick_entry = pick_entry | send_q[q];
+        pick_index = pick_index | cand_index_q[q];
+      end
+    end
+    pick_share = (grant & cand_share_q) != '0;
+    for (int unsigned s = 0; s < SH; s++) fire_share[s] = pick && pick_share && (pick_index == SW'(s));
+    for (int unsigned q = 0; q < NQ; q++) begin
+      queue_fire[q] = fire[q];
+      table_fire[q] = fire[q] && !cand_share_q[q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mask_q      <= '1;
-      rec_valid_q <= 1'b0;
-    end else if (take) begin
-      rec_valid_q <= pick;
-      if (pick) mask_q <= at_or_above(grant) & ~grant;
+      mask_q       <= '1;
+      pick_valid_q <= 1'b0;
+      pick_tag_q   <= 1'b0;
+      rec_valid_q  <= 1'b0;
+    end else begin
+      if (take_pick) begin
+        pick_valid_q <= pick;
+        if (pick) begin
+          mask_q     <= at_or_above(grant) & ~grant;
+          pick_tag_q <= pick_share;
+        end
+      end
+      if (take_rec) rec_valid_q <= pick_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick) begin
-      rec_entry_q <= pick_entry;
-      rec_group_q <= ent_group_i[pick_entry];
-      rec_q       <= ent_rec_i[pick_entry];
+    if (pick) pick_entry_q <= pick_entry;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hand) begin
+      rec_tag_q   <= pick_tag_q;
+      rec_entry_q <= pick_entry_q;
+      rec_group_q <= ent_group_i[pick_entry_q];
+      rec_q       <= ent_rec_i[pick_entry_q];
     end
   end
 
-  assign send_o       = pick;
-  assign send_entry_o = pick_entry;
+  assign send_o       = hand && !pick_tag_q;
+  assign send_entry_o = pick_entry_q;
+  assign tag_hand_o   = hand && pick_tag_q;
+  assign share_fire_o = fire_share;
 
   assign cpl_valid_o  = rec_valid_q;
-  assign cpl_job_id_o = rec_entry_q;
-  assign cpl_group_o  = rec_group_q;
-  assign cpl_rec_o    = rec_q;
+  assign cpl_job_id_o = rec_tag_q ? {1'b1, JW'(tag_rec_i.queue[QW-1:0])} : {1'b0, rec_entry_q};
+  assign cpl_group_o  = rec_tag_q ? tag_group_i : rec_group_q;
+  assign cpl_rec_o    = rec_tag_q ? tag_rec_i : rec_q;
+  assign cpl_joined_o = rec_tag_q && tag_joined_i;
 
   // ===========================================================================
   // Write results
@@ -272,7 +400,7 @@ module mrn_sched_retire
     if (!rst_ni) begin
       failed_q <= '0;
     end else begin
-      failed_q <= (failed_q & ~fire) | fail_hit;
+      failed_q <= (failed_q & ~queue_fire) | fail_hit;
     end
   end
 
@@ -285,10 +413,13 @@ module mrn_sched_retire
       done_err_o   <= 1'b0;
       done_entry_o <= '0;
     end else begin
-      done_ok_o    <= cpl_done_i && !cpl_done_err_i;
-      done_err_o   <= cpl_done_i && cpl_done_err_i;
-      done_entry_o <= cpl_done_id_i;
+      done_ok_o    <= cpl_done_i && !done_tag && !cpl_done_err_i;
+      done_err_o   <= cpl_done_i && !done_tag && cpl_done_err_i;
+      done_entry_o <= done_entry;
     end
   end
+
+  assign tag_ok_o       = cpl_done_i && done_tag && !cpl_done_err_i;
+  assign tag_ok_queue_o = done_entry[QW-1:0];
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/sched/mrn_sched_arb.sv
 rtl/sched/mrn_sched_fetch.sv
 rtl/sched/mrn_sched_table.sv
+rtl/sched/mrn_sched_tag.sv
 rtl/sched/mrn_sched_retire.sv
 rtl/sched/mrn_sched.sv

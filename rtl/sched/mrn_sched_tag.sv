@@ -1,0 +1,352 @@
+// =============================================================================
+// mrn_sched_tag.sv
+// Tag buffer of the abort's descriptor reads
+// =============================================================================
+
+module mrn_sched_tag
+  import mrn_cfg_pkg::*;
+  import mrn_pkg::*;
+#(
+  parameter  int unsigned NQ          = NUM_QUEUES,
+  parameter  int unsigned SHARES      = 4,
+  parameter  int unsigned SHARE_DEPTH = 16,
+  localparam int unsigned QW          = (NQ > 1) ? $clog2(NQ) : 1,
+  localparam int unsigned SW          = (SHARES > 1) ? $clog2(SHARES) : 1,
+  localparam int unsigned DW          = $clog2(SHARE_DEPTH),
+  localparam int unsigned TE          = SHARES * SHARE_DEPTH,
+  localparam int unsigned AW          = SW + DW
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  // queue state
+  input  logic [NQ-1:0]       want_i,
+  input  logic [NQ-1:0]       keep_i,
+  input  logic [NQ-1:0]       stopped_i,
+  output logic [NQ-1:0]       room_o,
+
+  // entry taken at the tag-read pick
+  input  logic                alloc_i,
+  input  logic [QW-1:0]       alloc_queue_i,
+  output logic [SW-1:0]       alloc_share_o,
+
+  // descriptor captured
+  input  logic                fill_i,
+  input  logic [SW-1:0]       fill_share_i,
+  input  logic                fill_last_i,
+  input  job_t                fill_job_i,
+
+  // offers to the retire point
+  output logic [SHARES-1:0]   share_live_o,
+  output logic [QW-1:0]       share_queue_o [SHARES],
+  output logic [DW:0]         share_avail_o [SHARES],
+  output logic [SHARES-1:0]   share_joined_o,
+
+  // pick and hand-off from the retire point
+  input  logic [SHARES-1:0]   fire_i,
+  input  logic [SHARES-1:0]   busy_i,
+  input  logic                hand_i,
+  output cpl_rec_t            rec_o,
+  output logic [GRP_W-1:0]    group_o,
+  output logic                joined_o,
+
+  // contents-valid clear of an aborted COMB_FIRST descriptor, and the
+  // buffer's contents-valid for the record
+  output logic                inv_valid_o,
+  output logic [CBUF_W-1:0]   inv_buf_o,
+  input  logic                valid_after_i
+);
+
+  typedef struct packed {
+    logic [QW-1:0]     qid;
+    logic [GRP_W-1:0]  group;
+    logic [RIDX_W-1:0] ring_idx;
+    logic [GEN_W-1:0]  gen;
+    logic [TAG_W-1:0]  tag;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // verilog_format: off
+  logic              live_q   [SHARES];
+  logic              drop_q   [SHARES];
+  logic [QW-1:0]     owner_q  [SHARES];
+  logic [DW:0]       alloc_q  [SHARES];
+  logic [DW:0]       fill_q   [SHARES];
+  logic [DW:0]       whole_q  [SHARES];
+  logic [DW:0]       rd_q     [SHARES];
+  logic [DW:0]       free_q   [SHARES];
+  logic [SHARES-1:0] room_q;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Share assignment
+  // ===========================================================================
+  // One share a cycle goes to the lowest-numbered queue that wants one, and
+  // the lowest free share takes it.
+  logic [NQ-1:0]     has_share;
+  logic [NQ-1:0]     asking;
+  logic              assign_valid;
+  logic [QW-1:0]     assign_queue;
+  logic [SW-1:0]     assign_share;
+  logic [SHARES-1:0] assign_oh;
+  logic [SHARES-1:0] release_share;
+
+  always_comb begin
+    has_share = '0;
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      if (live_q[s] && !drop_q[s]) has_share[owner_q[s]] = 1'b1;
+    end
+    asking = want_i & ~has_share;
+  end
+
+  always_comb begin
+    assign_queue = '0;
+    for (int q = NQ - 1; q >= 0; q--) begin
+      if (asking[q]) assign_queue = QW'(q);
+    end
+    assign_share = '0;
+    assign_oh    = '0;
+    for (int s = SHARES - 1; s >= 0; s--) begin
+      if (!live_q[s]) assign_share = SW'(s);
+    end
+    assign_valid = (asking != '0);
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      assign_oh[s] = assign_valid && (assign_share == SW'(s)) && !live_q[s];
+    end
+  end
+
+  // ===========================================================================
+  // Allocation, fill and hand-off pointers
+  // ===========================================================================
+  // alloc_q counts reads issued, fill_q captured descriptors, whole_q the
+  // captures of reads that have fully arrived, rd_q records picked and
+  // free_q records handed off. Entries are free again at hand-off.
+  logic [SHARES-1:0] alloc_hit;
+  logic [SHARES-1:0] fill_hit;
+  logic [SHARES-1:0] hand_hit;
+  logic [SHARES-1:0] drop_now;
+  logic              hand_pend_q;
+  logic [SW-1:0]     hand_share_q;
+  logic [AW-1:0]     hand_addr_q;
+
+  always_comb begin
+    alloc_share_o = '0;
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      alloc_hit[s] = alloc_i && live_q[s] && !drop_q[s] && (owner_q[s] == alloc_queue_i);
+      fill_hit[s]  = fill_i && (fill_share_i == SW'(s));
+      hand_hit[s]  = hand_i && (hand_share_q == SW'(s));
+      if (alloc_hit[s]) alloc_share_o = alloc_share_o | SW'(s);
+    end
+  end
+
+  // A share is dropped once its queue's completion stream stops, unless a
+  // record of it is being picked or a read's records are still leaving.
+  // The last pick of a dropped share still hands off, and its reads in
+  // flight are discarded as they arrive, so the share is free only after
+  // both.
+  always_comb begin
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      drop_now[s]      = live_q[s] && !drop_q[s] && stopped_i[owner_q[s]] && !busy_i[s];
+      release_share[s] = live_q[s] && (drop_q[s] ?
+                         ((alloc_q[s] == fill_q[s]) && !(hand_pend_q && hand_share_q == SW'(s))) :
+                         ((alloc_q[s] == free_q[s]) && !keep_i[owner_q[s]]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < SHARES; s++) begin
+        live_q[s]  <= 1'b0;
+        drop_q[s]  <= 1'b0;
+        owner_q[s] <= '0;
+        alloc_q[s] <= '0;
+        fill_q[s]  <= '0;
+        whole_q[s] <= '0;
+        rd_q[s]    <= '0;
+        free_q[s]  <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < SHARES; s++) begin
+        logic [DW:0] fill_next;
+        fill_next = fill_q[s] + (DW + 1)'(fill_hit[s]);
+
+        if (assign_oh[s]) begin
+          live_q[s]  <= 1'b1;
+          drop_q[s]  <= 1'b0;
+          owner_q[s] <= assign_queue;
+          alloc_q[s] <= '0;
+          fill_q[s]  <= '0;
+          whole_q[s] <= '0;
+          rd_q[s]    <= '0;
+          free_q[s]  <= '0;
+        end else begin
+          if (release_share[s]) live_q[s] <= 1'b0;
+          if (drop_now[s]) drop_q[s] <= 1'b1;
+          alloc_q[s] <= alloc_q[s] + (DW + 1)'(alloc_hit[s]);
+          fill_q[s]  <= fill_next;
+          free_q[s]  <= free_q[s] + (DW + 1)'(hand_hit[s]);
+          if (drop_q[s] || drop_now[s]) begin
+            whole_q[s] <= fill_next;
+            rd_q[s]    <= fill_next;
+          end else begin
+            if (fill_hit[s] && fill_last_i) whole_q[s] <= fill_next;
+            rd_q[s] <= rd_q[s] + (DW + 1)'(fire_i[s]);
+          end
+        end
+      end
+    end
+  end
+
+  // Room is registered with this cycle's allocation and hand-off counted,
+  // so a queue picked in consecutive cycles never overfills its share.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SHARES; s++) begin
+        logic [DW:0] used_next;
+        used_next = (alloc_q[s] + (DW + 1)'(alloc_hit[s])) - (free_q[s] + (DW + 1)'(hand_hit[s]));
+        room_q[s] <= assign_oh[s] ||
+                     (live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s] &&
+                      (32'(used_next) < SHARE_DEPTH));
+      end
+    end
+  end
+
+  always_comb begin
+    room_o = '0;
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      if (live_q[s] && !drop_q[s] && room_q[s]) room_o[owner_q[s]] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+  logic              fill_we;
+  logic [AW-1:0]     fill_addr;
+  entry_t            fill_entry;
+  entry_t            hand_entry;
+  logic [TE-1:0]     last_q;
+  logic [TE-1:0]     clear_q;
+  logic [TE-1:0]     comb_q;
+  logic [CBUF_W-1:0] cbuf_q [TE];
+
+  always_comb begin
+    fill_addr = '0;
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      if (fill_hit[s]) fill_addr = {SW'(s), fill_q[s][DW-1:0]};
+    end
+  end
+
+  assign fill_we = fill_i && !drop_q[fill_share_i];
+
+  always_comb begin
+    fill_entry          = '0;
+    fill_entry.qid      = fill_job_i.queue;
+    fill_entry.group    = GRP_W'(fill_job_i.ctx.irq_group);
+    fill_entry.ring_idx = fill_job_i.ring_idx;
+    fill_entry.gen      = fill_job_i.gen;
+    fill_entry.tag      = fill_job_i.tag;
+  end
+
+  mrn_ram_1r1w #(
+    .WIDTH (ENTRY_W),
+    .DEPTH (TE)
+  ) u_entries (
+    .clk_i   (clk_i),
+    .we_i    (fill_we),
+    .waddr_i (fill_addr),
+    .wdata_i (fill_entry),
+    .wmask_i ({ENTRY_W{1'b1}}),
+    .re_i    (hand_i),
+    .raddr_i (hand_addr_q),
+    .rdata_o (hand_entry)
+  );
+
+  // Combining fields in flip-flops, read at hand-off for the clear and for
+  // COMB_VALID. A COMB_FIRST descriptor of a combining queue clears only a
+  // buffer of the build, and a failed read clears nothing (the fetch already
+  // zeroes its COMB_FIRST and COMB_EN).
+  always_ff @(posedge clk_i) begin
+    if (fill_we) begin
+      last_q[fill_addr]  <= fill_last_i;
+      comb_q[fill_addr]  <= op_is_decode(fill_job_i.op) && fill_job_i.ctx.comb_en &&
+                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
+      clear_q[fill_addr] <= fill_job_i.comb_first && op_is_decode(fill_job_i.op) &&
+                            fill_job_i.ctx.comb_en &&
+                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
+      cbuf_q[fill_addr]  <= fill_job_i.comb_buf;
+    end
+  end
+
+  // ===========================================================================
+  // Offers and hand-off
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      share_live_o[s]   = live_q[s] && !drop_q[s];
+      share_queue_o[s]  = owner_q[s];
+      share_avail_o[s]  = whole_q[s] - rd_q[s];
+      share_joined_o[s] = !last_q[{SW'(s), rd_q[s][DW-1:0]}];
+    end
+  end
+
+  // The picked entry's address is registered, so the entry read is a stage
+  // of its own.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hand_pend_q  <= 1'b0;
+      hand_share_q <= '0;
+      hand_addr_q  <= '0;
+    end else begin
+      if (fire_i != '0) begin
+        hand_pend_q <= 1'b1;
+        for (int unsigned s = 0; s < SHARES; s++) begin
+          if (fire_i[s]) begin
+            hand_share_q <= SW'(s);
+            hand_addr_q  <= {SW'(s), rd_q[s][DW-1:0]};
+          end
+        end
+      end else if (hand_i) begin
+        hand_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  assign inv_valid_o = hand_i && clear_q[hand_addr_q];
+  assign inv_buf_o   = cbuf_q[hand_addr_q];
+
+  // The record shows the buffer as the lock table has it at the hand-off,
+  // which is 0 after the clear of its own COMB_FIRST.
+  logic joined_q;
+  logic comb_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (hand_i) begin
+      joined_q     <= !last_q[hand_addr_q];
+      comb_valid_q <= comb_q[hand_addr_q] && !clear_q[hand_addr_q] && valid_after_i;
+    end
+  end
+
+  always_comb begin
+    rec_o                   = '0;
+    rec_o.tag               = hand_entry.tag;
+    rec_o.status            = 3'(ST_ABORTED);
+    rec_o.comb_valid        = comb_valid_q;
+    rec_o.queue[QW-1:0]     = hand_entry.qid;
+    rec_o.ring_idx          = hand_entry.ring_idx;
+    rec_o.gen               = hand_entry.gen;
+  end
+
+  assign group_o  = hand_entry.group;
+  assign joined_o = joined_q;
+
+  // the record needs only the tag, index, generation and combining fields
+  logic unused_job;
+  assign unused_job = ^{fill_job_i.job_id, fill_job_i.rnti, fill_job_i.a_len, fill_job_i.e_len,
+                        fill_job_i.in_addr, fill_job_i.out_addr, fill_job_i.comb_last,
+                        fill_job_i.ctx, fill_job_i.engine, fill_job_i.ibuf};
+
+endmodule
