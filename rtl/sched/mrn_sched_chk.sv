@@ -45,10 +45,11 @@ module mrn_sched_chk
   // completion hand-off
   input  logic                  cpl_valid,
   input  logic                  cpl_ready,
-  input  logic [JOB_ID_W-1:0]   cpl_job_id,
+  input  logic [JOB_ID_W:0]     cpl_job_id,
   input  cpl_rec_t              cpl_rec,
+  input  logic                  cpl_joined,
   input  logic                  cpl_done,
-  input  logic [JOB_ID_W-1:0]   cpl_done_id,
+  input  logic [JOB_ID_W:0]     cpl_done_id,
   input  logic                  cpl_done_err,
   input  logic                  table_done_ok,
   input  logic                  table_done_err,
@@ -77,6 +78,8 @@ module mrn_sched_chk
   localparam int unsigned NE = NUM_ENGINES;
   localparam int unsigned JE = JOB_ENTRIES;
   localparam int unsigned COMMIT_STALL_MAX = 16;
+  localparam int unsigned FLIGHT_MAX       = 32;
+  localparam int unsigned FLIGHT_W         = $clog2(FLIGHT_MAX);
 
   logic                  job_fire;
   logic                  cpl_fire;
@@ -89,14 +92,12 @@ module mrn_sched_chk
   logic [RIDX_W-1:0]     retire_next [NQ];
   logic [RIDX_W-1:0]     send_next   [NQ];
   logic [RIDX_W-1:0]     done_next   [NQ];
-  logic [RIDX_W-1:0]     sent_idx    [JE];
-  logic [JE:0]           rec_flight  [NQ];
+  logic [RIDX_W:0]       rec_flight  [NQ];
   logic [NQ-1:0]         failed;
   logic [RIDX_W-1:0]     rec_dist;
   logic [RIDX_W-1:0]     rec_span;
   logic [RIDX_W-1:0]     fail_idx    [NQ];
   logic [JE-1:0]         sent;
-  logic [QID_W-1:0]      sent_queue  [JE];
   logic [JE-1:0]         main_pend;
   logic [JE-1:0]         rrec_pend;
   logic [JE-1:0]         dispatched;
@@ -127,6 +128,29 @@ module mrn_sched_chk
   assign job_new   = job_valid && job_taken_q;
   assign rec_queue = cpl_rec.queue[QID_W-1:0];
 
+  // Records in flight, in the order mrn_cpl answers them. A tag record has
+  // the top id bit set and no job-table entry.
+  logic                  cpl_tag;
+  logic [JOB_ID_W-1:0]   cpl_entry;
+  logic                  done_tag;
+  logic [JOB_ID_W-1:0]   done_entry;
+  logic [JOB_ID_W:0]     fl_id       [FLIGHT_MAX];
+  logic [QID_W-1:0]      fl_queue    [FLIGHT_MAX];
+  logic [RIDX_W-1:0]     fl_idx      [FLIGHT_MAX];
+  logic [FLIGHT_W:0]     fl_wr;
+  logic [FLIGHT_W:0]     fl_rd;
+  logic [QID_W-1:0]      done_queue;
+  logic [RIDX_W-1:0]     done_idx;
+  logic [JOB_ID_W:0]     done_id_exp;
+
+  assign cpl_tag     = cpl_job_id[JOB_ID_W];
+  assign cpl_entry   = cpl_job_id[JOB_ID_W-1:0];
+  assign done_tag    = cpl_done_id[JOB_ID_W];
+  assign done_entry  = cpl_done_id[JOB_ID_W-1:0];
+  assign done_queue  = fl_queue[fl_rd[FLIGHT_W-1:0]];
+  assign done_idx    = fl_idx[fl_rd[FLIGHT_W-1:0]];
+  assign done_id_exp = fl_id[fl_rd[FLIGHT_W-1:0]];
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
@@ -150,7 +174,8 @@ module mrn_sched_chk
     job_valid && !job_ready |=> job_valid && $stable(job));
 
   a_cpl_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_rec) && $stable(cpl_job_id));
+    cpl_valid && !cpl_ready |=>
+      cpl_valid && $stable(cpl_rec) && $stable(cpl_job_id) && $stable(cpl_joined));
 
   // ===========================================================================
   // Dispatch
@@ -222,10 +247,14 @@ module mrn_sched_chk
   assign rec_span  = issue_next[rec_queue] - retire_next[rec_queue];
 
   a_rec_accepted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> rec_dist < rec_span);
+    cpl_fire && !failed[rec_queue] |-> rec_dist < rec_span);
 
   a_rec_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> !sent[cpl_job_id]);
+    cpl_fire && !cpl_tag |-> !sent[cpl_entry]);
+
+  a_rec_tag_queue : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire && cpl_tag |-> (cpl_entry == JOB_ID_W'(rec_queue)) &&
+                            (cpl_rec.status == 3'(ST_ABORTED)));
 
   a_rec_resend_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_fire && failed[rec_queue] && (cpl_rec.ring_idx == fail_idx[rec_queue]) |->
@@ -234,24 +263,52 @@ module mrn_sched_chk
   // results of a queue come in order, and every record in flight behind a
   // failed one fails too
   a_done_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_done |-> sent_idx[cpl_done_id] == done_next[sent_queue[cpl_done_id]]);
+    cpl_done |-> (fl_rd != fl_wr) && (cpl_done_id == done_id_exp) &&
+                 (done_idx == done_next[done_queue]));
 
   a_done_after_fail : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_done && failed[sent_queue[cpl_done_id]] |-> cpl_done_err);
+    cpl_done && failed[done_queue] |-> cpl_done_err);
+
+  // The records of one tag read are handed off in consecutive cycles, with
+  // joined set on every record but the last, so mrn_cpl keeps them in one
+  // burst.
+  logic              joined_q;
+  logic [QID_W-1:0]  joined_queue_q;
+  logic [RIDX_W-1:0] joined_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      joined_q <= 1'b0;
+    end else if (cpl_fire) begin
+      joined_q       <= cpl_joined;
+      joined_queue_q <= rec_queue;
+      joined_idx_q   <= cpl_rec.ring_idx + 1'b1;
+    end
+  end
+
+  a_joined_tag : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid && cpl_joined |-> cpl_tag);
+
+  a_joined_next : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_fire && joined_q |-> cpl_tag && (rec_queue == joined_queue_q) &&
+                             (cpl_rec.ring_idx == joined_idx_q));
+
+  a_joined_back_to_back : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    joined_q |-> cpl_valid);
 
   // An aborted decode job waiting in an engine input buffer may leave its
   // record before the engine skips and reports it.
   a_rec_after_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire |-> !rrec_pend[cpl_job_id] &&
-                 (!main_pend[cpl_job_id] || (cpl_rec.status == ST_ABORTED)));
+    cpl_fire && !cpl_tag |-> !rrec_pend[cpl_entry] &&
+                             (!main_pend[cpl_entry] || (cpl_rec.status == ST_ABORTED)));
 
   // The early record is only for a job that its engine will skip. A job
   // whose buffer the engine has decoded from waits for the engine report.
   a_early_not_started : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire && main_pend[cpl_job_id] |-> !started[cpl_job_id] && !decoding[cpl_job_id]);
+    cpl_fire && !cpl_tag && main_pend[cpl_entry] |-> !started[cpl_entry] && !decoding[cpl_entry]);
 
   a_done_sent : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_done |-> sent[cpl_done_id]);
+    cpl_done |-> done_tag || sent[done_entry]);
 
   // ===========================================================================
   // Abort
@@ -267,7 +324,7 @@ module mrn_sched_chk
     job_fire |-> !abort_recall[job.job_id]);
 
   a_abort_recall_status : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_fire && abort_recall[cpl_job_id] |-> cpl_rec.status == ST_ABORTED);
+    cpl_fire && !cpl_tag && abort_recall[cpl_entry] |-> cpl_rec.status == ST_ABORTED);
 
   for (genvar q = 0; q < NQ; q++) begin : g_abort
     a_abort_paused : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -367,6 +424,8 @@ module mrn_sched_chk
       recalled    <= '0;
       abort_recall <= '0;
       disp_seen   <= '0;
+      fl_wr       <= '0;
+      fl_rd       <= '0;
       stall_count <= '0;
       job_taken_q <= 1'b1;
       offline_q   <= '0;
@@ -424,13 +483,13 @@ module mrn_sched_chk
       // records
       for (int unsigned q = 0; q < NQ; q++) begin
         rec_flight[q] <= rec_flight[q]
-                       + (JE + 1)'(cpl_fire && (rec_queue == QID_W'(q)))
-                       - (JE + 1)'(cpl_done && (sent_queue[cpl_done_id] == QID_W'(q)));
+                       + (RIDX_W + 1)'(cpl_fire && (rec_queue == QID_W'(q)))
+                       - (RIDX_W + 1)'(cpl_done && (done_queue == QID_W'(q)));
       end
+      if (cpl_fire) fl_wr <= fl_wr + 1'b1;
+      if (cpl_done) fl_rd <= fl_rd + 1'b1;
       if (cpl_fire) begin
-        sent[cpl_job_id]       <= 1'b1;
-        sent_queue[cpl_job_id] <= rec_queue;
-        sent_idx[cpl_job_id]   <= cpl_rec.ring_idx;
+        if (!cpl_tag) sent[cpl_entry] <= 1'b1;
         send_next[rec_queue]   <= cpl_rec.ring_idx + 1'b1;
         if (failed[rec_queue] && (cpl_rec.ring_idx == fail_idx[rec_queue])) begin
           failed[rec_queue]    <= 1'b0;
@@ -438,18 +497,20 @@ module mrn_sched_chk
         end
       end
       if (cpl_done) begin
-        sent[cpl_done_id] <= 1'b0;
-        done_next[sent_queue[cpl_done_id]] <= sent_idx[cpl_done_id] + 1'b1;
-        if (cpl_done_err && !failed[sent_queue[cpl_done_id]]) begin
-          failed[sent_queue[cpl_done_id]]    <= 1'b1;
-          fail_idx[sent_queue[cpl_done_id]]  <= sent_idx[cpl_done_id];
-          send_next[sent_queue[cpl_done_id]] <= sent_idx[cpl_done_id];
+        if (!done_tag) sent[done_entry] <= 1'b0;
+        done_next[done_queue] <= done_idx + 1'b1;
+        if (cpl_done_err && !failed[done_queue]) begin
+          failed[done_queue]    <= 1'b1;
+          fail_idx[done_queue]  <= done_idx;
+          send_next[done_queue] <= done_idx;
         end
         if (!cpl_done_err) begin
-          dispatched[cpl_done_id] <= 1'b0;
-          recalled[cpl_done_id]   <= 1'b0;
-          abort_recall[cpl_done_id] <= 1'b0;
-          retire_next[sent_queue[cpl_done_id]] <= retire_next[sent_queue[cpl_done_id]] + 1'b1;
+          if (!done_tag) begin
+            dispatched[done_entry]   <= 1'b0;
+            recalled[done_entry]     <= 1'b0;
+            abort_recall[done_entry] <= 1'b0;
+          end
+          retire_next[done_queue] <= retire_next[done_queue] + 1'b1;
         end
       end
     end
@@ -462,11 +523,24 @@ module mrn_sched_chk
   // cycle late, and nothing else, also in the first cycle after reset.
   a_table_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (table_done_ok || table_done_err) |->
-      ($past(cpl_done) && (table_done_err == $past(cpl_done_err)) &&
-       (table_done_id == $past(cpl_done_id))));
+      ($past(cpl_done) && !$past(done_tag) && (table_done_err == $past(cpl_done_err)) &&
+       (table_done_id == $past(done_entry))));
 
   a_table_done_seen : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(cpl_done) && $past(rst_ni) |-> (table_done_ok || table_done_err));
+    $past(cpl_done) && !$past(done_tag) && $past(rst_ni) |-> (table_done_ok || table_done_err));
+
+  // The flight FIFO is written in acceptance order, which is the order of
+  // the results.
+  always_ff @(posedge clk_i) begin
+    if (cpl_fire) begin
+      fl_id[fl_wr[FLIGHT_W-1:0]]    <= cpl_job_id;
+      fl_queue[fl_wr[FLIGHT_W-1:0]] <= rec_queue;
+      fl_idx[fl_wr[FLIGHT_W-1:0]]   <= cpl_rec.ring_idx;
+    end
+  end
+
+  a_flight_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fl_wr - fl_rd) <= (FLIGHT_W + 1)'(FLIGHT_MAX));
 
 endmodule
 
@@ -503,6 +577,7 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .cpl_ready    (cpl.ready),
   .cpl_job_id   (cpl.job_id),
   .cpl_rec      (cpl.rec),
+  .cpl_joined   (cpl.joined),
   .cpl_done     (cpl.done),
   .cpl_done_id  (cpl.done_job_id),
   .cpl_done_err (cpl.done_err),

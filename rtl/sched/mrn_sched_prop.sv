@@ -15,6 +15,7 @@ module mrn_sched_prop
 
   // allocation and capture
   input logic                   pick,
+  input logic                   pick_tag,
   input logic [QID_W-1:0]       pick_queue,
   input logic [JOB_ID_W-1:0]    pick_entry,
   input logic [RIDX_W-1:0]      sq_cons     [NUM_QUEUES],
@@ -44,10 +45,10 @@ module mrn_sched_prop
   input logic [JOB_ID_W-1:0]    send_entry,
   input logic                   cpl_valid,
   input logic                   cpl_ready,
-  input logic [JOB_ID_W-1:0]    cpl_job_id,
+  input logic [JOB_ID_W:0]      cpl_job_id,
   input cpl_rec_t               cpl_rec,
   input logic                   cpl_done,
-  input logic [JOB_ID_W-1:0]    cpl_done_id,
+  input logic [JOB_ID_W:0]      cpl_done_id,
   input logic                   cpl_done_err,
 
   // combining locks
@@ -84,27 +85,46 @@ module mrn_sched_prop
   logic [RIDX_W-1:0] late_next    [NQ];
   logic [RIDX_W-1:0] send_next    [NQ];
   logic [RIDX_W-1:0] retire_next  [NQ];
-  logic [RIDX_W-1:0] accept_next  [NQ];
   logic              acq_wait;
   logic [JW-1:0]     acq_id_q;
   logic [CBUF_W-1:0] acq_buf_q;
   logic              cpl_hold;
-  logic [JW-1:0]     cpl_id_q;
+  logic [JW:0]       cpl_id_q;
   cpl_rec_t          cpl_rec_q;
   logic              job_hold;
   job_t              job_q;
 
   logic              job_fire;
+  logic              table_pick;
   logic              cpl_fire;
   logic              done_ok;
   logic [QW-1:0]     rec_queue;
   logic [QW-1:0]     done_queue;
 
+  // A record from the tag buffer has the top id bit set and its queue in
+  // the lower bits. A job is accepted when its read is issued, and a tag job
+  // whose record failed is read again from SQ_CONS, so SQ_CONS itself is the
+  // acceptance count of each queue.
+  logic              cpl_tag;
+  logic              done_tag;
+  logic [JW-1:0]     cpl_entry;
+  logic [JW-1:0]     done_entry;
+  logic [RIDX_W-1:0] accept_next  [NQ];
+
+  assign cpl_tag    = cpl_job_id[JW];
+  assign done_tag   = cpl_done_id[JW];
+  assign cpl_entry  = cpl_job_id[JW-1:0];
+  assign done_entry = cpl_done_id[JW-1:0];
   assign job_fire   = job_valid && job_ready;
+  assign table_pick = pick && !pick_tag;
   assign cpl_fire   = cpl_valid && cpl_ready;
   assign done_ok    = cpl_done && !cpl_done_err;
   assign rec_queue  = cpl_rec.queue[QW-1:0];
-  assign done_queue = entry_queue[cpl_done_id];
+  assign done_queue = done_tag ? done_entry[QW-1:0] : entry_queue[done_entry];
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) accept_next[q] = sq_cons[q];
+  end
 
   // ===========================================================================
   // Array reads
@@ -151,22 +171,20 @@ module mrn_sched_prop
   assign job_hold_buf     = hold_buf[job.job_id];
   assign enc_owned        = in_use[enc_id];
   assign rrec_owned       = in_use[rrec_id];
-  assign cpl_owned        = in_use[cpl_job_id];
-  assign cpl_sent         = sent[cpl_job_id];
-  assign cpl_holds        = holds[cpl_job_id];
-  assign cpl_entry_queue  = entry_queue[cpl_job_id];
-  assign cpl_entry_idx    = entry_idx[cpl_job_id];
+  assign cpl_owned        = cpl_tag || in_use[cpl_entry];
+  assign cpl_sent         = !cpl_tag && sent[cpl_entry];
+  assign cpl_holds        = !cpl_tag && holds[cpl_entry];
+  assign cpl_entry_queue  = entry_queue[cpl_entry];
+  assign cpl_entry_idx    = entry_idx[cpl_entry];
   assign rec_send_next    = send_next[rec_queue];
   assign rec_late         = late[rec_queue];
   assign rec_late_next    = late_next[rec_queue];
   assign rec_retire_next  = retire_next[rec_queue];
-  assign done_send_late   = send && (entry_queue[send_entry] == done_queue);
-  assign done_offer_late  = cpl_valid && !cpl_ready && (rec_queue == done_queue);
   assign rec_accept_next  = accept_next[rec_queue];
   assign rec_dist         = cpl_rec.ring_idx - rec_retire_next;
   assign rec_span         = rec_accept_next - rec_retire_next;
-  assign done_sent        = sent[cpl_done_id];
-  assign done_idx         = entry_idx[cpl_done_id];
+  assign done_sent        = done_tag || sent[done_entry];
+  assign done_idx         = entry_idx[done_entry];
   assign done_retire_next = retire_next[done_queue];
   assign done_span        = accept_next[done_queue] - retire_next[done_queue];
   assign acq_owned        = in_use[acq_job_id];
@@ -197,7 +215,9 @@ module mrn_sched_prop
         end
       end
       if (job_fire && op_is_decode(job.op)) eng_owe[job.job_id] <= 1'b1;
-      if (done_ok && eng_owe[cpl_done_id] && !eng_clear[cpl_done_id]) rec_done[cpl_done_id] <= 1'b1;
+      if (done_ok && !done_tag && eng_owe[done_entry] && !eng_clear[done_entry]) begin
+        rec_done[done_entry] <= 1'b1;
+      end
     end
   end
 
@@ -214,7 +234,6 @@ module mrn_sched_prop
       for (int unsigned q = 0; q < NQ; q++) begin
         send_next[q]   <= '0;
         retire_next[q] <= '0;
-        accept_next[q] <= '0;
       end
     end else begin
       acq_wait <= acq_valid;
@@ -226,13 +245,9 @@ module mrn_sched_prop
         if (ring_clear[q]) begin
           send_next[q]   <= '0;
           retire_next[q] <= '0;
-          accept_next[q] <= '0;
         end
       end
-      if (pick) begin
-        in_use[pick_entry]      <= 1'b1;
-        accept_next[pick_queue] <= accept_next[pick_queue] + 1'b1;
-      end
+      if (table_pick) in_use[pick_entry] <= 1'b1;
 
       for (int unsigned i = 0; i < JE; i++) begin
         if (rec_done[i] && eng_clear[i]) in_use[i] <= 1'b0;
@@ -243,25 +258,29 @@ module mrn_sched_prop
       if (lock_rel) holds[send_entry] <= 1'b0;
 
       // records
-      // A stale record leaves the send pointer at the failed record.
+      // A failure rewinds the send order to the oldest record still owed.
+      // Records already chosen then may still leave after it, each following
+      // the one before, until the rewound record leaves.
       if (cpl_fire) begin
-        sent[cpl_job_id]     <= 1'b1;
-        late[rec_queue]      <= 1'b0;
+        if (!cpl_tag) sent[cpl_entry] <= 1'b1;
         late_next[rec_queue] <= cpl_rec.ring_idx + 1'b1;
         if (!failed[rec_queue] || (cpl_rec.ring_idx == rec_send_next)) begin
           send_next[rec_queue] <= cpl_rec.ring_idx + 1'b1;
           failed[rec_queue]    <= 1'b0;
+          late[rec_queue]      <= 1'b0;
         end
       end
       if (cpl_done) begin
-        sent[cpl_done_id] <= 1'b0;
+        if (!done_tag) sent[done_entry] <= 1'b0;
         if (cpl_done_err && !failed[done_queue]) begin
           failed[done_queue]    <= 1'b1;
-          send_next[done_queue] <= entry_idx[cpl_done_id];
-          late[done_queue]      <= done_send_late || done_offer_late;
+          send_next[done_queue] <= retire_next[done_queue];
+          late[done_queue]      <= 1'b1;
         end
         if (!cpl_done_err) begin
-          if (!eng_owe[cpl_done_id] || eng_clear[cpl_done_id]) in_use[cpl_done_id] <= 1'b0;
+          if (!done_tag && (!eng_owe[done_entry] || eng_clear[done_entry])) begin
+            in_use[done_entry] <= 1'b0;
+          end
           retire_next[done_queue] <= retire_next[done_queue] + 1'b1;
         end
       end
@@ -269,7 +288,7 @@ module mrn_sched_prop
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick) begin
+    if (table_pick) begin
       entry_queue[pick_entry] <= pick_queue;
       entry_idx[pick_entry]   <= sq_cons[pick_queue];
     end
@@ -287,7 +306,7 @@ module mrn_sched_prop
   // ===========================================================================
   // Exclusive ownership of job ids
   // ===========================================================================
-  a_own_alloc : assert property (@(posedge clk_i) !rst_ni || !pick || !pick_busy);
+  a_own_alloc : assert property (@(posedge clk_i) !rst_ni || !table_pick || !pick_busy);
 
   a_own_capture : assert property (@(posedge clk_i) !rst_ni || !cap_fire || cap_owned);
 
@@ -322,9 +341,13 @@ module mrn_sched_prop
   // ===========================================================================
   a_rec_job : assert property (@(posedge clk_i)
     !rst_ni || !cpl_fire ||
-    ((cpl_entry_queue == rec_queue) && (cpl_entry_idx == cpl_rec.ring_idx)));
+    (cpl_tag ? (cpl_entry[QW-1:0] == rec_queue) :
+               ((cpl_entry_queue == rec_queue) && (cpl_entry_idx == cpl_rec.ring_idx))));
 
-  a_rec_window : assert property (@(posedge clk_i) !rst_ni || !cpl_fire || (rec_dist < rec_span));
+  // A record that follows a failed one may belong to descriptors that the
+  // failure rewound, so it is outside the window until the resend.
+  a_rec_window : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_fire || rec_late || (rec_dist < rec_span));
 
   // A failed write rewinds the queue, so the same index is sent again. A
   // record already chosen when the failure arrives may still leave first.
@@ -335,7 +358,7 @@ module mrn_sched_prop
   a_rec_once : assert property (@(posedge clk_i) !rst_ni || !cpl_fire || !cpl_sent);
 
   a_rec_retire_order : assert property (@(posedge clk_i)
-    !rst_ni || !done_ok || (done_idx == done_retire_next));
+    !rst_ni || !done_ok || done_tag || (done_idx == done_retire_next));
 
   // ===========================================================================
   // One record per accepted job
@@ -344,7 +367,8 @@ module mrn_sched_prop
   // owed, and an idle queue owes none. An entry is freed only by its own
   // retire, so a job that posts no record holds its entry and its queue.
   a_rec_one_per_job : assert property (@(posedge clk_i)
-    !rst_ni || !done_ok || (done_sent && (done_idx == done_retire_next) && (done_span != '0)));
+    !rst_ni || !done_ok ||
+    (done_sent && (done_tag || (done_idx == done_retire_next)) && (done_span != '0)));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     logic owed;

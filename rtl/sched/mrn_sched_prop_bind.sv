@@ -7,6 +7,7 @@ bind mrn_sched mrn_sched_prop u_sched_prop (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
   .pick         (pick),
+  .pick_tag     (pick_abort),
   .pick_queue   (grant_queue),
   .pick_entry   (free_entry),
   .sq_cons      (sq_cons_q),
