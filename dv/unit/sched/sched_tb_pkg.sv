@@ -197,7 +197,7 @@ package sched_tb_pkg;
     bit          abort_timed;
     int          abort_recall_timed;
     bit          abort_offline;
-    bit          hold_hist [2];
+    bit          hold_hist [3];
     int          hold_prev_cons [NQ];
     int          hold_checks;
     int          recall_ended;
@@ -245,6 +245,14 @@ package sched_tb_pkg;
     int           rd_ready_at [$];
     bit           rd_err [$];
     bit           rd_last [$];
+    int           rd_epoch [$];
+    int           q_epoch [NQ];
+    bit           stale_ok [NQ];
+    int           prev_sq_cons [NQ];
+    int           rewinds;
+    int           late_records;
+    bit           abort_rewound;
+    localparam int TAG_SHARE = 16;
     int           beat;
     bit           req_ready;
     bit           dat_valid;
@@ -316,6 +324,9 @@ package sched_tb_pkg;
     job_t         s_job;
     bit           s_cpl_valid;
     int           s_cpl_job_id;
+    bit           s_cpl_joined;
+    bit           s_pick_open;
+    bit           last_joined;
     int           s_cpl_group;
     cpl_rec_t     s_cpl_rec;
     int           s_sq_cons [NQ];
@@ -562,7 +573,23 @@ package sched_tb_pkg;
           count    = s_req_len / DESC_BYTES;
           ready_at = cycle + urand(2, 40);
           slot     = fetch_next[q] % (1 << ring_log2[q]);
-          if (s_req_len % DESC_BYTES != 0 || count < 1 || count > 4 ||
+          // A tag read already in the request register when its queue was
+          // rewound still leaves, and its descriptors are discarded.
+          if (stale_ok[q]) begin
+            stale_ok[q] = 1'b0;
+            for (int k = 0; k < count; k++) begin
+              rd_addr.push_back(s_req_addr + 32'(32 * k));
+              rd_ready_at.push_back(ready_at + k);
+              rd_err.push_back(1'b0);
+              rd_last.push_back(k == count - 1);
+              rd_epoch.push_back(-1);
+            end
+            count = 0;
+          end
+          stale_ok[q] = 1'b0;
+          if (count == 0) begin
+            // stale read, already queued
+          end else if (s_req_len % DESC_BYTES != 0 || count < 1 || count > 4 ||
               (count > 1 && !s_aborting[q]) || slot + count > (1 << ring_log2[q])) begin
             fail($sformatf("queue %0d read of %0d bytes at slot %0d", q, s_req_len, slot));
             count = 1;
@@ -571,7 +598,7 @@ package sched_tb_pkg;
             abort_groups++;
             if (count > abort_group_max) abort_group_max = count;
           end
-          if (s_req_addr != sq_base[q] + 32'(32 * slot)) begin
+          if (count > 0 && s_req_addr != sq_base[q] + 32'(32 * slot)) begin
             fail($sformatf("queue %0d read %h, expected slot %0d", q, s_req_addr, slot));
           end
           // a grouped read gets an error on the beats of at most one of its
@@ -589,6 +616,7 @@ package sched_tb_pkg;
             rd_ready_at.push_back(ready_at + k);
             rd_err.push_back(count > 1 ? (k == err_k) : chance(err_rate));
             rd_last.push_back(k == count - 1);
+            rd_epoch.push_back(q_epoch[q]);
           end
         end
       end
@@ -602,9 +630,11 @@ package sched_tb_pkg;
           q   = addr_queue(rd_addr[0]);
           idx = cap_next[q];
           if (items[q][idx] == null || !items[q][idx].fetched || idx == fetch_next[q]) idx = -1;
-          cap_next[q] = (cap_next[q] + 1) % 128;
+          if (rd_epoch[0] == q_epoch[q]) cap_next[q] = (cap_next[q] + 1) % 128;
           if (!s_cap_valid || s_cap_queue != q) fail($sformatf("capture of queue %0d missing", q));
-          if (idx < 0) begin
+          if (rd_epoch[0] != q_epoch[q]) begin
+            // discarded by the tag buffer of a rewound queue
+          end else if (idx < 0) begin
             fail("capture with no fetched descriptor");
           end else begin
             it          = items[q][idx];
@@ -643,6 +673,7 @@ package sched_tb_pkg;
           rd_ready_at.pop_front();
           rd_err.pop_front();
           rd_last.pop_front();
+          rd_epoch.pop_front();
           beat = 0;
         end else begin
           beat = 1;
@@ -862,7 +893,10 @@ package sched_tb_pkg;
       send_next[q] = (int'(s_cpl_rec.ring_idx) + 1) % 128;
       rec_flight[q]++;
       it = items[q][s_cpl_rec.ring_idx];
-      if (it == null || !it.captured) begin
+      if (cpl_failed[q] && q == abort_q && it != null && !it.captured) begin
+        // a record of a read that the failure rewound, which fails as well
+        late_records++;
+      end else if (it == null || !it.captured) begin
         fail($sformatf("queue %0d record %0d before capture", q, s_cpl_rec.ring_idx));
       end else begin
         logic [15:0] exp_tag;
@@ -1036,19 +1070,31 @@ package sched_tb_pkg;
       if (inv_valid) begin
         job_item found;
         found = null;
+        // after a failed record, the record due is the failed one or one
+        // already chosen that still leaves ahead of it
         for (int q = 0; q < NQ; q++) begin
-          it = items[q][send_next[q]];
-          if (it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
-              it.ctx.comb_en && it.desc.comb_first && !it.lock_held &&
-              int'(it.desc.comb_buf) == inv_buf) begin
-            found = it;
+          for (int k = 0; k < 2; k++) begin
+            it = items[q][(k == 0) ? send_next[q] : cpl_fail_idx[q]];
+            if (k == 1 && !cpl_failed[q]) continue;
+            if (it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
+                it.ctx.comb_en && it.desc.comb_first && !it.lock_held &&
+                int'(it.desc.comb_buf) == inv_buf) begin
+              found = it;
+            end
           end
         end
         if (inv_buf >= NUM_COMB_BUFS) begin
           fail($sformatf("invalidate of buffer %0d, outside the build's %0d buffers", inv_buf,
                          NUM_COMB_BUFS));
+        end else if ((found == null || rel_valid) && !late_invalidate(inv_buf)) begin
+          fail($sformatf("invalidate of buffer %0d with no aborted COMB_FIRST record due (queue %0d next record %0d, failed %0d at %0d, SQ_CONS %0d)",
+                         inv_buf, abort_q, abort_q >= 0 ? send_next[abort_q] : -1,
+                         abort_q >= 0 ? cpl_failed[abort_q] : 0, abort_q >= 0 ? cpl_fail_idx[abort_q] : -1,
+                         abort_q >= 0 ? s_sq_cons[abort_q] : -1));
         end else if (found == null || rel_valid) begin
-          fail($sformatf("invalidate of buffer %0d with no aborted COMB_FIRST record due", inv_buf));
+          // a record of a rewound read that left after the failure
+          if (lk_owned[inv_buf]) lk_inv_pend[inv_buf] = 1'b1;
+          else lk_cvalid[inv_buf] = 1'b0;
         end else begin
           found.inv_due = 1'b1;
           inv_seen++;
@@ -1058,6 +1104,23 @@ package sched_tb_pkg;
           end
         end
       end
+    endfunction
+
+    // A COMB_FIRST record of a read that a failed record rewound may still
+    // leave, and clear its buffer, before the descriptor is read again.
+    function bit late_invalidate(int inv_buf);
+      int q;
+      q = abort_q;
+      if (q < 0 || !cpl_failed[q]) return 0;
+      for (int k = 0; k < 64; k++) begin
+        job_item it;
+        it = items[q][(cpl_fail_idx[q] + k) % 128];
+        if (it != null && !it.captured && it.desc.op inside {4'h9, 4'hA} && it.desc.comb_first &&
+            int'(it.desc.comb_buf) == inv_buf) begin
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // The job asking is the oldest waiting job of some queue, so the oldest
@@ -1097,7 +1160,7 @@ package sched_tb_pkg;
     // A queue counts as ready only after READY_SETTLE samples in a row, so
     // that the check allows the retire point its pipeline latency. A start
     // that passes over such a queue in round-robin order fails.
-    localparam int READY_SETTLE = 4;
+    localparam int READY_SETTLE = 5;
 
     function bit record_ready(int q);
       job_item it;
@@ -1116,7 +1179,8 @@ package sched_tb_pkg;
       int q;
       if (s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs)) begin
         q = int'(s_cpl_rec.queue);
-        if (last_start >= 0 && q < NQ) begin
+        // the records of one tag read follow each other by design
+        if (last_start >= 0 && q < NQ && !(last_joined && q == last_start)) begin
           order_checks++;
           for (int k = 1; k < NQ; k++) begin
             int r;
@@ -1130,6 +1194,7 @@ package sched_tb_pkg;
           end
         end
         if (q < NQ) last_start = q;
+        last_joined = s_cpl_joined;
       end
       prev_cpl_valid = s_cpl_valid;
       prev_cpl_hs    = cpl_hs;
@@ -1141,8 +1206,10 @@ package sched_tb_pkg;
         stop_now[q] = 1'b0;
         // A record waiting in the record register is already chosen, and the
         // next record of its queue counts only from the hand-over on.
+        // A queue ages only in cycles in which the retire point can pick.
         if (s_cpl_valid && int'(s_cpl_rec.queue) == q) ready_age[q] = 0;
-        else ready_age[q] = record_ready(q) ? ready_age[q] + 1 : 0;
+        else if (!record_ready(q)) ready_age[q] = 0;
+        else if (s_pick_open) ready_age[q]++;
       end
     endfunction
 
@@ -1292,6 +1359,46 @@ package sched_tb_pkg;
       end
       pend_q[it.queue]--;
       pend_class[it.pick_dec]--;
+    endfunction
+
+    // A failed record write of an aborting queue sets its SQ_CONS back to the
+    // first tag job whose record has not completed, and the descriptors from
+    // there are read again, each with the generation of its new read. Reads
+    // of the queue still in flight are discarded. A rewind is seen as SQ_CONS
+    // falling behind the reads issued, and every record is still checked to
+    // come once and in index order.
+    // A group of tag reads picked before the rewind and still in the request
+    // register leaves after it, and is discarded too.
+    function void check_rewind();
+      for (int q = 0; q < NQ; q++) begin
+        int back;
+        int picked;
+        back   = (prev_sq_cons[q] - s_sq_cons[q] + 128) % 128;
+        picked = (prev_sq_cons[q] - fetch_next[q] + 128) % 128;
+        prev_sq_cons[q] = s_sq_cons[q];
+        if (back == 0 || back > 64 || q != abort_q || !s_aborting[q]) continue;
+        if ((s_sq_cons[q] - retire_next[q] + 128) % 128 > (fetch_next[q] - retire_next[q] + 128) % 128) begin
+          fail($sformatf("queue %0d rewound to %0d behind its oldest job %0d", q, s_sq_cons[q],
+                         retire_next[q]));
+        end
+        rewinds++;
+        for (int k = 0; k < (last_cons[q] - s_sq_cons[q] + 128) % 128; k++) begin
+          job_item it;
+          it = items[q][(s_sq_cons[q] + k) % 128];
+          if (it == null) continue;
+          if (!it.captured) leave(it);
+          it.fetched  = 1'b0;
+          it.captured = 1'b0;
+          it.read_err = 1'b0;
+          it.inv_due  = 1'b0;
+          it.rec_sent = 1'b0;
+        end
+        fetch_next[q] = s_sq_cons[q];
+        cap_next[q]   = s_sq_cons[q];
+        last_cons[q]  = s_sq_cons[q];
+        q_epoch[q]++;
+        stale_ok[q] = (picked > 0 && picked <= 4);
+      end
     endfunction
 
     function void sample_occupancy();
@@ -1649,9 +1756,16 @@ package sched_tb_pkg;
       int  q;
       bit  cond;
       q = abort_q;
+      // The queue holds the others only while its share of the tag buffer has
+      // room. Its share holds at most the tag jobs read and not yet sent, and
+      // the check is left to the rest of the abort after a failed record.
+      if (q >= 0 && abort_seen && cpl_failed[q]) abort_rewound = 1'b1;
       cond = q >= 0 && abort_seen && !abort_ended && s_aborting[q] && !s_q_cpl_stopped[q] &&
-             s_sq_cons[q] != sq_prod[q];
-      if (hold_hist[0] && hold_hist[1]) begin
+             !abort_rewound && s_sq_cons[q] != sq_prod[q] &&
+             (s_sq_cons[q] - send_next[q] + 128) % 128 <= TAG_SHARE - 4;
+      // A share of the tag buffer is taken one cycle after the abort state,
+      // so the hold starts a cycle later than it ends.
+      if (hold_hist[0] && hold_hist[1] && hold_hist[2]) begin
         hold_checks++;
         for (int r = 0; r < NQ; r++) begin
           if (r != q && s_sq_cons[r] != hold_prev_cons[r] && !ring_clear[r]) begin
@@ -1659,6 +1773,7 @@ package sched_tb_pkg;
           end
         end
       end
+      hold_hist[2] = hold_hist[1];
       hold_hist[1] = hold_hist[0];
       hold_hist[0] = cond;
       for (int r = 0; r < NQ; r++) hold_prev_cons[r] = s_sq_cons[r];

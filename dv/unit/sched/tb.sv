@@ -180,7 +180,7 @@ module tb;
 
     cpl.ready       = env.cpl_ready;
     cpl.done        = env.cpl_done;
-    cpl.done_job_id = JOB_ID_W'(env.cpl_done_job);
+    cpl.done_job_id = (JOB_ID_W + 1)'(env.cpl_done_job);
     cpl.done_err    = env.cpl_done_err;
   endtask
 
@@ -218,6 +218,8 @@ module tb;
     env.s_job        = job.job;
     env.s_cpl_valid  = cpl.valid;
     env.s_cpl_job_id = int'(cpl.job_id);
+    env.s_cpl_joined = cpl.joined;
+    env.s_pick_open  = u_dut.u_retire.take_pick;
     env.s_cpl_group  = int'(cpl.irq_group);
     env.s_cpl_rec    = cpl.rec;
     env.s_err_valid  = err.valid;
@@ -243,6 +245,7 @@ module tb;
       env.s_offline[e]  = offline_vec[e];
       env.s_eng_busy[e] = qctl.eng_busy[e];
     end
+    env.check_rewind();
     env.sample_status();
     env.sample_present(job_hs);
     env.snapshot_arb();
@@ -360,6 +363,8 @@ module tb;
              env.abort_group_max, env.inv_seen, env.abort_settle);
     $display("sched unit: abort settle %0d cycles with every other queue loaded, %0d cycles checked for other fetches during its tag reads",
              env.abort_settle, env.hold_checks);
+    $display("sched unit: tag reads rewound after a failed record: %0d, records of rewound reads that left after the failure: %0d",
+             env.rewinds, env.late_records);
     $display("sched unit: abort driven in the cycle of a recall of its job: %0d, recalled jobs retired without a rerun: %0d",
              env.abort_recall_timed, env.recall_ended);
     $display("sched unit: records of aborted jobs that left before their engine report: %0d (%0d taken by the table)",
