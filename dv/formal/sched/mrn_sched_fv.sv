@@ -408,7 +408,7 @@ module mrn_sched_fv
   // Results come back in hand-off order, never in the hand-off cycle. Once a
   // write of a queue fails, every later record of that queue fails until the
   // failed one is handed off again.
-  logic [JE-1:0][JW-1:0]     sent_id;
+  logic [JE-1:0][JW:0]       sent_id;
   logic [JE-1:0][QW-1:0]     sent_queue;
   logic [JE-1:0][RIDX_W-1:0] sent_idx;
   logic [NQ-1:0][RIDX_W-1:0] failed_idx;
@@ -417,13 +417,13 @@ module mrn_sched_fv
   logic [1:0]        sent_tail;
   logic [2:0]        sent_count;
   logic [NQ-1:0]     write_failed;
-  logic [JW-1:0]     head_id;
+  logic [JW:0]       head_id;
   logic [QW-1:0]     head_queue;
   logic [QW-1:0]     rec_queue;
   logic              cpl_fire;
   logic              head_failed;
 
-  assign cpl_fire    = cpl.valid && cpl_ready;
+  assign cpl_fire    = cpl.valid && cpl.ready;
   assign rec_queue   = cpl.rec.queue[QW-1:0];
   assign head_id     = sent_id[sent_head];
   assign head_queue  = sent_queue[sent_head];
@@ -478,6 +478,8 @@ module mrn_sched_fv
 
   c_both_engines : cover property (@(posedge clk_i) rst_ni && decode_record);
 
+  c_tag_record : cover property (@(posedge clk_i) rst_ni && cpl_fire && cpl.job_id[JW]);
+
   logic retired_q;
   logic recalled_q;
 
@@ -497,7 +499,8 @@ module mrn_sched_fv
 
   c_ring_resize : cover property (@(posedge clk_i) rst_ni && retired_q && (size_write != '0));
 
-  assign cpl.ready       = cpl_ready;
+  // the writer holds at most JE records, as mrn_cpl holds its slots
+  assign cpl.ready       = cpl_ready && (sent_count != 3'(JE));
   assign cpl.done        = cpl_done && rst_ni;
   assign cpl.done_job_id = head_id;
   assign cpl.done_err    = cpl_done_err;
