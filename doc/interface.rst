@@ -743,8 +743,10 @@ own descriptor, and its record carries that GEN and that context's
 IRQ_GROUP. A tag read is not checked against section 8.3. An error response
 on a beat of a tag read gives TAG 0 in the record of the descriptor that
 beat carried, and only in that record: the other descriptors of a merged
-read keep their tags. Every record of the read has status ABORTED, a metric
-and cycle count of 0, and COMB_VALID 0.
+read keep their tags. Every record of the read has status ABORTED and a
+metric and cycle count of 0. Its COMB_VALID is contents-valid of the job's
+combining buffer after it, as section 12.1 gives, which is 0 for a
+COMB_FIRST job (below).
 
 The records of a tag read are handed to the completion writer once every
 descriptor of the read has arrived and every earlier job of the queue has
