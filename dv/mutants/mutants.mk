@@ -33,3 +33,4 @@ $(eval $(call mut_test,enc,dv/unit/cons/enc_tb.f,$(MUT_MODEL),tb_enc,,PASS tb_en
 $(eval $(call mut_test,rrec,dv/unit/rrec/tb_rrec.f,$(MUT_MODEL),tb_rrec,,PASS tb_rrec))
 $(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine,1 2))
 $(eval $(call mut_test,top-priority_age,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=priority_age,TEST priority_age PASS))
+$(eval $(call mut_test,top-abort_burst,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=abort_burst,TEST abort_burst PASS))

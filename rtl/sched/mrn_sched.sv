@@ -604,9 +604,6 @@ module mrn_sched
   // ===========================================================================
   // Consumer index, pause, abort and stopped completion stream
   // ===========================================================================
-  // Pause and resume of one queue in the same cycle leave it paused. A resume
-  // during an abort restarts a stopped completion stream but leaves the queue
-  // paused, because an abort always ends paused.
   // Tag jobs run from SQ_CONS back to tag_base_q, the oldest tag job whose
   // record has not completed. Outside an abort the base follows SQ_CONS.
   always_comb begin
@@ -636,6 +633,9 @@ module mrn_sched
     end
   end
 
+  // Pause and resume of one queue in the same cycle leave it paused. A resume
+  // during an abort restarts a stopped completion stream but leaves the queue
+  // paused, because an abort always ends paused.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       paused_q      <= '0;
