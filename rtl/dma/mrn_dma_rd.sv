@@ -54,14 +54,15 @@ module mrn_dma_rd
   localparam int unsigned DESC_SLOTS = 4;
   localparam int unsigned FLOP_BITS  = 4096;
 
-  // Data buffer per client in beats. The descriptor client needs four 2-beat
-  // reads in flight. Rate recovery streams long LLR reads and gets room for a
-  // full burst on each of the 12 shared read slots, which covers the memory
-  // round trip at one beat a cycle. That buffer is above the flip-flop limit
-  // and is placed in SRAM macros.
+  // Data buffer per client in beats. The descriptor client keeps close to four
+  // reads of four descriptors in flight, which the abort's tag reads need, in
+  // 31 beats that still fit in flip-flops. Rate recovery streams long LLR
+  // reads and gets room for a full burst on each of the 12 shared read slots,
+  // which covers the memory round trip at one beat a cycle. That buffer is
+  // above the flip-flop limit and is placed in SRAM macros.
   function automatic int unsigned buffer_depth(int unsigned client);
     case (client)
-      RD_DESC: return 8;
+      RD_DESC: return 31;
       RD_RREC: return (MAX_RD_OUT - DESC_SLOTS) * MAX_BURST;
       default: return 16;
     endcase
