@@ -75,6 +75,8 @@ module mrn_cpl_chk
     cpl.job_id
   ) && $stable(
     cpl.irq_group
+  ) && $stable(
+    cpl.joined
   ));
 
   a_req_held :
