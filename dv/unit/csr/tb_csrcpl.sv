@@ -138,6 +138,7 @@ module tb_csrcpl;
     err_dma.entry      = '0;
     cpl.valid          = 1'b0;
     cpl.job_id         = '0;
+    cpl.joined         = 1'b0;
     cpl.irq_group      = '0;
     cpl.rec            = '0;
   end
