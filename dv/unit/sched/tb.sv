@@ -241,7 +241,8 @@ module tb;
     env.s_cpl_valid  = cpl.valid;
     env.s_cpl_job_id = int'(cpl.job_id);
     env.s_cpl_joined = cpl.joined;
-    env.s_pick_open  = u_dut.u_retire.take_pick;
+    // a record held at the port may hold a picked one behind it
+    env.s_pick_open  = !(cpl.valid && !cpl.ready);
     env.s_cpl_group  = int'(cpl.irq_group);
     env.s_cpl_rec    = cpl.rec;
     env.s_err_valid  = err.valid;
