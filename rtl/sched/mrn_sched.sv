@@ -197,8 +197,8 @@ module mrn_sched
       tag_keep[q]   = aborting_q[q] && has_desc_q[q];
       abort_read[q] = tag_want[q] && tag_room[q];
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
-                        !abort_hold_q && free_valid) || abort_read[q]) && fetch_room &&
-                      (!group_open || (group_queue == QW'(q)));
+                        !abort_hold_q && free_valid) || (abort_read[q] && abort_hold_q)) &&
+                      fetch_room && (!group_open || (group_queue == QW'(q)));
     end
   end
 
@@ -235,7 +235,9 @@ module mrn_sched
     end
   end
 
-  assign pick_abort    = |(grant_oh & aborting_q);
+  // Tag reads are picked only while the hold is up, and no other queue is
+  // then, so the hold register alone tells a tag pick from a job-table pick.
+  assign pick_abort    = abort_hold_q;
   always_comb begin
     pick_dec = 1'b0;
     for (int unsigned q = 0; q < NQ; q++) pick_dec = pick_dec | (grant_oh[q] && qctl.q_is_decode[q]);
@@ -523,7 +525,7 @@ module mrn_sched
     .stopped_i      (cpl_stopped_q),
     .room_o         (tag_room),
     .alloc_i        (pick && pick_abort),
-    .alloc_queue_i  (grant_queue),
+    .alloc_oh_i     (grant_oh),
     .alloc_share_o  (tag_share),
     .fill_i         (tag_fire),
     .fill_share_i   (SW'(cap_entry)),
@@ -627,7 +629,7 @@ module mrn_sched
         else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_q[q] <= 1'b0;
 
         if (qctl.ring_clear[q]) tag_base_q[q] <= '0;
-        else if (!aborting_q[q]) tag_base_q[q] <= sq_cons_q[q] + RIDX_W'(pick && grant_oh[q]);
+        else if (!aborting_q[q]) tag_base_q[q] <= (pick && grant_oh[q]) ? sq_cons_q[q] + 1'b1 : sq_cons_q[q];
         else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_q[q] <= tag_base_q[q] + 1'b1;
       end
     end

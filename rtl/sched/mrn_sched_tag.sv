@@ -27,7 +27,7 @@ module mrn_sched_tag
 
   // entry taken at the tag-read pick
   input  logic                alloc_i,
-  input  logic [QW-1:0]       alloc_queue_i,
+  input  logic [NQ-1:0]       alloc_oh_i,
   output logic [SW-1:0]       alloc_share_o,
 
   // descriptor captured
@@ -133,7 +133,7 @@ module mrn_sched_tag
   always_comb begin
     alloc_share_o = '0;
     for (int unsigned s = 0; s < SHARES; s++) begin
-      alloc_hit[s] = alloc_i && live_q[s] && !drop_q[s] && (owner_q[s] == alloc_queue_i);
+      alloc_hit[s] = alloc_i && live_q[s] && !drop_q[s] && alloc_oh_i[owner_q[s]];
       fill_hit[s]  = fill_i && (fill_share_i == SW'(s));
       hand_hit[s]  = hand_i && (hand_share_q == SW'(s));
       if (alloc_hit[s]) alloc_share_o = alloc_share_o | SW'(s);
@@ -183,7 +183,7 @@ module mrn_sched_tag
         end else begin
           if (release_share[s]) live_q[s] <= 1'b0;
           if (drop_now[s]) drop_q[s] <= 1'b1;
-          alloc_q[s] <= alloc_q[s] + (DW + 1)'(alloc_hit[s]);
+          if (alloc_hit[s]) alloc_q[s] <= alloc_q[s] + 1'b1;
           fill_q[s]  <= fill_next;
           free_q[s]  <= free_q[s] + (DW + 1)'(hand_hit[s]);
           if (drop_q[s] || drop_now[s]) begin
@@ -199,17 +199,23 @@ module mrn_sched_tag
   end
 
   // Room is registered with this cycle's allocation and hand-off counted,
-  // so a queue picked in consecutive cycles never overfills its share.
+  // so a queue picked in consecutive cycles never overfills its share. The
+  // room with and without an allocation is formed from registers, and the
+  // pick only selects it, to keep the arbiter off the count.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       room_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SHARES; s++) begin
-        logic [DW:0] used_next;
-        used_next = (alloc_q[s] + (DW + 1)'(alloc_hit[s])) - (free_q[s] + (DW + 1)'(hand_hit[s]));
+        logic [DW:0] used;
+        logic        room_kept;
+        logic        room_taken;
+        used       = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]);
+        room_kept  = (32'(used) < SHARE_DEPTH);
+        room_taken = (32'(used) + 1 < SHARE_DEPTH);
         room_q[s] <= assign_oh[s] ||
                      (live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s] &&
-                      (32'(used_next) < SHARE_DEPTH));
+                      (alloc_hit[s] ? room_taken : room_kept));
       end
     end
   end
