@@ -1209,6 +1209,8 @@ package sched_tb_pkg;
       if ((idx - retire_next[q] + 128) % 128 >= outstanding[q]) return 0;
       it = items[q][idx];
       if (it == null || !it.captured) return 0;
+      // a tag record waits for the rest of its read, which is not modelled
+      if (it.aborted && !it.dispatched) return 0;
       if (it.read_err || it.bad || it.lock_bad) return 1;
       if (it.aborted && it.dispatched && it.desc.op[3] && (!it.need_rrec || it.rrec_done)) return 1;
       return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
