@@ -8,11 +8,14 @@ mrn_cpl microarchitecture
 ``mrn_cpl`` writes completion records to the completion rings, keeps the
 completion producer indexes, coalesces interrupts per group, counts the
 statistics and holds the error log. Records from the retire point are held in
-a ring of slots, one per job-table entry (16 in the large build, 8 in the
-small one). Every record belongs to a job that holds a job-table entry, so
-the slots can hold every record that exists at once.
-Consecutive records of one queue are gathered into bursts of up to 16 beats,
-and each burst is one request to the write client.
+a ring of 16 slots on both builds (the larger of the job-table size and the
+longest burst). Records of the job table and of the scheduler's tag buffer
+arrive through the same port, and ``cpl.ready`` falls while every slot is
+taken, so the retire point waits for a slot. Consecutive records of one
+queue are gathered into bursts of up to 16 beats, and each burst is one
+request to the write client. A slot keeps the record's job id, whose top
+bit marks a tag record with its queue in the lower bits, and returns it with
+the done pulse.
 
 2. Ports
 ========
@@ -57,8 +60,16 @@ the burst queue in the cases below.
 
 * A record does not continue it.
 * It reaches 16 records.
-* A cycle has no record in the decision register and none accepted, and no
-  earlier burst waits for its request.
+* A cycle has no record in the decision register and none accepted, no
+  earlier burst waits for its request, and the run's last record was not
+  accepted with ``cpl.joined``.
+
+``cpl.joined`` marks a tag record that is not the last of its read, so the
+records of one read stay in one burst also when the slots are full and the
+next record waits for a slot. The run then closes only at 16 records, a
+4 KB page, the ring end or a change of interrupt group. A run that waits for
+a joined record never holds every slot, because a run closes at 16 records
+and the slots of closed bursts drain, so it cannot deadlock.
 
 Records that arrive on consecutive cycles, or with gaps of one cycle, form
 one burst whatever the write channel does. A run keeps growing with longer
@@ -225,3 +236,11 @@ records, interrupt clear and reset in mid-traffic. The random job reports
 carry 32-bit cycle counts, so the busy counters pass 2^32 and the high-word
 snapshot is read with a non-zero value. No formal proof has been run on this
 unit.
+
+The unit testbench drives ``cpl.joined`` low, so the joined runs are tested
+only at the top level, where ``abort_burst`` checks every burst of tag
+records against the rule of the interface specification. With the settle
+tests of the tag buffer, seed 1 gave record bursts of 1 to 8 records on both
+builds (``abort_lengths``), and none of 9 to 16: that test keeps eight slots
+busy with held writes of another queue, so a run of tag records holds at
+most the other eight.

@@ -8,7 +8,9 @@ mrn_sched microarchitecture
 ``mrn_sched`` fetches descriptors for every queue, captures each job's context
 and generation, checks the descriptor, holds the job in the job table until it
 is dispatched and has retired, and hands one completion record a job to
-``mrn_cpl``. It is built from four blocks below a thin top level.
+``mrn_cpl``. The descriptors that an abort reads for their tags go into a tag
+buffer instead of the job table. It is built from five blocks below a thin
+top level.
 
 =================== ==========================================================
 Module              Contents
@@ -18,8 +20,10 @@ mrn_sched_fetch     Request register, reads in flight, capture, checks
 mrn_sched_table     Job entries, snapshot store, waiting order, dispatch,
                     engine buffer reservations, recall, report merge,
                     combining locks, abort marks
-mrn_sched_retire    Per-queue record order, send order, record register,
-                    write results
+mrn_sched_tag       Tag buffer of the abort's descriptor reads: shares, entries,
+                    hand-off reads, contents-valid clears
+mrn_sched_retire    Per-queue record order, send order, pick and record
+                    registers, write results
 mrn_sched           Queue state (SQ_CONS, pause, abort), eligibility, rule 8
                     log entries, wiring
 =================== ==========================================================
@@ -82,18 +86,20 @@ fetch one cycle after it arises. These delays keep the entry states, the
 dispatch choice and the descriptor checks off the path into the arbiter. The late lock wait can let
 one more descriptor of that queue in, within its two-job limit.
 
-An aborting queue whose completion stream is not stopped is eligible while
-SQ_PROD differs from SQ_CONS, a job-table entry is free and the read tracker
-has room. Class room and the two-job limit do not apply, because such a job
-retires at its capture.
+An aborting queue has a tag read to issue (``abort_read``) while SQ_PROD
+differs from SQ_CONS, its completion stream is neither stopped nor waiting
+for write results after a stop (``tag_hold_q``), its share of the tag buffer
+has a free entry and the read tracker has room. A tag read takes no job-table
+entry, and class room and the two-job limit do not apply.
 
-While any queue has such tag reads left, no other queue is eligible
-(``abort_hold_q``), so every entry that is freed goes to the tag reads and
-higher priorities cannot keep the entries the abort needs (review case V1).
-The hold is the OR of the queues' tag-read states registered once, so it
-starts and ends one cycle late; the reduction stays off the pick path. A
-stopped completion stream ends the hold, so the other queues run while the
-abort waits for a resume (review case S3).
+While any queue has a tag read to issue, no other queue is eligible
+(``abort_hold_q``), promoted queues included (review cases V1 and T2). The
+hold is the OR of the queues' tag-read states registered once, so it starts
+and ends one cycle late and the reduction stays off the pick path. A queue
+whose share is full, because its oldest job is still in a unit, does not
+hold the others. A stopped completion stream ends the hold, so an abort of a
+queue whose stream is stopped holds no other queue (review cases S3 and
+T1).
 
 The decode room is formed for every possible count of online engines from
 the waiting count alone, and ``eng_offline`` only selects one of them.
@@ -157,13 +163,18 @@ adds one descriptor. The group is issued as one read of 32 bytes a
 descriptor when the queue is not picked in a cycle, when it holds four
 descriptors, or when its last descriptor sits in the last slot of the ring.
 A group therefore holds the queue's next free slots in one burst and never
-wraps.
+wraps. The share's room is registered with the pick of the same cycle
+counted, so a group never takes more entries than the share has. A tag pick
+carries its share in place of a job-table entry, with a flag, through the
+FIFO and the capture stages, and its capture goes to the tag buffer.
 
 Every descriptor is two beats, also inside a group, so a beat parity marks
 its second beat. The first beat is held in a register. In the cycle of the
-second beat ``cap_valid`` is raised with the queue at the head of the FIFO,
-and the context, generation and double-error flag are taken from ``qctl`` in
-the same cycle. A capture is never delayed.
+second beat ``cap_valid`` is raised with the queue at the head of the FIFO.
+The register block returns the context, generation and double-error flag
+two cycles later, and the descriptor waits for them in two capture stages,
+so every job reaches the job table or the tag buffer two cycles after its
+last beat. A capture is never delayed further.
 
 4. Descriptor checks
 ====================
@@ -374,63 +385,106 @@ The engine sees ``ctl.abort_q`` in the same cycle as the table sees the
 status, so a job taken before the abort cycle is busy by then, and a job
 taken in it or later is skipped. The job behind it keeps the early record.
 
-While the queue is aborting, the remaining descriptors are fetched (3.1)
-ahead of every other queue, each capture gets ABORTED, and the job goes
-straight to DONE. The aborting
-state ends when SQ_CONS equals SQ_PROD and no job of the queue is in the
-table. ``ctl.abort_q`` and ``q_aborting`` show it. A resume during the abort
-clears a stopped completion stream but not the pause. Tag reads are grouped
-(3.3), and the records of the queue leave back to back (6).
+While the queue is aborting, its remaining descriptors are read for their
+tags into its share of the tag buffer (5.7), and each read's capture goes
+there instead of into the job table. A read that was issued into the table
+before the command still captures into its entry, gets ABORTED and goes to
+DONE. The aborting state ends when SQ_CONS equals SQ_PROD, no job of the
+queue is in the table, no engine report is owed and every tag job has its
+record written (``tag_idle``). ``ctl.abort_q`` and ``q_aborting`` show it.
+A resume during the abort clears a stopped completion stream but not the
+pause. The register block refuses a doorbell while the queue is aborting, so
+SQ_PROD stays fixed from the command on.
 
-The settle time is estimated below for a full ring of 64 decodes at the
-build's largest L, with 100-cycle memory latency. A round is one use of a
-job-table entry by a tag read: the grouped read returns after about 110
-cycles and the record write after about 130 more, so a round takes about
-250 cycles. Records leave in index order, so every entry waits for the
-oldest job of the queue, which is the one still in a unit. Other queues are
-not fetched while the tag reads last (3.1), so the entries their jobs hold
-at the command come to the tag reads as those jobs retire, which the first
-rounds overlap with the units' drop.
+The settle time is set by the oldest job of the queue, which is still in a
+unit, and by the descriptor read rate. The descriptor read client of
+``mrn_dma`` keeps 31 beats of buffer, so about four reads of four
+descriptors are in flight at 100-cycle latency, about 14 descriptors a
+round of 120 cycles. One aborting queue reads its 64 descriptors in about
+five rounds while its oldest job drains, and four queues aborted together
+share the rounds, about 18 of them. With the earlier buffer of 8 beats one
+read of four descriptors was in flight, and four full-ring aborts settled
+after about 7,200 cycles on the small build.
 
-=================================== ============ ============
-Step                                Large        Small
-=================================== ============ ============
-Units drop and report their jobs    400          400
-Records of the jobs in the table    130          130
-Tag reads, rounds x 250             3 x 250      7 x 250
-Estimate                            1,280        2,280
-=================================== ============ ============
+The settle times below were measured on seed 1 with 100-cycle memory
+latency and random backpressure, each from the make target
+``build/tb/<build>/<sim|vlt>/<test>.res``. ``abort`` has no other traffic,
+``abort_contend`` keeps every other queue loaded, ``abort_hold`` is review
+case W1 (a decode queue whose jobs hold job-table entries for a whole
+decode), ``abort_four`` aborts four queues with full rings by consecutive
+writes and gives the worst of the four, each from its own write, and
+``abort_all`` aborts every queue of the build at once, which has no limit.
+The last three tests come from the settle test set written beside this
+design and were run from a tree that merges it.
 
-Measured on the small build with the abort test's settings and every other
-queue loaded with full rings of encodes and decodes at priority 3 (a local
-copy of the abort test, not in the tree): 38,831 cycles before the tag reads
-took entries first, 4,196 with it, of which about 2,050 were the aborted
-queue's oldest job waiting in the engine behind another queue's decode, and
-2,839 with the early record. The large build with all 15 other queues
-loaded measured 2,128 cycles without the early record. Rounds are about 230 cycles with 5 to 7
-entries free for the tag reads. The figure is close to the limit; more
-margin needs tag reads that hold no job-table entry, which needs the retire
-point to keep their records.
+============ ========== ======= ============= ========== ========== =========
+Build        Simulator  abort   abort_contend abort_hold abort_four abort_all
+============ ========== ======= ============= ========== ========== =========
+Large        simulator  738     869           920        2,632      9,798
+Large        Verilator  727     812           889        2,635      9,870
+Small        simulator  702     793           868        2,639      2,570
+Small        Verilator  699     855           870        2,666      2,577
+============ ========== ======= ============= ========== ========== =========
 
-The settle times below were measured on seed 1 by the top-level tests with
-100-cycle memory latency and random backpressure. ``abort_contend`` keeps
-every other queue loaded, ``abort`` does not. Each figure comes from the
-make target ``build/tb/<build>/<sim|vlt>/<test>.res``.
+Every figure but the last column is within the 3,000-cycle limit. All
+sixteen queues of the large build aborted at once settle after about 9,800 to 9,900
+cycles, because four shares serve sixteen queues and each queue keeps its
+share until its reads are done.
 
-============== ============ ============= ======
-Build          Simulator    abort_contend abort
-============== ============ ============= ======
-Large          simulator    2,598         2,160
-Large          Verilator    2,399         2,151
-Small          simulator    2,646         1,904
-Small          Verilator    2,728         1,903
-============== ============ ============= ======
+5.7 Tag buffer
+--------------
 
-The unit times come from the architecture's rate-recovery figure of about 500
-cycles a job, of which a drop saves about half, and they assume the engine
-drops a running decode of the queue. These are estimates, not measurements.
-The top-level test ``abort`` measures the settle time against the 3,000-cycle
-limit, and random backpressure adds to every step.
+``mrn_sched_tag`` holds 64 entries in four shares of 16 (two shares of four
+in the two-queue proof configuration). An entry keeps the descriptor's tag,
+ring index, generation, queue and interrupt group in a 1r1w RAM behind
+``mrn_ram_1r1w``, and its COMB_FIRST, COMB_BUF, combining flag and
+end-of-read flag in flip-flops. The combining flag is set for a decode of a
+queue with COMB_EN whose COMB_BUF names a buffer of the build, and the fetch
+clears COMB_FIRST and COMB_EN after a read error.
+
+An aborting queue that wants to read and holds no share takes the lowest
+free share, one assignment a cycle, the lowest-numbered queue first. Each
+share has five pointers, listed below.
+
+========== ==================================================================
+Pointer    Moves at
+========== ==================================================================
+alloc_q    A tag pick of the owner (read issued)
+fill_q     A capture into the share
+whole_q    The capture of the last descriptor of a read, to ``fill_q``
+rd_q       A pick of the share at the retire point
+free_q     The hand-off of that pick, one cycle later
+========== ==================================================================
+
+The share's room is 16 entries less those between ``free_q`` and
+``alloc_q``, registered with the allocation and hand-off of the same cycle,
+so entries are free again at hand-off. The retire point sees ``whole_q -
+rd_q`` (``share_avail``), so a read's records are offered only when the
+whole read has arrived, and sees whether the entry at ``rd_q`` is the last
+of its read (``share_joined``). A share is given up when it is empty and its
+queue has no descriptor left to read.
+
+When the owner's completion stream stops, the share is dropped, unless one
+of its records is being picked or a read's records are still leaving. Its
+entries that were not handed off are discarded, its reads still in flight
+are discarded as they arrive (``fill_q`` moves, nothing is written), and the
+share is free once every read has returned and its last pick has been
+handed off. The queue's SQ_CONS is held at ``tag_base_q``, the oldest tag
+job whose record has not completed, from the stop until the resume and the
+write results of every record of the queue in flight (``tag_hold_q``). The
+descriptors from there are read again into a new share, each capturing the
+generation of its new read (review case T1).
+
+At hand-off the entry's address is registered from the pick, the RAM is read
+and the combining fields select ``inv_valid`` and ``rel_buf``. A COMB_FIRST
+entry of a combining queue raises ``inv_valid`` with its buffer, which the
+lock table applies at once or at the owner's release (review case T4). The
+entry names its buffer on ``rel_buf`` without ``rel_valid``, so
+``rel_valid_after`` gives its contents-valid, 0 after its own clear, for
+the record's COMB_VALID. A record of a read that a failure rewound may still
+be handed off after the stop, and its clear is raised again when the
+descriptor is read again.
+
 
 6. Retire point
 ===============
@@ -448,15 +502,32 @@ pointer when that job is DONE and the queue's completion stream is not
 stopped. A queue that is picked offers the job after it in the next cycle,
 read through the next pointer of the send entry, so the DONE jobs of a queue
 are handed off one a cycle and reach ``mrn_cpl`` back to back. The oldest job
-of a queue is offered only while no record of the queue is in flight.
+of a queue is offered only while no record of the queue is in flight, tag
+records included.
 
-The pick is a one-hot round robin over the registered offers, which starts
-at the queue above the last pick. The pick is the hand-off: in the same
-cycle the job table marks the entry sent and releases its combining lock,
-and the record register takes the entry's record with the COMB_VALID that
-the release returns. The record is offered to ``mrn_cpl`` from the next cycle
-on and held until ``cpl.ready``. A new pick is made in the cycle the record
-register is accepted or empty.
+A queue with no record left in the table to hand off offers the oldest
+record of its share of the tag buffer instead, once that record's read has
+fully arrived and the stream is not stopped. A queue's offer comes from the
+table or from its share, never both, and a register per queue says which and
+names the share. A share that is picked offers again in the next cycle while
+it has whole records left. A picked record that is not the last of its read
+locks the pick onto its share for the next cycle (``chain_q``), also past a
+stop of the queue, so the records of one read are handed off in consecutive
+cycles and no record of another queue comes between them. The chain is at
+most four records long, so the round robin stays fair.
+
+The pick is a one-hot round robin over the registered offers of the queues,
+which starts at the queue above the last pick. The picked entry is
+registered (``pick_valid_q``, ``pick_entry_q``, the share's entry address in
+the tag buffer), and the hand-off follows in the next cycle: the job table
+marks the entry sent and releases its combining lock, and the record
+register takes the entry's record with the COMB_VALID that the release
+returns, or the tag buffer reads its entry. The record is offered to
+``mrn_cpl`` from the cycle after the hand-off and held until ``cpl.ready``.
+The hand-off is made when the record register is accepted or empty, and a
+new pick whenever the picked entry is handed off or there is none, so a
+queue's ready records still leave one a cycle. The split keeps the round
+robin and the record read of the picked entry in separate cycles.
 
 The registers of the retire point are listed below.
 
@@ -472,6 +543,9 @@ unsent_q           Jobs of each queue not yet handed off
 flight_q           Records of each queue handed off and without a write result
 cand_q             Offer of each queue
 mask_q             Queues above the last pick
+cand_share_q       The offer of each queue comes from its share, and which share
+pick_valid_q       Picked entry waiting for its hand-off, table or tag buffer
+chain_q            The next pick stays on the share of the last pick
 rec_q              Record, job id and interrupt group offered to ``mrn_cpl``
 failed_q           A failed write of the queue since its last hand-off
 done_ok_o          Write result without error, passed to the job table
@@ -494,8 +568,12 @@ Metric      Engine metric for a decode that ends OK or CRC_FAIL, else 0
 Cycles      Cycles of the engine or encoder report, 0 for a job never dispatched
 =========== ===================================================================
 
-``cpl.irq_group`` carries the captured IRQ_GROUP. mrn_cpl answers a queue's
-records in the order it accepted them. The retire point updates its lists in
+``cpl.irq_group`` carries the captured IRQ_GROUP. A tag record has status
+ABORTED, metric and cycle count 0, and ``cpl.job_id`` with its top bit set
+and the queue in place of an entry. ``cpl.joined`` is set on every tag
+record but the last of its read, and mrn_cpl keeps a burst open while its
+last record is joined. mrn_cpl answers a queue's records in the order it
+accepted them. The retire point updates its lists in
 the cycle of the answer, and the job table takes the answer a cycle later
 from a register. On ``done`` without error the head moves on and the entry
 is freed, so it can be allocated again two cycles after the answer.
@@ -507,8 +585,12 @@ again, so the records that were in flight behind it come back with
 ``done_err`` as well. Those rewind the send pointer again but stop nothing,
 so a resume is not undone by them. After the resume the head is offered
 again only once no record of the queue is in flight, the record register
-included. A record picked in the cycle of the failure, from an offer
-registered before it, still leaves and fails in mrn_cpl.
+included. Records picked before the failure reaches the retire point, and
+the rest of a read whose records are leaving, still leave and fail in
+mrn_cpl. A failed tag record stops the queue in the same way, and its
+descriptors are read again (5.7). ``flight_q`` counts every record of the
+queue handed off and without a write result, from the table or the tag
+buffer, and a successful result of a tag record moves ``tag_base_q``.
 
 7. Queue status
 ===============
@@ -519,8 +601,10 @@ The queue state outputs are given below.
 Output         Value
 ============== ============================================================
 sq_cons        Consumer index, cleared by ``ring_clear``
-q_idle         No job of the queue in the table
-q_paused       Paused and no job of the queue in the table
+q_idle         No job of the queue in the table, no engine report owed and no
+               tag job without its completed record
+q_paused       Paused, not aborting, and no job of the queue in the table or
+               engine report owed
 q_cpl_stopped  A record write failed and no resume has followed
 q_aborting     Abort in progress (5.5)
 eng_idle[e]    Engine not busy, neither of its buffers reserved and no engine
@@ -572,8 +656,16 @@ a_enc_report                An encoder report names a job waiting for it
 a_rrec_report               A rate-recovery report names a combining job waiting
 a_rec_order                 Records of a queue come in index order, restarting at
                             a failed record
-a_rec_accepted              A record belongs to an accepted job
-a_rec_once                  A record is not handed off again while in flight
+a_rec_accepted              A record belongs to an accepted job, except a record
+                            of a read that a failure rewound
+a_rec_once                  A record of the table is not handed off again while in
+                            flight
+a_rec_tag_queue             A tag record names its queue in its id and is ABORTED
+a_joined_tag                Only a tag record is joined to the next
+a_joined_next               The record after a joined one is the next index of
+                            the same queue, from the tag buffer
+a_joined_back_to_back       The record after a joined one is offered in the cycle
+                            after the joined one is accepted
 a_rec_resend_alone          A failed record is sent again only when no record of
                             its queue is in flight
 a_rec_after_reports         A record waits for every report of its job, except an
@@ -582,7 +674,9 @@ a_rec_after_reports         A record waits for every report of its job, except a
 a_early_not_started         A record that leaves before the engine report
                             belongs to a job its engine never started to decode
 a_done_sent                 A write result belongs to a record in flight
-a_done_order                Write results of a queue come in index order
+a_done_order                Write results come in acceptance order, with the id
+                            of their record, and those of a queue in index order
+a_flight_bound              At most 32 records are in flight
 a_done_after_fail           Every result of a queue after a failure fails until
                             the failed record is sent again
 a_commit_stall              A capture refused while another queue commits counts
@@ -614,8 +708,18 @@ a doorbell in the first cycle after reset. After the drain, each run aborts one
 queue with a full 64-entry ring of combining decodes at priority 0 while
 every other queue is committed to a higher priority and keeps its ring full
 (review case V1). The testbench checks that no other queue's SQ_CONS moves
-while the aborting queue has tag reads left and its completion stream runs,
-and that the abort settles within 3,000 cycles. On two seeds in three the
+while the aborting queue has tag reads left, its completion stream runs, no
+record of it has failed in this abort and its share has room (at most 12 tag
+jobs read and not yet sent), from the third cycle of that state on, and that
+the abort settles within 3,000 cycles. A failed tag record rewinds SQ_CONS:
+the testbench follows the rewind, discards the reads of the queue in flight
+and a group still in the request register, checks that SQ_CONS went back no
+further than the oldest job without a completed record, and checks every
+record of the reads again, with the generation of the new read. Records of a
+rewound read that still leave after the failure are counted and not checked
+for content. The round robin of record starts counts a queue as ready only
+in cycles in which the retire point can pick, and the records of one read
+may follow each other past a ready queue. On two seeds in three the
 engines are taken offline once a job of the aborting queue waits in an input
 buffer, and the abort command is driven in the cycle of that job's recall
 (V7); a run without such a recall aborts after 3,000 cycles and says so. On
@@ -686,29 +790,51 @@ of all traffic. A failed record write and a resume of the same queue in one
 cycle leave the completion stream stopped, as they leave the queue paused. The commit stall count
 is checked only by its assertion.
 
+The properties of ``mrn_sched_prop`` are written as single clocked
+expressions, so the simulations and the proof read the same text. They take
+a job as accepted when SQ_CONS passes it, tag reads included, and follow
+every record through its id, so they cover the tag buffer as well: one
+record per accepted job (``a_rec_one_per_job``, ``a_rec_none_lost``), index
+order per queue with the rewind after a failure (``a_rec_order``), and no
+record before the queue's earlier jobs (``a_rec_window``). ``make
+formal-sched`` proves them at two queues and two engines, with two shares of
+four tag entries, to a bound of 16 cycles. ``make formal-sched_cover``
+reaches a tag record at step 15 within its bound of 18 cycles, but no
+longer reaches the resend of a failed record (``c_resend``), which the pick
+stage moved past 18 cycles; a run at 20 cycles did not finish within 600 s.
+
+Mutant rows in the tag buffer, the retire stages, the queue state and the
+burst joining of ``mrn_cpl`` run with the unit test or with ``abort_burst``.
+A planted fault that keeps every record in a burst of its own
+(``extend`` held low in ``mrn_cpl``) is killed only by the burst check of
+``abort_burst`` that follows the tag-read rule of the interface
+specification.
+
 9. Timing
 =========
 
 Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_sched``, at
 the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
-gave the worst slack below before placement. Every path that missed before
-the fetch pick was shortened ran from a register-block input (SQ_PROD,
-RING_SIZE, ``eng_offline``) through eligibility and the arbiter into the
-registers written at the pick. The compare and ring size are now registered,
-the levels' round robins run in parallel, and the pending read and the ring
-index are written a cycle after the pick.
+gave the worst slack below before placement. The path that missed in the
+full design ran from the offers of the retire point (``cand_q``) through the
+round robin, the picked entry and its record multiplexer into ``rec_q``. The
+picked entry is now registered and its record read in the next cycle (6).
+The tag buffer added paths from ``eng_offline`` through eligibility and the
+arbiter into the share counters and the job table's allocation, which missed
+by up to 0.47 ns in a first version. A tag pick is now told by the hold
+register alone, the share room is one of two registered answers selected by
+the pick, and the tag base and allocation counters step through a late
+select.
 
-The table gives the worst slack in ns, before and after these changes.
+The table gives the worst slack in ns after these changes.
 
-=========== ============= ============= =============================================
-Build       Before        After         Worst path after
-=========== ============= ============= =============================================
-large       -0.329        -0.098        ``eng[0].rel_buf`` through the recall count
-                                        into ``u_table/q_pend_q``
-small       0.274         1.499         ``ring_log2`` into ``desc_addr_q``
-=========== ============= ============= =============================================
+=========== ============= ===========
+Build       Worst slack   Cells
+=========== ============= ===========
+large       0.397         73,378
+small       0.971         39,328
+=========== ============= ===========
 
-The large build still misses on two endpoints, from an engine release at
-the port through the recall count of its queue. Slack on these paths moved
-by up to 0.3 ns between runs of RTL that differed only in the fetch.
-
+No path of either build misses. The descriptor buffer of ``mrn_dma`` grew
+from 8 to 31 beats for the tag reads (5.6). That unit alone gave 1.573 ns of
+slack on the large build, and ``mrn_cpl`` 1.478 ns.
