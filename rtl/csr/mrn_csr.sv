@@ -131,9 +131,11 @@ module mrn_csr
   assign queue_sel      = queue_raw[QID_W-1:0];
 
   // Statistics reads hold PREADY low for the cycle in which stat_rd is sent.
+  // The write decode leaves out the reset, which has a large fan-out, because
+  // every register it enables is reset in that cycle anyway.
   assign stat_rd        = access && !pwrite_i && is_stat && !stat_wait_q;
   assign pready_o       = rst_ni && !stat_rd;
-  assign access_done    = access && pready_o;
+  assign access_done    = access && !stat_rd;
   assign write_done     = access_done && pwrite_i;
 
   always_ff @(posedge clk_i) begin
@@ -190,36 +192,48 @@ module mrn_csr
   logic       [              RIDX_W-1:0] sel_sq_cons;
   logic       [              RIDX_W-1:0] sel_cq_prod;
   logic       [              RIDX_W-1:0] sel_cq_cons;
-  logic       [                RIDX_W:0] sel_entries;
   logic                                  sel_busy;
   logic       [              RIDX_W-1:0] write_index;
-  logic       [              RIDX_W-1:0] db_count;
-  logic       [              RIDX_W-1:0] db_step;
+  logic       [          NUM_QUEUES-1:0] db_ok_vec;
+  logic       [          NUM_QUEUES-1:0] cons_ok_vec;
   logic                                  db_ok;
-  logic       [              RIDX_W-1:0] cons_step;
-  logic       [              RIDX_W-1:0] cons_avail;
   logic                                  cons_ok;
 
   assign sel_sq_prod = sq_prod_q[queue_sel];
   assign sel_sq_cons = qctl.sq_cons[queue_sel];
   assign sel_cq_prod = cq.cq_prod[queue_sel];
   assign sel_cq_cons = cq_cons_q[queue_sel];
-  assign sel_entries = ring_entries(ring_log2_q[queue_sel]);
   assign write_index = pwdata_i[RIDX_W-1:0];
 
   assign sel_busy = !qctl.q_idle[queue_sel] || (sel_sq_prod != sel_sq_cons) ||
                     (sel_sq_cons != sel_cq_prod) || (sel_cq_prod != sel_cq_cons);
 
-  // The advance must not exceed the new count, so that a jump of exactly S on
-  // a full 64-entry ring is not taken as a wrap back to CQ_CONS.
-  assign db_count = write_index - sel_cq_cons;
-  assign db_step = write_index - sel_sq_prod;
-  assign db_ok = ({1'b0, db_count} <= sel_entries) && (db_step <= db_count);
+  // Index checks are formed for every queue from the write data and only
+  // selected by the address, to keep the queue multiplexers off the path
+  // into the index registers.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    logic [  RIDX_W:0] entries;
+    logic [RIDX_W-1:0] db_count;
+    logic [RIDX_W-1:0] db_step;
+    logic [RIDX_W-1:0] cons_step;
+    logic [RIDX_W-1:0] cons_avail;
 
-  // same reasoning for the consumer, which may never pass CQ_PROD
-  assign cons_step = write_index - sel_cq_cons;
-  assign cons_avail = sel_cq_prod - sel_cq_cons;
-  assign cons_ok = (cons_step <= cons_avail) && ({1'b0, cons_avail} <= sel_entries);
+    assign entries = ring_entries(ring_log2_q[q]);
+
+    // The advance must not exceed the new count, so that a jump of exactly
+    // S on a full 64-entry ring is not taken as a wrap back to CQ_CONS.
+    assign db_count     = write_index - cq_cons_q[q];
+    assign db_step      = write_index - sq_prod_q[q];
+    assign db_ok_vec[q] = ({1'b0, db_count} <= entries) && (db_step <= db_count);
+
+    // same reasoning for the consumer, which may never pass CQ_PROD
+    assign cons_step      = write_index - cq_cons_q[q];
+    assign cons_avail     = cq.cq_prod[q] - cq_cons_q[q];
+    assign cons_ok_vec[q] = (cons_step <= cons_avail) && ({1'b0, cons_avail} <= entries);
+  end
+
+  assign db_ok   = db_ok_vec[queue_sel];
+  assign cons_ok = cons_ok_vec[queue_sel];
 
   // ===========================================================================
   // Write events
@@ -242,26 +256,31 @@ module mrn_csr
   assign wr_cq_base = queue_write && (queue_word == Q_CQ_BASE);
   assign wr_ring_size = queue_write && (queue_word == Q_RING_SIZE) && !sel_busy;
   assign db_accept = db_ok && !qctl.q_aborting[queue_sel];
-  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD) && db_ok;
+  assign wr_sq_prod = queue_write && (queue_word == Q_SQ_PROD);
   assign db_refused = queue_write && (queue_word == Q_SQ_PROD) && !db_accept;
-  assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS) && cons_ok;
+  assign wr_cq_cons = queue_write && (queue_word == Q_CQ_CONS);
   assign wr_shadow = queue_write && (queue_word == Q_SHADOW);
   assign wr_cmd = queue_write && (queue_word == Q_CMD);
 
   assign refused = ((queue_word == Q_SQ_BASE || queue_word == Q_RING_SIZE) && sel_busy) ||
                    ((queue_word == Q_CQ_CONS) && !cons_ok);
-  assign pslverr_o = queue_write && refused;
+  assign pslverr_o = rst_ni && queue_write && refused;
   assign global_write = write_done && is_global;
 
   // ===========================================================================
   // Commit
   // ===========================================================================
-  // The context word and generation are written at the end of the APB
-  // cycle, so the commit takes effect in the next cycle, together with its
-  // registered pulse.
+  // A commit is registered with its coded word at the end of the APB cycle.
+  // It takes effect in the next cycle: its pulse leaves, a capture of its
+  // queue takes the registered word, and the array and GEN are written at
+  // the end of that cycle.
   logic                  commit;
   logic [CTX_WORD_W-1:0] commit_code;
   logic [CTX_WORD_W-1:0] commit_word;
+  logic [NUM_QUEUES-1:0] commit_q;
+  logic [CTX_WORD_W-1:0] commit_word_q;
+  logic [           1:0] commit_prio_q;
+  logic                  commit_decode_q;
 
   assign commit = wr_cmd && pwdata_i[CMD_COMMIT];
 
@@ -272,12 +291,20 @@ module mrn_csr
 
   assign commit_word = commit_code ^ ecc_inject_q;
 
+  // data registers load in every cycle, qualified by commit_q
+  always_ff @(posedge clk_i) begin
+    commit_word_q   <= commit_word;
+    commit_prio_q   <= shadow_q[queue_sel][8:7];
+    commit_decode_q <= shadow_q[queue_sel][0];
+  end
+
   // ===========================================================================
   // Capture
   // ===========================================================================
   // Stage 1 reads the queue's word and generation in the capture cycle.
   // Stage 2 checks the code. The scheduler takes the stage 2 registers.
   logic                  cap_read_q;
+  logic                  cap_bypass;
   logic [CTX_WORD_W-1:0] cap_word_q;
   logic [     GEN_W-1:0] cap_read_gen_q;
   logic [     CTX_W-1:0] cap_data;
@@ -302,9 +329,11 @@ module mrn_csr
   end
 
   // data stages load in every cycle
+  assign cap_bypass = commit_q[qctl.cap_queue];
+
   always_ff @(posedge clk_i) begin
-    cap_word_q     <= active_q[qctl.cap_queue];
-    cap_read_gen_q <= gen_q[qctl.cap_queue];
+    cap_word_q     <= cap_bypass ? commit_word_q : active_q[qctl.cap_queue];
+    cap_read_gen_q <= gen_q[qctl.cap_queue] + GEN_W'(cap_bypass);
   end
 
   mrn_csr_secded_dec u_cap_dec (
@@ -335,7 +364,6 @@ module mrn_csr
   logic [NUM_QUEUES-1:0] commit_pulse;
   logic [NUM_QUEUES-1:0] ring_clear_q;
   logic [           2:0] ring_size_q;
-  logic [NUM_QUEUES-1:0] commit_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic selected;
@@ -378,16 +406,18 @@ module mrn_csr
           cq_cons_q[q]   <= '0;
         end
 
-        // the aborting refusal is applied per queue, off the select path
-        if (wr_sq_prod && selected && !qctl.q_aborting[q]) sq_prod_q[q] <= write_index;
-        if (wr_cq_cons && selected) cq_cons_q[q] <= write_index;
+        // the checks are applied per queue, off the select path
+        if (wr_sq_prod && selected && db_ok_vec[q] && !qctl.q_aborting[q]) begin
+          sq_prod_q[q] <= write_index;
+        end
+        if (wr_cq_cons && selected && cons_ok_vec[q]) cq_cons_q[q] <= write_index;
 
         // commit
-        if (commit && selected) begin
-          active_q[q]    <= commit_word;
+        if (commit_q[q]) begin
+          active_q[q]    <= commit_word_q;
           gen_q[q]       <= gen_q[q] + 1'b1;
-          prio_q[q]      <= shadow_q[q][8:7];
-          is_decode_q[q] <= shadow_q[q][0];
+          prio_q[q]      <= commit_prio_q;
+          is_decode_q[q] <= commit_decode_q;
         end
 
         // doorbell refusal flag
