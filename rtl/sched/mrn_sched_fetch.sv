@@ -54,16 +54,22 @@ module mrn_sched_fetch
   output status_e               cap_status_o,
   output logic                  cap_pause_o,
 
+  // captured tag read into the tag buffer
+  output logic                  tag_fire_o,
+  output logic                  tag_last_o,
+
   // error log
   output logic                  err_valid_o,
   output err_entry_t            err_entry_o
 );
 
-  localparam int unsigned PEND_W   = QW + JOB_ID_W + RIDX_W + AXI_ADDR_W;
+  localparam int unsigned PEND_W   = QW + 1 + JOB_ID_W + RIDX_W + AXI_ADDR_W;
   localparam int unsigned GROUP_W  = $clog2(GROUP_MAX + 1);
 
+  // A tag read carries its tag-buffer share in place of a job-table entry.
   typedef struct packed {
     logic [QW-1:0]         qid;
+    logic                  tag_read;
     logic [JOB_ID_W-1:0]   entry;
     logic [RIDX_W-1:0]     idx;
     logic [AXI_ADDR_W-1:0] addr;
@@ -157,7 +163,13 @@ module mrn_sched_fetch
   pend_t pend_q;
   logic  pend_valid_q;
 
-  assign pend_in = '{qid: pick_queue_i, entry: pick_entry_i, idx: pick_idx_i, addr: pick_addr_i};
+  assign pend_in = '{
+    qid: pick_queue_i,
+    tag_read: pick_abort_i,
+    entry: pick_entry_i,
+    idx: pick_idx_i,
+    addr: pick_addr_i
+  };
   assign room_o  = (32'(fifo_count) + 32'(pend_valid_q)) < FETCH_DEPTH;
 
   always_ff @(posedge clk_i) begin
@@ -235,6 +247,7 @@ module mrn_sched_fetch
     pend_t head;
     job_t  job;
     logic  read_err;
+    logic  read_last;
     logic  dec_op;
     logic  op_bad;
     logic  out_misaligned;
@@ -250,6 +263,7 @@ module mrn_sched_fetch
     cap_in                    = '0;
     cap_in.head               = head;
     cap_in.read_err           = read_err;
+    cap_in.read_last          = dat_last_i;
     cap_in.dec_op             = op_is_decode(desc.op);
     cap_in.op_bad             = !op_is_valid(desc.op);
     cap_in.out_misaligned     = desc.out_addr[3:0] != 4'd0;
@@ -319,7 +333,9 @@ module mrn_sched_fetch
     else cap_status_o = ST_OK;
   end
 
-  assign cap_fire_o  = cap_fire;
+  assign cap_fire_o  = cap_fire && !cap.head.tag_read;
+  assign tag_fire_o  = cap_fire && cap.head.tag_read;
+  assign tag_last_o  = cap.read_last;
   assign cap_entry_o = cap.head.entry;
   assign cap_pause_o = cap_fire && !cap.read_err && !abort_read && rule_fail[2];
 
