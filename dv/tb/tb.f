@@ -8,6 +8,7 @@ dv/tests/mrn_tests_recfg_pkg.sv
 dv/tests/mrn_tests_list_pkg.sv
 dv/tests/mrn_tests_irq_pkg.sv
 dv/tests/mrn_tests_cov_pkg.sv
+dv/tests/mrn_tests_recover_pkg.sv
 dv/coverage/mrn_cov_burst.sv
 dv/coverage/mrn_cov_top.sv
 dv/coverage/mrn_cov_sel.sv

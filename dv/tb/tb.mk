@@ -29,7 +29,9 @@ TB_TESTS_LIST  := list_rand_short list_rand_mid list_rand_long list_tie list_alt
 TB_TESTS_IRQ   := axi_limits irq_coal stat_counters
 TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov_irq_groups \
                   cov_bursts
-TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV)
+TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb
+TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
+                 $(TB_TESTS_RECOVER)
 
 # Tests that need two engines, or a buffer count below what COMB_BUF can name
 TB_TESTS_large := comb_wb_recall

@@ -12,6 +12,7 @@ module tb_top;
   import mrn_tests_list_pkg::*;
   import mrn_tests_irq_pkg::*;
   import mrn_tests_cov_pkg::*;
+  import mrn_tests_recover_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -127,6 +128,7 @@ module tb_top;
     if (test == null) test = mrn_list_test_select(name);
     if (test == null) test = mrn_irq_test_select(name);
     if (test == null) test = mrn_cov_test_select(name);
+    if (test == null) test = mrn_recover_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);
