@@ -237,8 +237,8 @@ reg_version          VERSION after reset, after writes of ones and zeros, and in
 ==================== ==============================================================
 
 The rules below come from the cases V1 to V8 of the design review and apply
-to the tests above. No top-level test times an abort to a recall in one
-cycle (rule V7).
+to the tests above. ``abort_recall`` (section 4.4) sweeps an abort across
+the recall of a job (rule V7).
 
 ===== ==========================================================================
 Rule  Requirement
@@ -315,6 +315,67 @@ cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
                  record and codeword write responses held and the codeword
                  responses released first
 ================ ==================================================================
+
+4.4 Abort recovery tests
+------------------------
+
+The tests below check the abort after a failed record write, the abort of
+combining sequences and an abort that meets a recall. A front end of the
+scoreboard counts the descriptor reads and record write attempts of each job,
+keeps the generation of each record written, and lets the scoreboard follow
+the tag reads back when a failed tag record sets SQ_CONS back. The memory
+model keeps nothing of a write with an error response, so the first data
+written to each record address is taken from the W channel.
+
+================ ==================================================================
+Test             Stimulus and check
+================ ==================================================================
+abort_tag_slverr Queues 0 and 1 hold full 64-entry rings of decodes at the build's
+                 largest L with 100-cycle memory latency and are aborted by
+                 consecutive APB writes once both have completed records. The
+                 record of the eighth descriptor that queue 0 has not yet read
+                 gets SLVERR, so a burst of its tag records fails. Queue 1 must
+                 settle within 3,000 cycles. Queue 0 must stop with CQ_PROD at its
+                 first owed record and SQ_CONS at its first tag job without a
+                 completed record. A commit, a new CQ_BASE and a resume follow, and
+                 every tag record written twice must come from a second read of its
+                 descriptor and carry the new generation. Then queue 2 is stopped
+                 by SLVERR on its third record and aborted, queue 3 is aborted by
+                 the next APB write and must settle within 3,000 cycles, and queue
+                 2 is recovered. Every ABORTED record carries the generation of its
+                 job's last descriptor read.
+abort_comb_tag   Buffer 9 holds an abandoned sequence of two repetitions. A
+                 COMB_FIRST descriptor and two more repetitions of the sequence
+                 are read by the abort, once on a paused queue and once behind six
+                 decodes of other buffers. Their records are ABORTED with
+                 COMB_VALID 0. A new sequence without COMB_FIRST follows, and its
+                 first decode must equal the model's decode of its own LLRs with
+                 no combining.
+abort_recall     A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
+                 taken offline just after its first LLR read. The abort's APB write
+                 completes at every cycle from 10 before to 6 after the decode start
+                 that the same job shows in ENG_STATUS with the engines online. With
+                 the engines back online each job must end once with ABORTED, its
+                 LLRs read once, no payload and COMB_VALID 1, and a last repetition
+                 must combine with the sums of the first.
+abort_cpl_comb   The second repetition of a sequence on buffer 5 gets SLVERR on its
+                 record write, with a third repetition and four decodes of other
+                 buffers behind it. The queue is aborted while its stream is
+                 stopped, then given a new CQ_BASE and resumed. The rewritten
+                 record must hold the status, COMB_VALID, metric, generation and
+                 cycle count of the failed write, and a last repetition must
+                 combine with the sums that the kept status leaves.
+================ ==================================================================
+
+The recall of a job on an offline engine is not seen at the ports, because
+it happens when the job's input buffer is complete. No cover point of the
+testbench therefore counts the runs of ``abort_recall`` in which the abort's
+APB write and the recall fall in one cycle. The decode start of the same job
+on an online engine stands for the recall, and the 17 runs sweep the window
+around it. On both builds under the simulator, seed 1, the cover points of
+section 5 saw the abort meet the job in rate recovery in 7 runs and in its
+input buffer in 2, and saw the recall itself in 10, so the sweep reaches
+from before the input buffer is complete to after the recall.
 
 5. Cover points
 ===============
