@@ -308,6 +308,8 @@ package mrn_tests_recover_pkg;
         tag = env.sb.jobs[qa][idx].tag;
         if (!watch.first_read.exists(tag) || watch.first_read[tag] <= start_a) continue;
         env.apb.qread(qa, Q_SQ_CONS, value);
+        tb_info($sformatf("q%0d stopped: CQ_PROD %0d, SQ_CONS %0d, first tag job owed %0d", qa,
+                          env.sb.cpl_next[qa], value[6:0], idx));
         if (value[6:0] != idx[6:0])
           tb_error($sformatf("q%0d SQ_CONS %0d after the failed tag record, expected %0d", qa,
                              value[6:0], idx));
