@@ -23,6 +23,8 @@ package mrn_tests_recover_pkg;
     int          attempts[int];
     bit [15:0]   gen_seen[int];
     int          rewinds[16];
+    int          late_bursts[16];
+    bit          stopped[16];
 
     function new(mrn_tb_sb sb);
       this.sb = sb;
@@ -72,18 +74,44 @@ package mrn_tests_recover_pkg;
       sb.on_ar(id, addr, beats, cycle);
     endfunction
 
+    // Bursts that a queue issues after the response of its failed burst come
+    // from records behind it, which are written again after the resume, so
+    // they are kept as stale bursts until the rewrite starts at the failed one.
     virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
       int q = (id == 0) ? sb.queue_of_cq(addr) : -1;
-      if (q >= 0 && (addr - sb.cq_base[q]) / 16 == sb.aw_next[q] % (1 << sb.ring_log2[q])) begin
-        for (int k = 0; k < beats; k++) begin
-          int idx = (sb.aw_next[q] + k) % 128;
-          int tag;
-          if (!sb.jobs[q].exists(idx)) continue;
-          tag = sb.jobs[q][idx].tag;
-          attempts[tag] = attempts.exists(tag) ? attempts[tag] + 1 : 1;
-        end
+      int size;
+      int slot;
+      int first;
+      if (q < 0) begin
+        sb.on_aw(id, addr, beats, cycle);
+        return;
       end
-      sb.on_aw(id, addr, beats, cycle);
+      size  = 1 << sb.ring_log2[q];
+      slot  = (addr - sb.cq_base[q]) / 16;
+      first = sb.aw_next[q];
+      if (stopped[q] && slot != first % size) begin
+        record_burst_t burst;
+        for (int d = 0; d < 128; d++) begin
+          first = (sb.cpl_next[q] + d) % 128;
+          if (first % size == slot) break;
+        end
+        burst.q     = q;
+        burst.first = first;
+        burst.beats = beats;
+        burst.stale = 1;
+        sb.bursts[q].push_back(burst);
+        late_bursts[q]++;
+      end else begin
+        stopped[q] = 0;
+        sb.on_aw(id, addr, beats, cycle);
+      end
+      for (int k = 0; k < beats; k++) begin
+        int idx = (first + k) % 128;
+        int tag;
+        if (!sb.jobs[q].exists(idx)) continue;
+        tag = sb.jobs[q][idx].tag;
+        attempts[tag] = attempts.exists(tag) ? attempts[tag] + 1 : 1;
+      end
     endfunction
 
     virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
@@ -91,6 +119,8 @@ package mrn_tests_recover_pkg;
       int q     = (id == 0) ? sb.queue_of_cq(addr) : -1;
       int first = (q >= 0) ? sb.cpl_next[q] : 0;
       int done;
+      if (q >= 0 && resp != RESP_OKAY && sb.bursts[q].size() > 0 && !sb.bursts[q][0].stale)
+        stopped[q] = 1;
       sb.on_b(id, addr, beats, resp, cycle);
       if (q < 0) return;
       done = (sb.cpl_next[q] - first + 128) % 128;
@@ -338,8 +368,8 @@ package mrn_tests_recover_pkg;
           tb_error($sformatf("%s: rewritten tag record has generation %0d, the second read's is %0d",
                              job.name(), watch.gen_seen[job.tag], gen_after));
       end
-      tb_info($sformatf("q%0d: %0d tag records rewritten, tag reads moved back %0d times", qa,
-                        rewritten, watch.rewinds[qa]));
+      tb_info($sformatf("q%0d: %0d tag records rewritten, tag reads moved back %0d times, %0d bursts issued after the failed response",
+                        qa, rewritten, watch.rewinds[qa], watch.late_bursts[qa]));
       if (rewritten == 0) tb_error($sformatf("q%0d: no tag record was written twice", qa));
       check_aborted_gens(qa);
       check_aborted_gens(qb);
