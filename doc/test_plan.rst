@@ -325,7 +325,10 @@ scoreboard counts the descriptor reads and record write attempts of each job,
 keeps the generation of each record written, and lets the scoreboard follow
 the tag reads back when a failed tag record sets SQ_CONS back. The memory
 model keeps nothing of a write with an error response, so the first data
-written to each record address is taken from the W channel.
+written to each record address is taken from the W channel. A queue may
+issue record bursts after the response of its failed burst, and the front end
+keeps them as bursts that do not complete, because their records are written
+again after the resume (interface specification, section 12.3).
 
 ================ ==================================================================
 Test             Stimulus and check
