@@ -14,7 +14,15 @@ same way from the requirements, the architecture and the interface
 specification, which gave the cases V1 to V8. The fixes of V1 to V8, with the
 early abort record and the record stages of the retire point, were reviewed
 once more in the same way from the requirements and the specification alone,
-which gave the cases W1 to W6. The table gives each failing
+which gave the cases W1 to W6. After release 1.0 two changes to the
+architecture were reviewed in the same way: every signal by which the
+register block acts on another unit leaves it from a register, with the
+capture's SECDED check in a stage of its own, and the abort's tag reads
+moved from the job table into a tag buffer. The first change held in every
+case worked (a commit in the capture cycle, double errors and injection, the
+pause, commit and resume sequence, ring writes and reset), and only moved
+the capture and commit offsets of the specification by one cycle. The
+second gave the cases T1 to T5. The table gives each failing
 case, its severity, the fix and the test or run that covers it. A covering
 test that does not exist yet is named as missing, and a fix not yet built is
 named as open.
@@ -121,7 +129,7 @@ named as open.
    * - V1
      - Small build: queue 0 (priority 0, decode, full 64-entry ring) is aborted while queue 1 (priority 3, ENC_DCI, full ring) keeps running. The aborting queue competes by priority for job-table entries, queue 1 holds at least 3 of the 8, so at least 56 tag reads take about 12 rounds of 250 cycles, and the abort settles after about 3,500 cycles.
      - high
-     - Built. While a queue has tag reads left and its completion stream runs, no other queue is fetched, so every freed entry goes to the tag reads. A decode of the aborted queue that waits in an engine input buffer gets its ABORTED record at once, and its entry is held until the engine has skipped it. W1 and W2 give loads that this does not cover.
+     - Built. While a queue has tag reads left and its completion stream runs, no other queue is fetched, so every freed entry goes to the tag reads. A decode of the aborted queue that waits in an engine input buffer gets its ABORTED record at once, and its entry is held until the engine has skipped it. W1 and W2 gave loads that this did not cover, and the tag buffer of T1 to T5 replaced the hold on job-table entries.
      - Top-level ``abort_contend`` aborts a full ring of decodes at the lowest priority while every other queue keeps a full ring of encodes and decodes at higher priority: 2,575 and 2,399 cycles on the large build, 2,646 and 2,728 on the small build (simulator and Verilator). ``test-unit-sched`` aborts with every other queue loaded.
    * - V2
      - The retire point offers a queue's next record two cycles after the last, and the completion writer closed a run in any cycle without a new record, so every record of an abort left as a one-beat burst.
