@@ -117,8 +117,11 @@ module mrn_csr
   logic [      3:0] queue_raw;
   logic             queue_in_range;
   logic [QID_W-1:0] queue_sel;
+  logic             stat_read;
+  logic             stat_start;
+  logic             stat_rd_q;
   logic             stat_wait_q;
-  logic             stat_rd;
+  logic [      9:0] stat_addr_q;
 
   assign access         = psel_i && penable_i;
   assign is_global      = (paddr_i[11:10] == 2'b00);
@@ -130,21 +133,30 @@ module mrn_csr
   assign queue_in_range = (32'(queue_raw) < NUM_QUEUES);
   assign queue_sel      = queue_raw[QID_W-1:0];
 
-  // Statistics reads hold PREADY low for the cycle in which stat_rd is sent.
-  // The write decode leaves out the reset, which has a large fan-out, because
-  // every register it enables is reset in that cycle anyway.
-  assign stat_rd        = access && !pwrite_i && is_stat && !stat_wait_q;
-  assign pready_o       = rst_ni && !stat_rd;
-  assign access_done    = access && !stat_rd;
+  // A statistics read sends a registered strobe in its second cycle and
+  // completes in its third, when the counter RAM's data is back. The write
+  // decode leaves out the reset, which has a large fan-out, because every
+  // register it enables is reset in that cycle anyway.
+  assign stat_read      = access && !pwrite_i && is_stat;
+  assign stat_start     = stat_read && !stat_rd_q && !stat_wait_q;
+  assign pready_o       = rst_ni && !(stat_read && !stat_wait_q);
+  assign access_done    = access && !(stat_read && !stat_wait_q);
   assign write_done     = access_done && pwrite_i;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) stat_wait_q <= 1'b0;
-    else stat_wait_q <= stat_rd;
+    if (!rst_ni) begin
+      stat_rd_q   <= 1'b0;
+      stat_wait_q <= 1'b0;
+      stat_addr_q <= '0;
+    end else begin
+      stat_rd_q   <= stat_start;
+      stat_wait_q <= stat_rd_q;
+      if (stat_start) stat_addr_q <= paddr_i[11:2];
+    end
   end
 
-  assign cq.stat_rd   = stat_rd;
-  assign cq.stat_addr = paddr_i[11:2];
+  assign cq.stat_rd   = stat_rd_q;
+  assign cq.stat_addr = stat_addr_q;
 
   // ===========================================================================
   // Queue state
@@ -582,14 +594,30 @@ module mrn_csr
   assign cq.err_irq_enable     = err_irq_enable_q;
   assign cq.log_clear_overflow = log_clear_ovf_q;
 
-  // Acknowledges and statistics clears act in the cycle of their write, so
-  // that a signal or count in that cycle is kept.
-  logic irq_status_write;
+  // Acknowledges and statistics clears act in the cycle after their write,
+  // so that a signal or count in that cycle is kept.
+  logic                  irq_status_write;
+  logic [IRQ_GROUPS-1:0] irq_clear_q;
+  logic                  err_irq_clear_q;
+  logic [           2:0] stat_clear_q;
 
   assign irq_status_write = global_write && (global_word == G_IRQ_STATUS);
-  assign cq.irq_clear     = irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0;
-  assign cq.err_irq_clear = irq_status_write && pwdata_i[ERR_IRQ_BIT];
-  assign cq.stat_clear    = (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[2:0] : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_clear_q     <= '0;
+      err_irq_clear_q <= 1'b0;
+      stat_clear_q    <= '0;
+    end else begin
+      irq_clear_q     <= irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0;
+      err_irq_clear_q <= irq_status_write && pwdata_i[ERR_IRQ_BIT];
+      stat_clear_q    <= (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[2:0] : '0;
+    end
+  end
+
+  assign cq.irq_clear     = irq_clear_q;
+  assign cq.err_irq_clear = err_irq_clear_q;
+  assign cq.stat_clear    = stat_clear_q;
   assign cq.log_pop       = log_pop_q;
 
   // ===========================================================================

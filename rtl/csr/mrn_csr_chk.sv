@@ -16,7 +16,6 @@ module mrn_csr_chk
   input logic           [APB_DATA_W-1:0] pwdata_i,
   input logic                            pready_o,
   input logic                            pslverr_o,
-  input logic                            stat_rd,
   input logic           [     GEN_W-1:0] gen_q      [NUM_QUEUES],
   input logic           [           2:0] ring_log2_q[NUM_QUEUES],
   input logic           [    RIDX_W-1:0] sq_prod_q  [NUM_QUEUES],
@@ -36,8 +35,18 @@ module mrn_csr_chk
   a_slverr_on_write :
   assert property (@(posedge clk_i) pslverr_o |-> psel_i && penable_i && pwrite_i && pready_o);
 
-  a_stat_one_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_rd |=> pready_o);
+  // statistics reads wait two cycles around one strobe
+  a_stat_two_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i && !pwrite_i && paddr_i[11] && !$past(penable_i) |->
+      !pready_o && !cq.stat_rd ##1 !pready_o && cq.stat_rd ##1 pready_o && !cq.stat_rd);
+
+  a_stat_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cq.stat_rd |-> psel_i && penable_i && !pwrite_i && cq.stat_addr == paddr_i[11:2]);
+
+  a_stat_rd_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq.stat_rd |=> !cq.stat_rd);
 
   a_apb_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -55,6 +64,54 @@ module mrn_csr_chk
 
   a_inv_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comb.inv_valid |=> !comb.inv_valid);
+
+  // ===========================================================================
+  // Acknowledges and statistics clears
+  // ===========================================================================
+  // Each clear equals the data of the IRQ_STATUS or STAT_CLEAR write that
+  // completed in the cycle before, and is 0 otherwise.
+  localparam logic [9:0] IRQ_STATUS_WORD = 10'h008;
+  localparam logic [APB_ADDR_W-1:0] STAT_CLEAR_ADDR = APB_ADDR_W'(12'hC80);
+  localparam int unsigned ERR_IRQ_BIT = 16;
+
+  logic                  write_done;
+  logic [IRQ_GROUPS-1:0] irq_clear_expect_q;
+  logic                  err_irq_clear_expect_q;
+  logic [           2:0] stat_clear_expect_q;
+  logic                  clear_live_q;
+
+  assign write_done = psel_i && penable_i && pwrite_i && pready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_clear_expect_q     <= '0;
+      err_irq_clear_expect_q <= 1'b0;
+      stat_clear_expect_q    <= '0;
+      clear_live_q           <= 1'b0;
+    end else begin
+      irq_clear_expect_q     <= '0;
+      err_irq_clear_expect_q <= 1'b0;
+      stat_clear_expect_q    <= '0;
+      clear_live_q           <= 1'b1;
+      if (write_done && paddr_i[11:2] == IRQ_STATUS_WORD) begin
+        irq_clear_expect_q     <= pwdata_i[IRQ_GROUPS-1:0];
+        err_irq_clear_expect_q <= pwdata_i[ERR_IRQ_BIT];
+      end
+      if (write_done && paddr_i == STAT_CLEAR_ADDR) stat_clear_expect_q <= pwdata_i[2:0];
+    end
+  end
+
+  a_irq_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_live_q |-> cq.irq_clear == irq_clear_expect_q);
+
+  a_err_irq_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_live_q |-> cq.err_irq_clear == err_irq_clear_expect_q);
+
+  a_stat_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_live_q |-> cq.stat_clear == stat_clear_expect_q);
 
   // ===========================================================================
   // Capture

@@ -3,10 +3,9 @@
 // Completion rings, interrupts, error log and statistics between mrn_csr and mrn_cpl
 // =============================================================================
 
-// ring_clear pulses from a register in the cycle after a RING_SIZE write is
-// accepted, and the queue's CQ_PROD must be 0 in the next cycle. irq_clear,
-// err_irq_clear and stat_clear are driven in the cycle in which their APB
-// write completes.
+// ring_clear, irq_clear, err_irq_clear and stat_clear pulse from registers in
+// the cycle after their APB write completes. After ring_clear the queue's
+// CQ_PROD must be 0 in the next cycle.
 interface mrn_cq_if;
   import mrn_pkg::*;
   import mrn_cfg_pkg::*;
@@ -36,7 +35,7 @@ interface mrn_cq_if;
   logic                  log_overflow;
   logic                  log_clear_overflow;
 
-  // statistics read port, data valid the cycle after stat_rd
+  // statistics read port, stat_rd registered, data valid the cycle after it
   logic [2:0]            stat_clear;
   logic                  stat_rd;
   logic [9:0]            stat_addr;

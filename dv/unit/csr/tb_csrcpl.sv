@@ -284,6 +284,9 @@ module tb_csrcpl;
   logic            [           31:0] m_snapshot;
   int unsigned                       m_signals = 0;
   int unsigned                       m_ack_meets = 0;
+  bit                                m_read_wait;
+  logic            [ IRQ_GROUPS-1:0] m_ack_q;
+  logic            [            2:0] m_clear_q;
   int unsigned                       m_timer_signals = 0;
 
   initial for (int e = 0; e < NUM_ENGINES; e++) eng_cycles[e] = '0;
@@ -335,6 +338,9 @@ module tb_csrcpl;
     m_report_q     = '0;
     m_report_q2    = '0;
     m_busy_clear_q = 1'b0;
+    m_read_wait    = 1'b0;
+    m_ack_q        = '0;
+    m_clear_q      = '0;
     for (int c = 0; c < 3; c++) m_axi[c] = 0;
     m_pending = '0;
     m_enable  = '0;
@@ -343,7 +349,8 @@ module tb_csrcpl;
 
   always @(posedge clk) begin
     bit                    apb_write;
-    bit                    apb_read_first;
+    bit                    apb_read_sample;
+    logic [IRQ_GROUPS-1:0] ack;
     int                    added          [IRQ_GROUPS];
     int                    status_add     [         5];
     int                    add_queue;
@@ -352,11 +359,18 @@ module tb_csrcpl;
     if (!rst_n) begin
       model_reset();
     end else begin
-      apb_write      = psel && penable && pready && pwrite;
-      apb_read_first = psel && penable && !pready && !pwrite;
+      apb_write       = psel && penable && pready && pwrite;
+      apb_read_sample = psel && penable && !pready && !pwrite && m_read_wait;
+      m_read_wait     = psel && penable && !pready && !pwrite && !m_read_wait;
+
+      // acknowledges and clears act one cycle after their write
+      ack            = m_ack_q;
+      clear          = m_clear_q;
+      m_ack_q        = (apb_write && paddr == R_IRQ_STATUS) ? pwdata[IRQ_GROUPS-1:0] : '0;
+      m_clear_q      = (apb_write && paddr == 12'hC80) ? pwdata[2:0] : 3'b000;
 
       // statistics read sample and high word snapshot
-      if (apb_read_first) begin
+      if (apb_read_sample) begin
         m_snapshot = model_read(paddr);
         for (int e = 0; e < NUM_ENGINES; e++) begin
           if (paddr == 12'hC00 + 12'(8 * e)) m_busy_hi[e] = m_busy[e] >> 32;
@@ -408,21 +422,20 @@ module tb_csrcpl;
       // pending bits and lines
       m_irq = m_pending & m_enable;
       for (int g = 0; g < IRQ_GROUPS; g++) begin
-        if (signal[g] && apb_write && paddr == R_IRQ_STATUS && pwdata[g]) m_ack_meets++;
+        if (signal[g] && ack[g]) m_ack_meets++;
         if (signal[g]) m_pending[g] = 1'b1;
-        else if (apb_write && paddr == R_IRQ_STATUS && pwdata[g]) m_pending[g] = 1'b0;
+        else if (ack[g]) m_pending[g] = 1'b0;
       end
 
       // statistics
-      clear = (apb_write && paddr == 12'hC80) ? pwdata[2:0] : 3'b000;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int st = 0; st < 5; st++) begin
           if (clear[0]) m_stat_cpl[q][st] = 0;
           if (q == add_queue) m_stat_cpl[q][st] = sat(m_stat_cpl[q][st] + status_add[st], 32);
         end
       end
-      // A read shows a report three cycles later and a clear two cycles
-      // later, and a clear drops the report of the cycle before it.
+      // A read shows a report three cycles later and a clear three cycles
+      // after its write, and a clear drops the report of the cycle before it.
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (m_report_q2[e]) m_busy[e] = sat(m_busy[e] + m_cycles_q2[e], 48);
         if (m_busy_clear_q) m_busy[e] = 0;
@@ -521,7 +534,7 @@ module tb_csrcpl;
   // statistics read against the model's value in the access's sample cycle
   task automatic check_stat(input string what, input logic [11:0] addr);
     apb(1'b0, addr, '0);
-    if (rd !== m_snapshot || err_flag || wait_states != 1) begin
+    if (rd !== m_snapshot || err_flag || wait_states != 2) begin
       $error("%s: read %h from %h, model %h, %0d wait states", what, rd, addr, m_snapshot,
              wait_states);
       errors++;
@@ -806,9 +819,9 @@ module tb_csrcpl;
     end
     if (NUM_QUEUES < 16) check_read("queue above NQ", qreg(NUM_QUEUES, Q_SHADOW), 32'h0);
 
-    // statistics read takes one wait state and reads 0
+    // statistics read takes two wait states and reads 0
     apb(1'b0, 12'h800, '0);
-    if (wait_states != 1 || rd !== 32'h0) begin
+    if (wait_states != 2 || rd !== 32'h0) begin
       $error("statistics read: %0d wait states, data %h", wait_states, rd);
       errors++;
     end
