@@ -92,7 +92,7 @@ doorbell written then is acted on.
 ----------------
 
 Every register is 32 bits wide at a word address. Accesses complete with no
-wait state except statistics reads, which take one. Reads of unused
+wait state except statistics reads, which take exactly two. Reads of unused
 addresses return 0 and writes to them are ignored. ``pslverr_o`` is asserted
 only for the refused writes named below.
 
@@ -160,7 +160,8 @@ any time, and takes effect for the next record written.
 --------------
 
 The statistics registers are listed below. Counters are cleared by reset and
-by STAT_CLEAR, and saturate at their maximum. Reads take one wait state.
+by STAT_CLEAR, and saturate at their maximum. Reads take two wait states
+(section 5.1).
 Registers of a queue or engine above the build's count read 0.
 
 =================== ============== ====== =====================================================
@@ -203,18 +204,19 @@ STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
 ============== =================================================================
 
 Let w be the cycle in which a STAT_CLEAR access completes. The cleared
-counters start again from 0 in cycle w, and an event that counts in cycle w is
-kept: a counter cleared in the cycle of a burst of n records reads n
-afterwards, and a busy counter cleared in the cycle of a job report holds that
-job's cycle count. A statistics
-read returns the counter as held in the first cycle of its enable phase (the
-cycle with ``pready_o`` low), so events counted in that cycle show in the
-next read. The AXI error counters follow the error log entries of codes
+counters start again from 0 in cycle w + 1, and an event that counts in cycle
+w + 1 is kept, while one that counts in cycle w is cleared. A counter cleared
+in the cycle of a burst of n records reads n afterwards, and a busy counter
+cleared in the cycle of a job report holds that job's cycle count. Every
+read whose access completes after cycle w returns the cleared counter. A
+statistics read returns the counter as held in the second cycle of its enable
+phase (the last cycle with ``pready_o`` low), so events counted in that cycle
+show in the next read. The AXI error counters follow the error log entries of codes
 AXI_READ, AXI_WRITE and CPL_WRITE, and count also those that the log drops.
 
 Errors of the context store are counted in ECC_COUNT (section 7.3), which
-has its own clear and follows the same rule for a count and a clear in one
-cycle.
+has its own clear. A write to ECC_COUNT that completes in cycle w clears it at
+the end of cycle w, and an error counted in cycle w is kept.
 
 6. Queues and rings
 ===================
@@ -614,8 +616,11 @@ the record above, and changes two cycles after an APB access to IRQ_STATUS
 or IRQ_ENABLE that completes in cycle w.
 
 Firmware acknowledges group g by writing 1 to IRQ_STATUS[g]. A write that
-completes in cycle w clears the bit at the end of cycle w. When the group
-signals in cycle w the bit stays set, so no signal is lost. The acknowledge
+completes in cycle w clears the bit at the end of cycle w + 1, and a read
+whose access completes after cycle w returns it cleared unless the group
+signalled again. When the group signals in cycle w + 1 the bit stays set, so
+no signal is lost. A signal in cycle w is acknowledged by that write. The
+acknowledge
 does not change C or the timer, so records counted but not yet signalled are
 signalled later by the threshold or the timer. Every record that counts is
 signalled exactly once, by the first signal of its group in or after its
@@ -636,8 +641,8 @@ every cycle in which an entry is offered to the error log (section 14), also
 an entry that the log drops. For a refused doorbell whose access completes in
 cycle w it reads 1 from cycle w + 2. For AXI error responses and context
 errors it is set within 16 cycles of the B handshake, the last R beat or the
-capture. It is acknowledged as in section 13.1, and an entry offered in the
-acknowledge cycle keeps it set. ``irq_err_o`` follows IRQ_STATUS[16] and
+capture. It is acknowledged as in section 13.1, and an entry offered in cycle
+w + 1 of an acknowledge that completes in cycle w keeps it set. ``irq_err_o`` follows IRQ_STATUS[16] and
 IRQ_ENABLE[16] one cycle later, as ``irq_o`` does.
 
 14. Error log
@@ -857,10 +862,13 @@ The outcomes below apply when two requests meet on one resource.
   have a record ready, so no queue's records starve, and completed in any
   order. Each queue's records are written in index order.
 * Responses on different AXI IDs: accepted in any order.
-* An IRQ_STATUS acknowledge and a signal of the same bit in one cycle: the
-  bit stays set (section 13.1).
-* A STAT_CLEAR or ECC_COUNT clear and a count of the same counter in one
-  cycle: the counter holds that cycle's count afterwards (section 5.4).
+* An IRQ_STATUS acknowledge whose access completes in cycle w and a signal of
+  the same bit in cycle w + 1: the bit stays set (section 13.1).
+* A STAT_CLEAR whose access completes in cycle w and a count of the same
+  counter in cycle w + 1: the counter holds that cycle's count afterwards
+  (section 5.4).
+* An ECC_COUNT clear and a count in one cycle: the counter holds that cycle's
+  count afterwards (section 5.4).
 * COMB_INV on an owned buffer: ignored.
 * An ENG_CTRL write that takes engine e offline and a dispatch to engine e in
   one cycle: the job goes to engine e and is recalled (section 17.3).
