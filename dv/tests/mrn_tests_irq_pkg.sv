@@ -272,6 +272,10 @@ package mrn_tests_irq_pkg;
         entry.status = word0[18:16];
         completions.push_back(entry);
         stat_events.push_back(entry);
+        if (entry.cycle == cpl_clear_cycle) begin
+          clear_on_count++;
+          cov.stat(COV_CLEAR_ON_COUNT);
+        end
         // A decode reported without a payload write belongs to the one engine
         // online, or to no known engine.
         if (log_busy && job != null && op_decode(job.op))
@@ -317,15 +321,16 @@ package mrn_tests_irq_pkg;
       if (addr >= QREG_BASE && addr < QREG_BASE + QREG_STRIDE * NUM_QUEUES &&
           (addr - QREG_BASE) % QREG_STRIDE == Q_RING_SIZE)
         record_next[(addr - QREG_BASE) / QREG_STRIDE] = 0;
+      // STAT_CLEAR and IRQ_STATUS act in the cycle after the write completes.
       if (addr == REG_STAT_CLEAR) begin
         if (data[0]) begin
           foreach (stat_events[i])
-            if (stat_events[i].cycle == cycle) begin
+            if (stat_events[i].cycle == cycle + 1) begin
               clear_on_count++;
               cov.stat(COV_CLEAR_ON_COUNT);
             end
-          cpl_clear_cycle = cycle;
-          while (stat_events.size() > 0 && stat_events[0].cycle < cycle)
+          cpl_clear_cycle = cycle + 1;
+          while (stat_events.size() > 0 && stat_events[0].cycle < cycle + 1)
             void'(stat_events.pop_front());
         end
         if (data[1]) begin
@@ -335,14 +340,14 @@ package mrn_tests_irq_pkg;
         end
         if (data[2]) foreach (axi_errors[i]) axi_errors[i] = 0;
       end
-      entry.cycle = cycle;
+      entry.cycle = (addr == REG_IRQ_STATUS) ? cycle + 1 : cycle;
       entry.addr  = addr;
       entry.data  = data;
       writes.push_back(entry);
     endfunction
 
-    // A statistics read returns the value held in its first enable cycle, r - 1,
-    // which holds the records counted up to cycle r - 2.
+    // A statistics read returns the value held in its second enable cycle,
+    // r - 1, which holds the records counted up to cycle r - 2.
     virtual function void on_apb_read(bit [11:0] addr, bit [31:0] data, int unsigned cycle);
       if (addr == REG_IRQ_STATUS) begin
         apb_event_t entry;
@@ -935,10 +940,10 @@ package mrn_tests_irq_pkg;
       env.setup_queue(3, 5, enc_ctx(0, 0));
     endtask
 
-    // Statistics reads take exactly one wait state.
+    // Statistics reads take exactly two wait states.
     task read_stat(bit [11:0] addr, output bit [31:0] value);
       env.apb.read(addr, value);
-      if (env.apb.last_wait_states != 1)
+      if (env.apb.last_wait_states != 2)
         tb_error($sformatf("read of 0x%03h took %0d wait states", addr, env.apb.last_wait_states));
     endtask
 
