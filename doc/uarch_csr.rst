@@ -10,14 +10,14 @@ holds the ring registers owned by the host, the shadow and active contexts
 with their generations, the global settings, and it turns command writes into
 pulses for the scheduler, the rate-recovery unit and ``mrn_cpl``. Read data is
 a combinational multiplexer over the registers, so every access except a
-statistics read completes in its first access cycle.
+statistics read completes in its first access cycle. A statistics read takes
+two wait states.
 
-Every signal by which the unit acts on the scheduler or the rate-recovery
-unit leaves it from a register: ring and base registers, doorbells, the ring
-clear, commits, commands, ENG_CTRL, invalidates and the captured context. No
-APB input reaches another unit's state through logic on those paths. The
-exceptions are the IRQ_STATUS acknowledge, STAT_CLEAR and the statistics read
-strobe to ``mrn_cpl`` (section 6).
+Every signal by which the unit acts on another unit leaves it from a
+register: ring and base registers, doorbells, the ring clear, commits,
+commands, ENG_CTRL, invalidates, the captured context, the IRQ_STATUS
+acknowledge, STAT_CLEAR and the statistics read strobe and address. No APB
+input reaches another unit's state through logic.
 
 The active contexts are held in a flip-flop array of 22-bit SECDED words. The
 capture reads it through two register stages, the read and the check. The
@@ -45,12 +45,21 @@ err           mrn_err_if.src     Refused-doorbell log entries
 
 An access completes when ``psel_i``, ``penable_i`` and ``pready_o`` are high.
 ``pready_o`` is ``rst_ni`` gated, so it is low throughout reset. Every read in
-0x800 to 0xFFF is a statistics read. In its first access cycle ``cq.stat_rd``
-is asserted with ``cq.stat_addr`` = ``paddr_i[11:2]`` and ``pready_o`` is low.
-In the next cycle ``pready_o`` is high and ``prdata_o`` is ``cq.stat_rdata``.
-Writes to that range complete without a wait state. A write to 0xC80
-(STAT_CLEAR) drives its bits [2:0] on ``cq.stat_clear`` in the completing
-cycle, and other writes there are ignored.
+0x800 to 0xFFF is a statistics read, which runs as shown below. Writes to
+that range complete without a wait state. A write to 0xC80 (STAT_CLEAR)
+drives its bits [2:0] on ``cq.stat_clear`` in the cycle after it completes,
+and other writes there are ignored.
+
+=============== ============ ====================================================
+Access cycle    ``pready_o`` Action
+=============== ============ ====================================================
+1               low          ``paddr_i[11:2]`` is loaded into ``stat_addr_q``
+2               low          ``cq.stat_rd`` is high, ``mrn_cpl`` registers the counter
+3               high         ``prdata_o`` is ``cq.stat_rdata``, the access completes
+=============== ============ ====================================================
+
+The strobe is taken only when neither ``stat_rd_q`` nor ``stat_wait_q`` is
+set, so a held access sends exactly one.
 
 ``pslverr_o`` is asserted in the completing cycle of three refused writes
 only: SQ_BASE or RING_SIZE while the queue is busy, and CQ_CONS outside its
@@ -140,14 +149,12 @@ syndrome that names no bit, is an uncorrectable error.
 6. Commands and status
 ======================
 
-The CMD bits, the ring clear, COMB_INV, LOG_POP and the log overflow clear
-are registered, so each pulse reaches its unit in the cycle after the access
-completes. A read
-that follows on the APB bus starts at least one cycle later and already sees
-the result. The IRQ_STATUS acknowledge and STAT_CLEAR are not registered.
-They reach ``mrn_cpl`` in the completing cycle, because the specification
-fixes their outcome against a signal or a count of that same cycle. The
-commands and their pulses are listed below.
+Every pulse below is registered, so it reaches its unit in the cycle after
+the access completes. A read that follows on the APB bus completes at least
+two cycles after the write and already sees the result. For the IRQ_STATUS
+acknowledge and STAT_CLEAR this places the cycle in which a signal or a count
+is kept at w + 1, as the specification states. The commands and their pulses
+are listed below.
 
 ================= ========================================= ==========================
 Write             Pulse                                     Receiver
@@ -158,10 +165,10 @@ CMD[2] resume     ``qctl.cmd_resume[q]``                    scheduler
 CMD[3] abort      ``qctl.cmd_abort[q]``                     scheduler
 RING_SIZE         ``qctl.ring_clear[q]``, ``cq.ring_clear`` scheduler, mrn_cpl
 COMB_INV          ``comb.inv_valid``                        rate recovery, buffers below NB only
-IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``    mrn_cpl, same cycle
+IRQ_STATUS        ``cq.irq_clear``, ``cq.err_irq_clear``    mrn_cpl
 LOG_POP           ``cq.log_pop``                            mrn_cpl
 LOG_STATUS[8]     ``cq.log_clear_overflow``                 mrn_cpl
-STAT_CLEAR        ``cq.stat_clear``                         mrn_cpl, same cycle
+STAT_CLEAR        ``cq.stat_clear``                         mrn_cpl
 ================= ========================================= ==========================
 
 Bits written together all act. STATUS[1] FETCH_STOPPED is set by a pause or
@@ -184,7 +191,12 @@ Property             Check
 ==================== ======================================================
 a_ready_in_reset     ``pready_o`` low while ``rst_ni`` is low
 a_slverr_on_write    ``pslverr_o`` only in a completing write
-a_stat_one_wait      a statistics read completes in the next cycle
+a_stat_two_waits     a statistics read waits two cycles and sends ``cq.stat_rd`` in the second
+a_stat_addr          ``cq.stat_addr`` matches the held address while ``cq.stat_rd`` is high
+a_stat_rd_pulse      ``cq.stat_rd`` lasts one cycle
+a_irq_clear          ``cq.irq_clear`` equals the data of an IRQ_STATUS write of the cycle before, else 0
+a_err_irq_clear      ``cq.err_irq_clear`` likewise for IRQ_STATUS[16]
+a_stat_clear         ``cq.stat_clear`` equals the data of a STAT_CLEAR write of the cycle before, else 0
 a_apb_held           a waiting access keeps its address, direction and data
 a_err_pulse          a log push lasts one cycle
 a_inv_pulse          an invalidate lasts one cycle
@@ -218,7 +230,9 @@ into every simulation and proved by bounded model checking at two queues:
 or two bits (``ctx_inject``). Seven cycles hold an injection, a commit and
 the check-stage result of a capture of the injected word.
 
-The commit register and capture stages of section 5 replaced a combinational
+The registered acknowledge, STAT_CLEAR and statistics read of sections 3 and
+6 were checked by the unit test and the top-level interrupt and statistics
+tests. The commit register and capture stages of section 5 replaced a combinational
 read with a bypass from the APB inputs. The bounded proofs and the unit test
 were run on the new stages. The line coverage figure was not read after the
 change.
