@@ -69,7 +69,8 @@ module mrn_csr_chk
   // Acknowledges and statistics clears
   // ===========================================================================
   // Each clear equals the data of the IRQ_STATUS or STAT_CLEAR write that
-  // completed in the cycle before, and is 0 otherwise.
+  // completed in the cycle before, and is 0 otherwise, from the first cycle
+  // after reset.
   localparam logic [9:0] IRQ_STATUS_WORD = 10'h008;
   localparam logic [APB_ADDR_W-1:0] STAT_CLEAR_ADDR = APB_ADDR_W'(12'hC80);
   localparam int unsigned ERR_IRQ_BIT = 16;
@@ -78,7 +79,6 @@ module mrn_csr_chk
   logic [IRQ_GROUPS-1:0] irq_clear_expect_q;
   logic                  err_irq_clear_expect_q;
   logic [           2:0] stat_clear_expect_q;
-  logic                  clear_live_q;
 
   assign write_done = psel_i && penable_i && pwrite_i && pready_o;
 
@@ -87,12 +87,10 @@ module mrn_csr_chk
       irq_clear_expect_q     <= '0;
       err_irq_clear_expect_q <= 1'b0;
       stat_clear_expect_q    <= '0;
-      clear_live_q           <= 1'b0;
     end else begin
       irq_clear_expect_q     <= '0;
       err_irq_clear_expect_q <= 1'b0;
       stat_clear_expect_q    <= '0;
-      clear_live_q           <= 1'b1;
       if (write_done && paddr_i[11:2] == IRQ_STATUS_WORD) begin
         irq_clear_expect_q     <= pwdata_i[IRQ_GROUPS-1:0];
         err_irq_clear_expect_q <= pwdata_i[ERR_IRQ_BIT];
@@ -103,15 +101,15 @@ module mrn_csr_chk
 
   a_irq_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear_live_q |-> cq.irq_clear == irq_clear_expect_q);
+    cq.irq_clear == irq_clear_expect_q);
 
   a_err_irq_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear_live_q |-> cq.err_irq_clear == err_irq_clear_expect_q);
+    cq.err_irq_clear == err_irq_clear_expect_q);
 
   a_stat_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear_live_q |-> cq.stat_clear == stat_clear_expect_q);
+    cq.stat_clear == stat_clear_expect_q);
 
   // ===========================================================================
   // Capture
