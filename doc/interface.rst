@@ -612,19 +612,18 @@ from cycle b + 2.
 
 ``irq_o[g]`` is registered from IRQ_STATUS[g] and IRQ_ENABLE[g]: in cycle t + 1
 it equals their AND as held in cycle t. It therefore rises in cycle b + 3 for
-the record above, and changes two cycles after an APB access to IRQ_STATUS
-or IRQ_ENABLE that completes in cycle w.
+the record above. After an IRQ_ENABLE write that completes in cycle w it
+changes in cycle w + 2, and after an IRQ_STATUS acknowledge in cycle w + 3.
 
 Firmware acknowledges group g by writing 1 to IRQ_STATUS[g]. A write that
-completes in cycle w clears the bit at the end of cycle w + 1, and a read
-whose access completes after cycle w returns it cleared unless the group
-signalled again. When the group signals in cycle w + 1 the bit stays set, so
-no signal is lost. A signal in cycle w is acknowledged by that write. The
-acknowledge
-does not change C or the timer, so records counted but not yet signalled are
-signalled later by the threshold or the timer. Every record that counts is
-signalled exactly once, by the first signal of its group in or after its
-count cycle.
+completes in cycle w clears the bit at the end of cycle w + 1, so a signal
+in cycle w or earlier is acknowledged by it. When the group signals in cycle
+w + 1 the bit stays set, so no signal is lost. A read whose access completes
+after cycle w returns the bit cleared unless the group signalled in or after
+cycle w + 1. The acknowledge does not change C or the timer, so records
+counted but not yet signalled are signalled later by the threshold or the
+timer. Every record that counts is signalled exactly once, by the first signal
+of its group in or after its count cycle.
 
 A write to COAL_COUNT or COAL_TIMER takes effect in the next cycle. A new
 threshold is compared at the group's next completion, so lowering it below C
@@ -642,8 +641,9 @@ an entry that the log drops. For a refused doorbell whose access completes in
 cycle w it reads 1 from cycle w + 2. For AXI error responses and context
 errors it is set within 16 cycles of the B handshake, the last R beat or the
 capture. It is acknowledged as in section 13.1, and an entry offered in cycle
-w + 1 of an acknowledge that completes in cycle w keeps it set. ``irq_err_o`` follows IRQ_STATUS[16] and
-IRQ_ENABLE[16] one cycle later, as ``irq_o`` does.
+w + 1 of an acknowledge that completes in cycle w keeps it set.
+``irq_err_o`` follows IRQ_STATUS[16] and IRQ_ENABLE[16] one cycle later, as
+``irq_o`` does.
 
 14. Error log
 =============
