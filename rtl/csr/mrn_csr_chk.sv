@@ -36,10 +36,19 @@ module mrn_csr_chk
   assert property (@(posedge clk_i) pslverr_o |-> psel_i && penable_i && pwrite_i && pready_o);
 
   // statistics reads wait two cycles around one strobe
+  logic penable_q;
+  logic stat_first;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) penable_q <= 1'b0;
+    else penable_q <= penable_i;
+  end
+
+  assign stat_first = psel_i && penable_i && !penable_q && !pwrite_i && paddr_i[11];
+
   a_stat_two_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i && !pwrite_i && paddr_i[11] && !$past(penable_i) |->
-      !pready_o && !cq.stat_rd ##1 !pready_o && cq.stat_rd ##1 pready_o && !cq.stat_rd);
+    stat_first |-> !pready_o && !cq.stat_rd ##1 !pready_o && cq.stat_rd ##1 pready_o && !cq.stat_rd);
 
   a_stat_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -100,16 +109,14 @@ module mrn_csr_chk
   end
 
   a_irq_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cq.irq_clear == irq_clear_expect_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq.irq_clear == irq_clear_expect_q);
 
   a_err_irq_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq.err_irq_clear == err_irq_clear_expect_q);
 
   a_stat_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cq.stat_clear == stat_clear_expect_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq.stat_clear == stat_clear_expect_q);
 
   // ===========================================================================
   // Capture
