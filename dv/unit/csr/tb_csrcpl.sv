@@ -351,8 +351,8 @@ module tb_csrcpl;
     bit                    apb_write;
     bit                    apb_read_sample;
     logic [IRQ_GROUPS-1:0] ack;
-    int                    added          [IRQ_GROUPS];
-    int                    status_add     [         5];
+    int                    added           [IRQ_GROUPS];
+    int                    status_add      [         5];
     int                    add_queue;
     logic [IRQ_GROUPS-1:0] signal;
     logic [           2:0] clear;
@@ -364,10 +364,10 @@ module tb_csrcpl;
       m_read_wait     = psel && penable && !pready && !pwrite && !m_read_wait;
 
       // acknowledges and clears act one cycle after their write
-      ack            = m_ack_q;
-      clear          = m_clear_q;
-      m_ack_q        = (apb_write && paddr == R_IRQ_STATUS) ? pwdata[IRQ_GROUPS-1:0] : '0;
-      m_clear_q      = (apb_write && paddr == 12'hC80) ? pwdata[2:0] : 3'b000;
+      ack             = m_ack_q;
+      clear           = m_clear_q;
+      m_ack_q         = (apb_write && paddr == R_IRQ_STATUS) ? pwdata[IRQ_GROUPS-1:0] : '0;
+      m_clear_q       = (apb_write && paddr == 12'hC80) ? pwdata[2:0] : 3'b000;
 
       // statistics read sample and high word snapshot
       if (apb_read_sample) begin
