@@ -813,10 +813,8 @@ engine still holds a skipped job. A write to SQ_BASE or RING_SIZE is refused
 while the queue has a job in flight, so it is refused during the whole abort
 (section 5.3).
 
-A doorbell, a write to SQ_PROD while ABORTING is set, is refused and logged
-like any refused doorbell (section 6.1), so the work of each abort is fixed
-by its command. Firmware rings the doorbell again after ABORTING has cleared
-and the queue has been resumed.
+Doorbells are refused while ABORTING is set (section 6.1). Firmware rings
+the doorbell again after ABORTING has cleared and the queue has been resumed.
 
 A failed write of a tag record stops the queue's completion stream as any
 failed record does (section 15.2). The queue then drops its tag entries that
@@ -953,8 +951,6 @@ The outcomes below apply when two requests meet on one resource.
 * Tag reads of several aborting queues: up to four queues read at once, each
   in its own share of the tag buffer, and a further queue waits for a share
   (section 17.2).
-* A doorbell and an abort of the same queue: a doorbell whose APB access
-  completes while ABORTING is set is refused (sections 6.1 and 17.2).
 * A recall and a rate-recovery report of AXI_ERR for the same job: the job
   retires with AXI_ERR and is not decoded again (section 17.3).
 * ENG_CTRL changes while a job waits behind a running decode: the value in
