@@ -160,7 +160,7 @@ named as open.
      - The abort of queue 5 and the recall of its job J fall in one cycle. The abort marks J ABORTED while the recall resets its status, and the order of the two writes is not fixed in the plan.
      - low
      - Built. The abort wins, and two assertions of the scheduler checker check it in every simulation.
-     - ``test-unit-sched`` times the abort to the recall in one cycle on two seeds in three. No top-level test times the two to one cycle.
+     - ``test-unit-sched`` times the abort to the recall in one cycle on two seeds in three. Top-level ``abort_recall`` sweeps the abort's APB write over 17 cycles around the decode start that follows an ENG_CTRL offline write, a window that holds the recall, and checks one ABORTED record, one LLR read and no payload in every run. The recall cannot be seen at the ports, so no top-level cover point counts the same-cycle runs.
    * - V8
      - A tag read of four descriptors gets SLVERR on one beat only. The specification's TAG 0 rule reads as applying to all four records, the plan gives TAG 0 to the failed descriptor only.
      - low
@@ -169,13 +169,13 @@ named as open.
    * - W1
      - Small build: queue 1 (priority 3, DEC_UCI at N = 1,024 and L = 4, full ring) keeps two decodes waiting and both engine input buffers full when queue 0 (full 64-entry decode ring) is aborted. Its four jobs keep 4 of the 8 job-table entries for a whole decode, so the tag reads run on 4 entries for about 2,250 cycles and the abort settles after 3,400 to 4,000 cycles. With the engine offline and four recalled decodes, the tag reads run on 4 entries throughout.
      - high
-     - Open. Proposed: tag reads that hold no job-table entry, their ABORTED records kept in a FIFO of their own at the retire point.
-     - Missing: ``abort_contend`` loads the other queues with rings of 16, and its small-build settle of 2,646 to 2,728 cycles does not reach this case.
+     - Built with T1 to T5. Tag reads hold no job-table entry and go into a tag buffer, so entries held by other queues do not slow them.
+     - Top-level ``abort_hold`` builds this load on both builds and holds the settle to 3,000 cycles.
    * - W2
      - Two queues are aborted one cycle apart, each with a full 64-entry ring. The specification does not say how their tag reads share the freed entries, and 128 tag reads take about 4,000 cycles on the small build even with no other traffic.
      - high
-     - Open. Proposed: aborts served in the order of their commands, the order stated in the specification, and the limit stated for one abort at a time or met with the W1 fix.
-     - Missing.
+     - Built with T1 and T2. Up to four aborting queues read at once, each in a share of 16 entries of the tag buffer, and the AXI master keeps about four merged descriptor reads in flight.
+     - Top-level ``abort_four`` aborts four full rings by consecutive writes on both builds, each held to 3,000 cycles, and ``abort_all`` measures sixteen at once on the large build.
    * - W3
      - An aborted job's engine report arrives while its early record still waits behind older records, or its recall falls in the abort's cycle, so the entry could wait for a report that already came and the abort would never end.
      - high
@@ -190,9 +190,34 @@ named as open.
      - A combining job ends OK and its slot flips at the hand-off of its record, whose write then fails, and firmware aborts the queue. If the abort marked the job ABORTED, its rewritten record would say ABORTED while the buffer holds its sum.
      - high
      - No change in the design, which marks only jobs whose record was never handed off and keeps a rewritten record's status. The specification now says so.
-     - Missing: ``abort_cpl_stop`` with a combining job in the failed burst.
+     - Top-level ``abort_cpl_comb`` aborts a queue whose failed record burst holds a combining job and checks that the rewritten record keeps the status, COMB_VALID, metric and cycle count of its first hand-off.
    * - W6
      - Firmware rings the doorbell of a queue while it is still ABORTING after its last ABORTED record, because a skipped job's engine report is still owed. The specification gave no outcome.
      - low
-     - The specification now states that descriptors accepted while the queue is ABORTING are read for their tags and returned ABORTED.
-     - Missing.
+     - Replaced by T5. A doorbell while the queue is ABORTING is refused and logged like any refused doorbell.
+     - Top-level ``abort_doorbell`` rings the doorbell just after the abort and again once SQ_CONS has reached SQ_PROD while ABORTING is set.
+   * - T1
+     - Small build: queue 2 is aborted with a full ring and its first burst of tag records gets SLVERR. Tag records freed at hand-off cannot be written again, and tag records kept in the buffer fill it while the queue is stopped, so the next aborting queue and every fetch wait forever. The same holds without an error when a queue whose stream is already stopped is aborted before another.
+     - high
+     - Built. Tag entries are freed at hand-off. A failed tag record stops the queue's stream, drops its unsent tag entries, sets SQ_CONS back to the first tag job whose record did not complete and gives its share to the other aborting queues. After the resume those descriptors are read again, each record with the GEN of the new read. An abort of a queue whose stream is stopped issues no tag read.
+     - Top-level ``abort_tag_slverr`` fails a burst of tag records while a second queue aborts, checks the second settle against 3,000 cycles, then rewrites CQ_BASE and resumes, and runs a second part that aborts a stopped queue before another. ``test-unit-sched`` rewinds after failed tag records.
+   * - T2
+     - Small build: all four queues with full rings are aborted by writes at cycles 0, 2, 4 and 6. With the tag reads holding entries from the read to the write response (about 230 cycles), 248 descriptors need about 3,560 cycles.
+     - high
+     - Built. Entries are freed at hand-off, and up to four aborting queues read at once, each in its own share of 16 entries.
+     - Top-level ``abort_four`` on both builds (each settle at most 3,000 cycles) and ``abort_all``, which aborts every queue of the build at once and reports the settle of each, which has no limit.
+   * - T3
+     - Queue 1 with a full ring is aborted. Its last tag group is issued with 14 records unwritten and nothing of the queue in the job table, so ABORTING clears, PAUSED sets, STATUS shows 0 in flight, and a RING_SIZE write is accepted while the last records land in the resized ring.
+     - high
+     - Built. A job is in flight from the issue of its descriptor read until its record completes, from the job table or the tag buffer, and that count decides ABORTING, PAUSED, STATUS and the refusal of SQ_BASE and RING_SIZE writes.
+     - Top-level ``abort_inflight`` holds the last record responses and polls STATUS and writes RING_SIZE and SQ_BASE until the last B handshake.
+   * - T4
+     - Queue 5 combines, buffer 17 holds an abandoned valid sequence, and descriptors 40 (COMB_FIRST), 41 and 42 become tag reads. The tag buffer kept no COMB_FIRST or COMB_BUF, so contents-valid was not cleared and a restarted sequence without COMB_FIRST added the old sums.
+     - medium
+     - Built. Tag entries keep COMB_FIRST, COMB_BUF and the combining enable, and the hand-off raises the same clear as a table entry.
+     - Top-level ``abort_comb_tag``: the restarted sequence without COMB_FIRST decodes as the model decodes its own LLRs alone.
+   * - T5
+     - Queues 1 and 2 are aborted together. Queue 1's tag reads reach SQ_PROD and firmware rings its doorbell with 8 more, so queue 1 never finishes or starves queue 2.
+     - medium
+     - Built. A doorbell while the queue is ABORTING is refused and logged like any refused doorbell, so the work of each abort is fixed at its command.
+     - Top-level ``abort_doorbell`` checks the refusal, DB_REFUSED and the log entry, with queue 2's settle at most 3,000 cycles.
