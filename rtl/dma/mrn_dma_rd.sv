@@ -90,7 +90,7 @@ module mrn_dma_rd
   localparam int unsigned CREDIT_W   = $clog2(largest_buffer() + 1);
   localparam int unsigned OUT_W      = $clog2(MAX_RD_OUT + 1);
   localparam int unsigned BUF_W      = AXI_DATA_W + 1;
-  localparam int unsigned INFO_W     = 4 + 16;
+  localparam int unsigned INFO_W     = 4 + 16 + 2;
 
   // ===========================================================================
   // Per-client request side
@@ -101,6 +101,8 @@ module mrn_dma_rd
   logic [NUM-1:0]        info_pop;
   logic [3:0]            info_offset [NUM];
   logic [15:0]           info_len    [NUM];
+  logic [NUM-1:0]        info_fits;
+  logic [NUM-1:0]        info_final;
 
   logic [NUM-1:0]        burst_valid;
   logic [WORD_W-1:0]     burst_word [NUM];
@@ -140,6 +142,8 @@ module mrn_dma_rd
 
   for (genvar c = 0; c < NUM; c++) begin : g_client
     logic [BEATS_W-1:0]                     beats;
+    logic                                   req_fits;
+    logic                                   req_final;
     logic [$clog2(info_depth(c) + 1)-1:0]   info_count;
     logic [$clog2(track_depth(c) + 1)-1:0]  addr_count;
 
@@ -147,6 +151,10 @@ module mrn_dma_rd
     assign beats = BEATS_W'(({1'b0, req_len_i[c]} + 17'(req_addr_i[c][3:0]) + 17'd15) >> 4);
 
     assign req_ready_o[c] = split_ready[c] && info_ready[c];
+
+    // length compares of the realigner's first word, queued with the request
+    assign req_fits  = ({1'b0, req_len_i[c]} + 17'(req_addr_i[c][3:0])) <= 17'd16;
+    assign req_final = (req_len_i[c] <= 16'd16);
 
     // bursts never longer than the buffer, so every burst can get its credit
     mrn_dma_split #(
@@ -177,10 +185,10 @@ module mrn_dma_rd
       .flush_i     (1'b0),
       .in_valid_i  (req_valid_i[c] && split_ready[c]),
       .in_ready_o  (info_ready[c]),
-      .in_data_i   ({req_addr_i[c][3:0], req_len_i[c]}),
+      .in_data_i   ({req_addr_i[c][3:0], req_len_i[c], req_fits, req_final}),
       .out_valid_o (info_valid[c]),
       .out_ready_i (info_pop[c]),
-      .out_data_o  ({info_offset[c], info_len[c]}),
+      .out_data_o  ({info_offset[c], info_len[c], info_fits[c], info_final[c]}),
       .count_o     (info_count)
     );
 
@@ -310,6 +318,8 @@ module mrn_dma_rd
       .info_valid_i  (info_valid[c]),
       .info_offset_i (info_offset[c]),
       .info_len_i    (info_len[c]),
+      .info_fits_i   (info_fits[c]),
+      .info_final_i  (info_final[c]),
       .info_pop_o    (info_pop[c]),
       .in_valid_i    (buf_valid[c]),
       .in_data_i     (buf_out[c][AXI_DATA_W:1]),

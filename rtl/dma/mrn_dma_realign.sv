@@ -13,6 +13,8 @@ module mrn_dma_realign
   input  logic                  info_valid_i,
   input  logic [3:0]            info_offset_i,
   input  logic [15:0]           info_len_i,
+  input  logic                  info_fits_i,
+  input  logic                  info_final_i,
   output logic                  info_pop_o,
 
   // AXI words from the client's buffer
@@ -35,6 +37,8 @@ module mrn_dma_realign
   logic                  busy_q;
   logic [15:0]           rem_q;
   logic [3:0]            offset_q;
+  logic                  fits_q;
+  logic                  final_q;
   logic                  held_q;
   logic [AXI_DATA_W-1:0] hold_q;
   logic                  hold_err_q;
@@ -50,6 +54,8 @@ module mrn_dma_realign
   logic [3:0]            offset;
   logic                  fits;
   logic                  final_beat;
+  logic                  next_fits;
+  logic                  next_final;
   logic                  out_free;
   logic                  emit;
   logic                  take_in;
@@ -70,9 +76,14 @@ module mrn_dma_realign
   assign rem    = busy_q ? rem_q : info_len_i;
   assign offset = busy_q ? offset_q : info_offset_i;
 
-  // remaining bytes all lie in the current word
-  assign fits       = ({1'b0, rem} + {13'd0, offset}) <= 17'd16;
-  assign final_beat = (rem <= 16'd16);
+  // The two length compares come from registers, those of a new request
+  // from its queue entry, to keep the adder off the path from the step
+  // decision to the queue pointers. The ones for the next word are formed
+  // beside the step.
+  assign fits       = busy_q ? fits_q : info_fits_i;
+  assign final_beat = busy_q ? final_q : info_final_i;
+  assign next_fits  = ({1'b0, rem} + {13'd0, offset}) <= 17'd32;
+  assign next_final = (rem <= 16'd32);
   assign out_free   = !out_valid_q || dat_ready_i;
 
   // step decision
@@ -119,16 +130,22 @@ module mrn_dma_realign
       busy_q     <= 1'b0;
       rem_q      <= '0;
       offset_q   <= '0;
+      fits_q     <= 1'b0;
+      final_q    <= 1'b0;
       held_q     <= 1'b0;
       hold_err_q <= 1'b0;
     end else begin
       if (emit) begin
         rem_q    <= rem - 16'd16;
         offset_q <= offset;
+        fits_q   <= next_fits;
+        final_q  <= next_final;
         busy_q   <= !final_beat;
       end else if (hold_in) begin
         rem_q    <= rem;
         offset_q <= offset;
+        fits_q   <= fits;
+        final_q  <= final_beat;
         busy_q   <= 1'b1;
       end
 
