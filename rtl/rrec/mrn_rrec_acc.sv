@@ -59,12 +59,21 @@ module mrn_rrec_acc
   assign rd_data_o = ram_rdata;
 
   // ---------------------------------------------------------------------------
-  // Pipeline: read, add, write
+  // Pipeline: read, base, add, write
   // ---------------------------------------------------------------------------
+  // The read word is registered before the add, because the macro's access
+  // time leaves too little of the cycle for the adders. The three writes in
+  // flight when the read was issued are forwarded into that register, the
+  // youngest straight from the adders, so no wide select sits ahead of them.
+  logic                      base_valid_q;
+  logic                      base_first_q;
+  logic [ADDR_W-1:0]         base_addr_q;
+  logic [LANES*LLR_CH_W-1:0] base_data_q;
+
   logic                      add_valid_q;
-  logic                      add_first_q;
   logic [ADDR_W-1:0]         add_addr_q;
   logic [LANES*LLR_CH_W-1:0] add_data_q;
+  logic [LANES*ACC_W-1:0]    add_base_q;
 
   logic                      wr_valid_q;
   logic [ADDR_W-1:0]         wr_addr_q;
@@ -74,26 +83,26 @@ module mrn_rrec_acc
   logic [ADDR_W-1:0]         old_addr_q;
   logic [LANES*ACC_W-1:0]    old_sum_q;
 
-  logic [LANES*ACC_W-1:0]    base;
+  logic [LANES*ACC_W-1:0]    base_read;
   logic [LANES*ACC_W-1:0]    sum;
 
-  // The two writes still in flight when the read was issued are forwarded,
-  // the younger one first.
   always_comb begin
-    if (add_first_q) begin
-      base = '0;
-    end else if (wr_valid_q && (wr_addr_q == add_addr_q)) begin
-      base = wr_sum_q;
-    end else if (old_valid_q && (old_addr_q == add_addr_q)) begin
-      base = old_sum_q;
+    if (base_first_q) begin
+      base_read = '0;
+    end else if (add_valid_q && (add_addr_q == base_addr_q)) begin
+      base_read = sum;
+    end else if (wr_valid_q && (wr_addr_q == base_addr_q)) begin
+      base_read = wr_sum_q;
+    end else if (old_valid_q && (old_addr_q == base_addr_q)) begin
+      base_read = old_sum_q;
     end else begin
-      base = ram_rdata;
+      base_read = ram_rdata;
     end
   end
 
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
-      sum[ACC_W*i+:ACC_W] = base[ACC_W*i+:ACC_W]
+      sum[ACC_W*i+:ACC_W] = add_base_q[ACC_W*i+:ACC_W]
                             + {{(ACC_W - LLR_CH_W){add_data_q[LLR_CH_W*i+LLR_CH_W-1]}},
                                add_data_q[LLR_CH_W*i+:LLR_CH_W]};
     end
@@ -101,30 +110,35 @@ module mrn_rrec_acc
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      add_valid_q <= 1'b0;
-      wr_valid_q  <= 1'b0;
-      old_valid_q <= 1'b0;
+      base_valid_q <= 1'b0;
+      add_valid_q  <= 1'b0;
+      wr_valid_q   <= 1'b0;
+      old_valid_q  <= 1'b0;
     end else begin
-      add_valid_q <= in_valid_i;
-      wr_valid_q  <= add_valid_q;
-      old_valid_q <= wr_valid_q;
+      base_valid_q <= in_valid_i;
+      add_valid_q  <= base_valid_q;
+      wr_valid_q   <= add_valid_q;
+      old_valid_q  <= wr_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    add_first_q <= in_first_i;
-    add_addr_q  <= in_addr_i;
-    add_data_q  <= in_data_i;
-    wr_addr_q   <= add_addr_q;
-    wr_sum_q    <= sum;
-    old_addr_q  <= wr_addr_q;
-    old_sum_q   <= wr_sum_q;
+    base_first_q <= in_first_i;
+    base_addr_q  <= in_addr_i;
+    base_data_q  <= in_data_i;
+    add_addr_q   <= base_addr_q;
+    add_data_q   <= base_data_q;
+    add_base_q   <= base_read;
+    wr_addr_q    <= add_addr_q;
+    wr_sum_q     <= sum;
+    old_addr_q   <= wr_addr_q;
+    old_sum_q    <= wr_sum_q;
   end
 
   assign ram_we    = wr_valid_q;
   assign ram_waddr = wr_addr_q;
   assign ram_wdata = wr_sum_q;
 
-  assign busy_o = add_valid_q || wr_valid_q;
+  assign busy_o = base_valid_q || add_valid_q || wr_valid_q;
 
 endmodule

@@ -79,25 +79,34 @@ module mrn_rrec_chdeint
   // nulls = T(T+1)/2 - E cells close the last rows: h whole rows from the
   // bottom and rem more cells at the end of row T-1-h.
   ch_state_e         state_q;
+  logic              side_phase_q;
   logic [3:0]        bit_q;
   logic [SIDE_W-1:0] side_q;
+  logic [TRI_W-1:0]  side_tri2_q;
+  logic [SIDE_W-1:0] try_q;
+  logic [TRI_W-1:0]  try_tri2_q;
   logic [SIDE_W-1:0] nulls_q;
   logic [3:0]        hrows_q;
   logic [SIDE_W-1:0] rem_q;
   logic [ELEN_W-1:0] e_len_q;
 
-  logic [SIDE_W-1:0] side_cand;
-  logic [TRI_W-1:0]  side_tri2;
+  logic              side_fits;
+  logic [SIDE_W-1:0] next_try;
   logic [SIDE_W-1:0] side_full;
   logic [TRI_W-1:0]  full_tri2;
   logic [3:0]        h_cand;
   logic [SIDE_W-1:0] h_tri;
   logic [SIDE_W-1:0] h_tri_final;
 
-  assign side_cand   = side_q | (SIDE_W'(1'b1) << bit_q);
-  assign side_tri2   = TRI_W'(side_cand) * (TRI_W'(side_cand) + 1'b1);
+  // Each step of the side search takes two cycles, the product of the
+  // candidate in the first and the compare in the second, because the
+  // product and the compare together did not fit in one cycle. The next
+  // candidate is formed in the second cycle, so the product starts from a
+  // register.
+  assign side_fits   = try_tri2_q < (TRI_W'(e_len_q) << 1);
+  assign next_try    = (side_fits ? try_q : side_q) | (SIDE_W'(1'b1) << (bit_q - 1'b1));
   assign side_full   = side_q + 1'b1;
-  assign full_tri2   = TRI_W'(side_full) * (TRI_W'(side_full) + 1'b1);
+  assign full_tri2   = side_tri2_q + (TRI_W'(side_full) << 1);
   assign h_cand      = hrows_q | (4'(1'b1) << bit_q);
   assign h_tri       = (SIDE_W'(h_cand) * (SIDE_W'(h_cand) + 1'b1)) >> 1;
   assign h_tri_final = (SIDE_W'(hrows_q) * (SIDE_W'(hrows_q) + 1'b1)) >> 1;
@@ -120,6 +129,8 @@ module mrn_rrec_chdeint
   logic [SIDE_W-1:0]   col_full_q;
   logic [SIDE_W-1:0]   cut_len_q;
   logic [SIDE_W-1:0]   cut_col_q;
+  logic [SIDE_W-1:0]   cut_col_init;
+  logic                next_past_cut_q;
   logic [SIDE_W-1:0]   next_cut;
   logic [WIN_W-1:0]    consume;
   logic                in_take;
@@ -133,7 +144,10 @@ module mrn_rrec_chdeint
 
   // Column j holds min(T - j, T - h - [j >= h + 1 - rem]) values. Both terms
   // come from registers so that the segment length is ready in one cycle.
-  assign next_cut     = cut_len_q - SIDE_W'(next_col >= cut_col_q);
+  // The compare of the next column with the cut is also registered, because
+  // the column count reaches it only through a long buffer chain.
+  assign cut_col_init = SIDE_W'(hrows_q) + 1'b1 - (nulls_q - h_tri_final);
+  assign next_cut     = cut_len_q - SIDE_W'(next_past_cut_q);
   assign next_col_len = (col_full_q - 1'b1 < next_cut) ? col_full_q - 1'b1 : next_cut;
 
   assign consume      = wr_fire ? WIN_W'(wr_cnt_q) : '0;
@@ -216,7 +230,7 @@ module mrn_rrec_chdeint
           if (start_i) state_q <= CH_SIDE;
         end
         CH_SIDE: begin
-          if (bit_q == 4'd0) state_q <= CH_NULLS;
+          if (side_phase_q && (bit_q == 4'd0)) state_q <= CH_NULLS;
         end
         CH_NULLS: state_q <= CH_TAIL;
         CH_TAIL: begin
@@ -237,20 +251,38 @@ module mrn_rrec_chdeint
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      side_phase_q <= 1'b0;
+    end else begin
+      side_phase_q <= (state_q == CH_SIDE) && !side_phase_q;
+    end
+  end
+
   // geometry and counters, all set up again by start_i
   always_ff @(posedge clk_i) begin
     case (state_q)
       CH_IDLE: begin
         if (start_i) begin
-          e_len_q <= e_len_i;
-          side_q  <= '0;
-          hrows_q <= '0;
-          bit_q   <= 4'(SIDE_W - 1);
+          e_len_q     <= e_len_i;
+          side_q      <= '0;
+          side_tri2_q <= '0;
+          try_q       <= SIDE_W'(1'b1) << (SIDE_W - 1);
+          hrows_q     <= '0;
+          bit_q       <= 4'(SIDE_W - 1);
         end
       end
       CH_SIDE: begin
-        if (side_tri2 < (TRI_W'(e_len_q) << 1)) side_q <= side_cand;
-        bit_q <= bit_q - 1'b1;
+        if (!side_phase_q) begin
+          try_tri2_q <= TRI_W'(try_q) * (TRI_W'(try_q) + 1'b1);
+        end else begin
+          if (side_fits) begin
+            side_q      <= try_q;
+            side_tri2_q <= try_tri2_q;
+          end
+          try_q <= next_try;
+          bit_q <= bit_q - 1'b1;
+        end
       end
       CH_NULLS: begin
         side_q  <= side_full;
@@ -262,25 +294,27 @@ module mrn_rrec_chdeint
         bit_q <= bit_q - 1'b1;
       end
       CH_REM: begin
-        rem_q       <= nulls_q - h_tri_final;
-        col_full_q  <= side_q;
-        cut_len_q   <= side_q - SIDE_W'(hrows_q);
-        cut_col_q   <= SIDE_W'(hrows_q) + 1'b1 - (nulls_q - h_tri_final);
-        col_q       <= '0;
-        col_chunk_q <= '0;
-        col_left_q  <= side_q - SIDE_W'(hrows_q);
-        wr_cnt_q    <= min16(side_q - SIDE_W'(hrows_q));
-        row_q       <= '0;
-        row_chunk_q <= '0;
+        rem_q           <= nulls_q - h_tri_final;
+        col_full_q      <= side_q;
+        cut_len_q       <= side_q - SIDE_W'(hrows_q);
+        cut_col_q       <= cut_col_init;
+        next_past_cut_q <= (SIDE_W'(1'b1) >= cut_col_init);
+        col_q           <= '0;
+        col_chunk_q     <= '0;
+        col_left_q      <= side_q - SIDE_W'(hrows_q);
+        wr_cnt_q        <= min16(side_q - SIDE_W'(hrows_q));
+        row_q           <= '0;
+        row_chunk_q     <= '0;
       end
       CH_WRITE: begin
         if (wr_fire) begin
           if (wr_col_end) begin
-            col_q       <= next_col;
-            col_chunk_q <= '0;
-            col_full_q  <= col_full_q - 1'b1;
-            col_left_q  <= next_col_len;
-            wr_cnt_q    <= min16(next_col_len);
+            col_q           <= next_col;
+            next_past_cut_q <= (col_q + SIDE_W'(2) >= cut_col_q);
+            col_chunk_q     <= '0;
+            col_full_q      <= col_full_q - 1'b1;
+            col_left_q      <= next_col_len;
+            wr_cnt_q        <= min16(next_col_len);
           end else begin
             col_chunk_q <= col_chunk_q + 1'b1;
             col_left_q  <= col_left_q - SIDE_W'(LANES);
