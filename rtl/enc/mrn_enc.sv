@@ -65,10 +65,28 @@ module mrn_enc
   // ---------------------------------------------------------------------------
   // Cycle counter for the report
   // ---------------------------------------------------------------------------
+  // The counter is split in two halves, and the carry into the high half is
+  // registered one cycle ahead of the wrap of the low half, to keep a 32-bit
+  // increment out of the cycle.
+  localparam int unsigned NOW_HALF_W = CYCLE_W / 2;
+
+  logic [NOW_HALF_W-1:0] now_low_q;
+  logic [NOW_HALF_W-1:0] now_high_q;
+  logic                  now_wrap_q;
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) now_q <= '0;
-    else now_q <= now_q + 1'b1;
+    if (!rst_ni) begin
+      now_low_q  <= '0;
+      now_high_q <= '0;
+      now_wrap_q <= 1'b0;
+    end else begin
+      now_low_q  <= now_low_q + 1'b1;
+      now_high_q <= now_high_q + NOW_HALF_W'(now_wrap_q);
+      now_wrap_q <= (now_low_q == {{(NOW_HALF_W - 1) {1'b1}}, 1'b0});
+    end
   end
+
+  assign now_q = {now_high_q, now_low_q};
 
   // ---------------------------------------------------------------------------
   // Job FIFO
