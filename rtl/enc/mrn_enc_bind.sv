@@ -27,5 +27,6 @@ bind mrn_enc mrn_enc_chk u_chk (
     .tbl_valid   (tbl.valid),
     .tbl_ready   (tbl.ready),
     .tbl_buf_sel (tbl.buf_sel),
-    .complete    (u_tbl.complete_q)
+    .complete    (u_tbl.complete_q),
+    .now         (now_q)
 );

@@ -33,7 +33,9 @@ module mrn_enc_chk
     input logic       tbl_valid,
     input logic       tbl_ready,
     input logic       tbl_buf_sel,
-    input logic [1:0] complete
+    input logic [1:0] complete,
+
+    input logic [CYCLE_W-1:0] now
 );
 
   // The formatter splits $stable() calls over lines, so properties are kept
@@ -78,6 +80,12 @@ module mrn_enc_chk
 
   a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({rd_req_valid, wr_req_valid, wr_dat_valid, rpt_valid, tbl_ready}));
+
+  // ---------------------------------------------------------------------------
+  // Report cycle counter
+  // ---------------------------------------------------------------------------
+  a_now_step: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni |=> (now == $past(now) + 1'b1));
   // verilog_format: on
 
 endmodule

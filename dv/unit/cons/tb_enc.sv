@@ -480,6 +480,15 @@ module tb_enc;
     end
     wait_idle();
 
+    // Jobs across the carry of the report counter into its upper half
+    ready_percent = 100;
+    error_percent = 0;
+    while (cycle < 64'd65_450) @(posedge clk);
+    send(encode_job());
+    send(encode_job());
+    while (cycle < 64'd65_600) @(posedge clk);
+    wait_idle();
+
     $display("tb_enc: %0d reports, %0d codewords compared, %0d failed jobs with their count checked, errors %0d",
              reports, codewords, late_checked, errors);
     if (codewords < RATE_JOBS || late_checked < 2) begin
