@@ -151,6 +151,14 @@ For a CRC bit j >= A it is the unit vector at bit 23 - (j - A). The initial
 syndrome at address K is CRC24C_INIT[A], the remainder of the 24 leading
 ones. Both tables are generated constants.
 
+The pattern entry of the current count is held in a register, with the
+entry of the next count beside it, and the pattern is read two counts ahead.
+The CRC and interleaver phases both start at count 0 and step by one, so
+the register pair is loaded with the first two entries whenever neither
+phase steps. The column table is then read from a register rather than
+through the 164-entry pattern select, which together with the table missed
+the clock in the synthesis of the whole subsystem.
+
 5. Tables
 =========
 

@@ -88,7 +88,8 @@ module mrn_cons
   logic      [      MAX_N-1:0] pc_bits;
   logic                        ilv_start;
   logic                        ilv_done;
-  logic      [            7:0] ilv_value;
+  logic      [            7:0] ilv_ahead;
+  logic      [            7:0] ilv_head   [2];
   logic                        node_load;
   logic                        node_reduce;
   logic                        node_capture;
@@ -151,8 +152,9 @@ module mrn_cons
       .start_i     (ilv_start),
       .k_len_i     (code_q.k_len[7:0]),
       .done_o      (ilv_done),
-      .read_index_i(count_q[7:0]),
-      .read_data_o (ilv_value)
+      .read_index_i(count_q[7:0] + 8'd2),
+      .read_data_o (ilv_ahead),
+      .head_o      (ilv_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -367,10 +369,36 @@ module mrn_cons
   end
 
   // ---------------------------------------------------------------------------
+  // Interleaver value of the current count
+  // ---------------------------------------------------------------------------
+  // The pattern is read two counts ahead into a pair of registers, so that the
+  // CRC column starts from a register and not from the pattern select. The
+  // CRC and interleaver phases both start at count 0 and step by one, and the
+  // first two entries are loaded whenever neither phase steps.
+  logic [7:0] ilv_value_q;
+  logic [7:0] ilv_next_q;
+  logic       ilv_step;
+  logic       ilv_restart;
+
+  assign ilv_step    = can_load && ((phase_q == PH_CRC) || (phase_q == PH_ILV));
+  assign ilv_restart = !ilv_step ? ((phase_q != PH_CRC) && (phase_q != PH_ILV))
+                                 : ((phase_q == PH_CRC) && (count_q == CNT_W'(code_q.k_len)));
+
+  always_ff @(posedge clk_i) begin
+    if (ilv_restart) begin
+      ilv_value_q <= ilv_head[0];
+      ilv_next_q  <= ilv_head[1];
+    end else if (ilv_step) begin
+      ilv_value_q <= ilv_next_q;
+      ilv_next_q  <= ilv_ahead;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Table word generation
   // ---------------------------------------------------------------------------
-  // The CRC column is read through the pattern and the column table in one
-  // cycle, which is the longest path of the unit.
+  // The CRC column is read through the column table in one cycle, which is
+  // the longest path of the unit.
   function automatic logic [CRC_W-1:0] crc_column(logic [7:0] source, logic [ALEN_W-1:0] a_len);
     logic [7:0] column;
     column = 8'(a_len - ALEN_W'('d1) - ALEN_W'(source));
@@ -423,13 +451,13 @@ module mrn_cons
             load_data = TBL_DATA_W'(mrn_tables_pkg::CRC24C_INIT[job_q.a_len[7:0]]);
           end
         end else begin
-          load_data = TBL_DATA_W'(crc_column(ilv_value, job_q.a_len));
+          load_data = TBL_DATA_W'(crc_column(ilv_value_q, job_q.a_len));
         end
       end
       PH_ILV: begin
         load      = 1'b1;
         load_kind = TBL_ILV;
-        load_data = TBL_DATA_W'(ilv_value);
+        load_data = TBL_DATA_W'(ilv_value_q);
       end
       PH_HDR: begin
         load      = !fwd_valid_q;

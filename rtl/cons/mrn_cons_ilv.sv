@@ -14,7 +14,8 @@ module mrn_cons_ilv #(
     output logic       done_o,
 
     input  logic [7:0] read_index_i,
-    output logic [7:0] read_data_o
+    output logic [7:0] read_data_o,
+    output logic [7:0] head_o      [2]
 );
 
   localparam int unsigned IL_MAX = 164;
@@ -126,5 +127,7 @@ module mrn_cons_ilv #(
   end
 
   assign read_data_o = (read_index_i < 8'(IL_MAX)) ? pattern_q[read_index_i] : '0;
+  assign head_o[0]   = pattern_q[0];
+  assign head_o[1]   = pattern_q[1];
 
 endmodule
