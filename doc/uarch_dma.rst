@@ -123,7 +123,12 @@ low.
 
 When the realigner is idle it takes the offset and length straight from the
 queue head, so the first word of a request is packed in the cycle after it is
-buffered. An R beat accepted in cycle t is written to the buffer at the end
+buffered. The two length compares that steer a step (every remaining byte in
+the current word, and at most 16 bytes left) are not formed from the length
+in that cycle. Those of the first word are computed as the request enters
+the queue and are held in the queue entry, and those of each later word are
+registered with the remaining length. This keeps the adder off the path from
+the step decision to the queue and buffer pointers. An R beat accepted in cycle t is written to the buffer at the end
 of t, packed at the end of t + 1 and shown on ``dat_valid`` in t + 2. For the
 descriptor client, which reads 32-byte aligned words and holds ``dat_ready``
 high, the last beat is therefore presented exactly two cycles after the last

@@ -121,6 +121,11 @@ A bad job passes the stages with no memory access. A job whose payload read
 had an error is not written and is reported with AXI_ERR. Jobs are reported
 in arrival order.
 
+The cycles are taken from a free-running 32-bit counter of the unit. It is
+kept in two 16-bit halves, and the carry into the upper half is registered
+one cycle before the lower half wraps, so no carry runs through all 32 bits
+in one cycle.
+
 6. Performance
 ==============
 

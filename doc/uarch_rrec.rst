@@ -69,12 +69,17 @@ Every byte x becomes sat6(x >>> LLR_SHIFT), clamped to [-32, 31].
 UCI jobs pass through a staging buffer that undoes the triangular interleaver
 of 3GPP TS 38.212, clause 5.4.1.3. The side T is the smallest integer with
 T(T+1)/2 >= E. It is found by an 8-step binary search on T(T+1) against 2E
-while the memory latency runs. The nulls = T(T+1)/2 - E unused cells close
+while the memory latency runs. Each step takes two cycles, the product of
+the candidate in the first and the compare in the second, because the two
+together missed the clock. The search ends at T - 1, and T(T+1) is then
+formed from (T-1)T by an add. The nulls = T(T+1)/2 - E unused cells close
 the triangle from its last cell backwards, which gives h whole rows at the
 bottom (the largest h with h(h+1)/2 <= nulls, a 4-step search) and rem more
 cells at the end of row T-1-h. Column j then holds
 min(T-j, T-h-[j >= h+1-rem]) values and row i holds T-i values, h+1-rem in
-row T-1-h and none below it.
+row T-1-h and none below it. The compare of the next column with h+1-rem is
+kept in a register that steps with the column, because the column count
+reaches the length logic only through a long buffer chain.
 
 The buffer has 16 banks of six-bit entries, of which 576 are used. Each
 bank is padded to 1,024 entries so that it maps to a RAM macro, which takes
@@ -106,10 +111,14 @@ lanes.
 The accumulator is an N-entry RAM of 16 lanes of 14 bits, which holds the
 full sum of 256 repetitions of -32. Word w of the stream goes to subblock
 word w mod (N/16). The first N/16 words overwrite, later ones are added to
-the stored word. The read, the add and the write take one cycle each, and
-the two writes still in flight when a read was issued are forwarded to the
-adder. The macro wrapper returns undefined data for a read of the word being
-written, and the forwarding also covers that case.
+the stored word. The read, the base register, the add and the write take one
+cycle each. The read word is registered before the add, because the macro's
+access time left too little of the cycle for the adders. The three writes
+still in flight when a read was issued are forwarded into the base register,
+the youngest straight from the adders, so that no 224-bit select sits
+between the base register and the adders. The macro wrapper returns
+undefined data for a read of the word being written, and the forwarding also
+covers that case.
 
 4. Back stage
 =============
@@ -249,19 +258,20 @@ the average over the run.
 =============================== ============ ==========================
 Case                            Single job   Back-to-back, per job
 =============================== ============ ==========================
-DEC_UCI, A = 117, E = 1,024     352          286
-DEC_DCI, A = 40, E = 1,024                   174
-DEC_UCI, A = 117, E = 8,192     1,324        1,266
+DEC_UCI, A = 117, E = 1,024     353          287
+DEC_DCI, A = 40, E = 1,024                   175
+DEC_UCI, A = 117, E = 8,192     1,325        1,266
 =============================== ============ ==========================
 
 Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_rrec``, at
 the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
-met the clock on both builds before placement. In the run after the abort
-invalidate was registered, the worst slack was 0.688 ns on the large build
-(the de-interleaver's window count into its input window) and 0.274 ns on
-the small build (the accumulator's macro read into the write-back sum). Synthesis buffers high-fanout registers with
-chains of small inverters, so these paths moved by up to 0.9 ns between runs
-of slightly different RTL. Placement and resizing were not run.
+met the clock on both builds before placement. In the run after the
+accumulator read was registered, the worst slack was 1.243 ns on the large
+build (the lock table's acquire port into its valid flags) and 1.049 ns on
+the small build (the front stage's task register into the de-interleaver's
+input window). Synthesis buffers high-fanout registers with chains of small
+inverters, so these paths moved by up to 0.9 ns between runs of slightly
+different RTL. Placement and resizing were not run.
 
 The UCI figures are dominated by the staging buffer, whose write and read
 of one job do not overlap. A combining DEC_UCI job at E = 1,024 that reads its
