@@ -340,19 +340,32 @@ module mrn_enc_out
 
   // The count now - start + 1 is built from two halves, with the upper half
   // ready for each of the three carries the lower half can give, so no carry
-  // runs across all 32 bits in the cycle.
-  always_comb begin
-    logic [HALF_W+1:0] low;
-    logic [HALF_W-1:0] start_low_n;
-    logic [HALF_W-1:0] high        [3];
-    start_low_n = ~start_q[HALF_W-1:0];
-    low = (HALF_W + 2)'(now_i[HALF_W-1:0]) + (HALF_W + 2)'(start_low_n) + (HALF_W + 2)'('d2);
+  // runs across all 32 bits in the cycle. The half sums are registered one
+  // cycle ahead, for now + 1, and the carry select follows in the next cycle.
+  // The start of a job being taken is used in its own cycle, so the count is
+  // right from the cycle after the start is registered.
+  logic                 start_load;
+  logic [CYCLE_W-1:0]   start_sel;
+  logic [CYCLE_W-1:0]   start_n;
+  logic [HALF_W+1:0]    count_low_q;
+  logic [HALF_W-1:0]    count_high_q [3];
+
+  assign start_load = (state_q == ST_IDLE) && in_valid_i;
+  assign start_sel  = start_load ? in_start_i : start_q;
+  assign start_n    = ~start_sel;
+
+  always_ff @(posedge clk_i) begin
+    count_low_q <= (HALF_W + 2)'(now_i[HALF_W-1:0]) + (HALF_W + 2)'(start_n[HALF_W-1:0])
+                   + (HALF_W + 2)'('d3);
     for (int c = 0; c < 3; c++) begin
-      high[c] = now_i[CYCLE_W-1:HALF_W] + ~start_q[CYCLE_W-1:HALF_W] + HALF_W'(c);
+      count_high_q[c] <= now_i[CYCLE_W-1:HALF_W] + start_n[CYCLE_W-1:HALF_W] + HALF_W'(c);
     end
-    if (low[HALF_W+1]) cycles_next = {high[2], low[HALF_W-1:0]};
-    else if (low[HALF_W]) cycles_next = {high[1], low[HALF_W-1:0]};
-    else cycles_next = {high[0], low[HALF_W-1:0]};
+  end
+
+  always_comb begin
+    if (count_low_q[HALF_W+1]) cycles_next = {count_high_q[2], count_low_q[HALF_W-1:0]};
+    else if (count_low_q[HALF_W]) cycles_next = {count_high_q[1], count_low_q[HALF_W-1:0]};
+    else cycles_next = {count_high_q[0], count_low_q[HALF_W-1:0]};
   end
 
   // Count frozen on entry to the report so the payload holds under backpressure
