@@ -124,7 +124,12 @@ in arrival order.
 The cycles are taken from a free-running 32-bit counter of the unit. It is
 kept in two 16-bit halves, and the carry into the upper half is registered
 one cycle before the lower half wraps, so no carry runs through all 32 bits
-in one cycle.
+in one cycle. The output stage forms the count now - start + 1 in the same
+way. Its two half sums are registered one cycle ahead, for the next value of
+the counter, and the upper half is picked by the carry of the lower half in
+the following cycle. The start of a job is taken into the sums in the cycle
+it is registered, so the count is right from the next cycle on, also for a
+failed job, whose report follows its start most closely.
 
 6. Performance
 ==============
