@@ -92,7 +92,10 @@ column order and the read in row order move up to 16 values a cycle. A
 segment ends at a tile edge or at the end of its column or row, so a column
 of 40 values takes 3 write cycles.
 
-An input window of 32 values feeds the column segments. The read side
+An input window of 32 values feeds the column segments. Its ready compares
+the room both with and without the segment being written and picks one by
+the write decision, because the ready runs on into the DMA's buffer
+pointers in the same cycle. The read side
 rotates the bank outputs back into row order and hands segments of up to 16
 values to the packer. The read side starts only when the back stage no
 longer needs the accumulator.

@@ -133,6 +133,8 @@ module mrn_rrec_chdeint
   logic                next_past_cut_q;
   logic [SIDE_W-1:0]   next_cut;
   logic [WIN_W-1:0]    consume;
+  logic                room_now;
+  logic                room_after;
   logic                in_take;
 
   // The segment length is registered with the column count to keep the
@@ -150,8 +152,12 @@ module mrn_rrec_chdeint
   assign next_cut     = cut_len_q - SIDE_W'(next_past_cut_q);
   assign next_col_len = (col_full_q - 1'b1 < next_cut) ? col_full_q - 1'b1 : next_cut;
 
+  // The room after a segment write is compared beside the fire decision, not
+  // behind it, because the ready runs on into the DMA's buffer pointers.
   assign consume      = wr_fire ? WIN_W'(wr_cnt_q) : '0;
-  assign in_ready_o   = (state_q == CH_WRITE) && (win_cnt_q - consume <= WIN_W'(LANES));
+  assign room_now     = (win_cnt_q <= WIN_W'(LANES));
+  assign room_after   = (win_cnt_q - WIN_W'(wr_cnt_q) <= WIN_W'(LANES));
+  assign in_ready_o   = (state_q == CH_WRITE) && (wr_fire ? room_after : room_now);
   assign in_take      = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i) begin
