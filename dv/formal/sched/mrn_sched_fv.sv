@@ -468,9 +468,12 @@ module mrn_sched_fv
   assign resend        = cpl_fire && write_failed[rec_queue] && (cpl.rec.ring_idx == rec_failed_idx);
   assign decode_record = cpl_fire && (cpl.rec.status == ST_OK) && (resv[0] != '0) && (resv[1] != '0);
 
-  c_retire : cover property (@(posedge clk_i) rst_ni && cpl_done && !cpl_done_err);
-
+  // A resend needs about 20 cycles, far deeper than the other covers, so it
+  // runs alone in its own task to keep both searches short.
+`ifdef MRN_COVER_RESEND
   c_resend : cover property (@(posedge clk_i) rst_ni && resend);
+`else
+  c_retire : cover property (@(posedge clk_i) rst_ni && cpl_done && !cpl_done_err);
 
   c_lock_release : cover property (@(posedge clk_i) rst_ni && lock.rel_valid);
 
@@ -498,6 +501,7 @@ module mrn_sched_fv
   c_recall_record : cover property (@(posedge clk_i) rst_ni && recalled_q && cpl_fire && (cpl.rec.status == ST_OK));
 
   c_ring_resize : cover property (@(posedge clk_i) rst_ni && retired_q && (size_write != '0));
+`endif
 
   // the writer holds at most JE records, as mrn_cpl holds its slots
   assign cpl.ready       = cpl_ready && (sent_count != 3'(JE));
