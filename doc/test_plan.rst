@@ -515,18 +515,24 @@ sched          Job-table ownership, records per queue in index  bmc, 16
                order and once each with resend after a failed   cycles
                write, one record per accepted job, no job owed
                by an idle queue, and combining lock use
-sched_cover    Reachability of a retired record, a resend, a    cover, 18
-               lock release, an ABORTED record, both engines    cycles
-               reserved, a recall, a record after a recall and
-               a ring resize after a retire
+sched_cover    Reachability of a retired record, a lock         cover, 18
+               release, an ABORTED record, a tag record, both   cycles
+               engines reserved, a recall, a record after a
+               recall and a ring resize after a retire
+sched_resend   Reachability of a record written again after a   cover, 20
+               failed write                                     cycles
 ============== ================================================ ============
 
-On the shared build machine, under a load average of about 40 on eight
-cores, ``make formal`` took 582 s. The scheduler proof took 581 s (191 s of
-processor time against its limit of 700 s), and ctx, ctx_inject, lock and
-sched_cover took 141, 67, 7 and 113 s one after another beside it. The
-registered fetch pick and write results of the release moved the resend
-past 15 cycles, so sched_cover now runs to 18.
+On the shared build machine, with a Verilator build of the testbench
+beside it, ``make formal`` took 144 s. The proofs took 21 s (ctx), 8 s
+(ctx_inject), 4 s (lock), 37 s (sched), 61 s (sched_cover) and 107 s
+(sched_resend), two at a time.
+
+The registered fetch pick and write results of the release moved the resend
+past 15 cycles. The separate pick and record stages of the retire point
+then moved it to cycle 19, and a run of every cover to 20 cycles did not end
+within 600 s, so the resend has its own cover task (sched_resend) to 20
+cycles and the other covers stay at 18.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
@@ -624,6 +630,24 @@ of the retire point's error result into 1 and is killed by the scheduler
 checker's ``a_table_done``, which requires every write result passed to the
 job table to follow one of the completion writer's. Rows 33, 40, 58 and 59
 are killed by their unit runs.
+
+Row 64 gives the decode allocation register of the job table a reset value
+of 1, so the decode pending count stays one too high, and row 72 keeps a
+dropped share of the tag buffer live once its reads are back and frees it
+while reads are still in flight. Both survived the scheduler unit test until
+checkers were bound to the job table and the tag buffer. ``a_dec_pend``,
+``a_enc_pend`` and ``a_q_pend`` compare each pending count with a count of
+the entries waiting for capture or dispatch, and ``a_fill_owned`` requires
+every descriptor captured for the tag buffer to go to a live share. The unit
+run now fails on both, on ``a_dec_pend`` and ``a_fill_owned``.
+
+Row 75 changes the reset value of the retire point's ``chain_q``, which is
+overwritten in the first cycle after reset while the registers it selects
+from are still clear. It is listed in ``dv/mutants/equivalent.txt`` and
+proved equivalent by k-induction (depth 2, 25 s) on the miter in
+``dv/mutants/equiv/75``, which also asserts that every register of the two
+copies agrees, ``chain_q`` excepted while it selects nothing. PDR on the
+miter without these register assertions had not finished after 7 minutes.
 
 Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:
