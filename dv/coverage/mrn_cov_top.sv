@@ -44,7 +44,7 @@ module mrn_cov_top
   input logic [NUM_ENGINES-1:0][JOB_ID_W-1:0]  rpt_eng_job_id,
   input logic                                  cpl_valid,
   input logic                                  cpl_ready,
-  input logic [JOB_ID_W-1:0]                   cpl_job_id,
+  input logic [JOB_ID_W:0]                     cpl_job_id,
   input logic                                  rec_req_valid,
   input logic                                  rec_req_ready,
   input logic [10:0]                           rec_req_beats
@@ -172,10 +172,10 @@ module mrn_cov_top
       end
       if (rpt_enc_valid && rpt_enc_ready) place[int'(rpt_enc_job_id)] <= AT_RETIRE;
 
-      // record hand-off
-      if (cpl_valid && cpl_ready) begin
-        place[int'(cpl_job_id)]       <= AT_NONE;
-        recall_from[int'(cpl_job_id)] <= AT_NONE;
+      // record hand-off, tag records hold no job entry
+      if (cpl_valid && cpl_ready && !cpl_job_id[JOB_ID_W]) begin
+        place[int'(cpl_job_id[JOB_ID_W-1:0])]       <= AT_NONE;
+        recall_from[int'(cpl_job_id[JOB_ID_W-1:0])] <= AT_NONE;
       end
     end
   end
