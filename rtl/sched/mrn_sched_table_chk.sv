@@ -12,18 +12,18 @@ module mrn_sched_table_chk
   localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
   localparam int unsigned PEND_W = $clog2(JE + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic [JE-1:0][2:0] state       ,
-  input  logic              cnt_dec     [JE],
-  input  logic [QW-1:0]     queue       [JE],
-  input  logic              job_new     ,
-  input  logic [JW-1:0]     job_entry   ,
-  input  logic              bad_cap     ,
-  input  logic [JW-1:0]     bad_entry   ,
-  input  logic [PEND_W-1:0] q_pend      [NQ],
-  input  logic [PEND_W-1:0] dec_pend    ,
-  input  logic [PEND_W-1:0] enc_pend
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  logic [JE-1:0][2:0] state,
+  input  logic               cnt_dec     [JE],
+  input  logic [QW-1:0]      queue       [JE],
+  input  logic               job_new,
+  input  logic [JW-1:0]      job_entry,
+  input  logic               bad_cap,
+  input  logic [JW-1:0]      bad_entry,
+  input  logic [PEND_W-1:0]  q_pend      [NQ],
+  input  logic [PEND_W-1:0]  dec_pend,
+  input  logic [PEND_W-1:0]  enc_pend
 );
 
   localparam logic [2:0] FETCH = 3'd1;

@@ -15,7 +15,7 @@ module mrn_sched_tag_chk #(
   input  logic          drop      [SHARES],
   input  logic [DW:0]   alloc     [SHARES],
   input  logic [DW:0]   fill      [SHARES],
-  input  logic          hand_pend ,
+  input  logic          hand_pend,
   input  logic [SW-1:0] hand_share,
   input  logic          fill_valid,
   input  logic [SW-1:0] fill_share
