@@ -306,7 +306,9 @@ every simulation and proved without a depth bound at two buffers by ``make
 formal``. The bound
 checker ``mrn_rrec_chk`` asserts the handshakes, the FIFO bounds, one
 ``done`` per job, one owner per buffer and the ownership of the buffer by the
-combining job that rate recovery takes up. The test ran under the simulator
+combining job that rate recovery takes up, and ``mrn_rrec_chdeint_chk``
+asserts that the channel de-interleaver's input ready follows the room of
+its 32-value window. The test ran under the simulator
 on both builds and from a random initial state, and under Verilator on the
 large build. Line coverage, measured once under Verilator on the large build,
 reached every line of the unit except the default arms of its state
