@@ -219,7 +219,16 @@ module mrn_sched_retire
   logic [JE-1:0]    after_ready;
   logic [NQ-1:0]    offer;
   logic [NQ-1:0]    table_offer;
-  logic [SH-1:0]    share_offer;
+  logic [NQ-1:0]    table_ok;
+  logic [NQ-1:0]    table_offer_fired;
+  logic [NQ-1:0]    table_offer_idle;
+  logic [SH-1:0]    share_base;
+  logic [SH-1:0]    share_offer_fired;
+  logic [SH-1:0]    share_offer_idle;
+  logic [NQ-1:0]    share_sel [SH];
+  logic [SH:0]      fire_case;
+  logic [NQ-1:0]    share_pick_case [SH+1];
+  logic [NQ-1:0][SW-1:0] share_index_case [SH+1];
   logic [NQ-1:0]    share_pick;
   logic [SW-1:0]    share_index [NQ];
   logic [NQ-1:0]    cand_q;
@@ -227,7 +236,6 @@ module mrn_sched_retire
   logic [SW-1:0]    cand_index_q [NQ];
   logic [NQ-1:0]    table_empty;
   logic [SH-1:0]    fire_share;
-  logic [SH-1:0]    chain;
   logic             chain_q;
   logic [SH-1:0]    chain_share_q;
   logic [NQ-1:0]    chain_queue_q;
@@ -239,7 +247,6 @@ module mrn_sched_retire
   logic             take_rec;
   logic             pick;
   logic             pick_share;
-  logic [SW-1:0]    pick_index;
   logic             hand;
   logic [JW-1:0]    pick_entry;
   logic             pick_valid_q;
@@ -251,36 +258,41 @@ module mrn_sched_retire
   logic [GRP_W-1:0] rec_group_q;
   cpl_rec_t         rec_q;
 
+  // Every offer is formed for both outcomes of the current pick from
+  // registered state, and the grant selects between them at the end. This
+  // keeps the round robin out of the offer logic, which would otherwise close
+  // a loop from chain_q through the grant back into cand_q.
   always_comb begin
     for (int unsigned e = 0; e < JE; e++) after_ready[e] = ready_vec_i[next_q[e]];
     for (int unsigned q = 0; q < NQ; q++) begin
-      if (table_fire[q]) begin
-        table_offer[q] = (unsent_q[q] > CNT_W'(1'b1)) && after_ready[send_q[q]];
-      end else begin
-        table_offer[q] = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
-                         ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
-      end
-      table_offer[q] = table_offer[q] && !cpl_stopped_i[q] && !fail_hit[q];
-      table_empty[q] = (unsent_q[q] == '0) && !alloc_hit[q] && !fail_hit[q];
+      table_offer_fired[q] = (unsent_q[q] > CNT_W'(1'b1)) && after_ready[send_q[q]];
+      table_offer_idle[q]  = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
+                             ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
+      table_ok[q]          = !cpl_stopped_i[q] && !fail_hit[q];
+      table_empty[q]       = (unsent_q[q] == '0) && !alloc_hit[q] && !fail_hit[q];
     end
+
+    // share offers, fired and not fired
     for (int unsigned s = 0; s < SH; s++) begin
       logic [QW-1:0] owner;
-      owner          = share_queue_i[s];
-      chain[s]       = fire_share[s] && share_joined_i[s];
-      share_offer[s] = chain[s] || (chain_q && chain_share_q[s] && !fire_share[s]) ||
-                       (share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner] &&
-                        (fire_share[s] ? (share_avail_i[s] > (DW + 1)'(1)) :
-                                         (share_avail_i[s] != '0)));
+      owner                = share_queue_i[s];
+      share_base[s]        = share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner];
+      share_offer_fired[s] = share_joined_i[s] || (share_base[s] && (share_avail_i[s] > (DW + 1)'(1)));
+      share_offer_idle[s]  = (chain_q && chain_share_q[s]) ||
+                             (share_base[s] && (share_avail_i[s] != '0));
     end
-    share_pick = '0;
-    for (int unsigned q = 0; q < NQ; q++) share_index[q] = '0;
-    for (int unsigned s = 0; s < SH; s++) begin
-      if (share_offer[s]) begin
-        share_pick[share_queue_i[s]]  = 1'b1;
-        share_index[share_queue_i[s]] = SW'(s);
+
+    // queue view for each share that can fire, and for none
+    for (int unsigned k = 0; k <= SH; k++) begin
+      share_pick_case[k] = '0;
+      for (int unsigned q = 0; q < NQ; q++) share_index_case[k][q] = '0;
+      for (int unsigned s = 0; s < SH; s++) begin
+        if ((s == k) ? share_offer_fired[s] : share_offer_idle[s]) begin
+          share_pick_case[k][share_queue_i[s]]  = 1'b1;
+          share_index_case[k][share_queue_i[s]] = SW'(s);
+        end
       end
     end
-    for (int unsigned q = 0; q < NQ; q++) offer[q] = table_offer[q] || share_pick[q];
   end
 
   always_ff @(posedge clk_i) begin
@@ -294,8 +306,8 @@ module mrn_sched_retire
       cand_q       <= offer;
       cand_share_q <= share_pick & ~table_offer;
       if (take_pick) begin
-        chain_q       <= (chain != '0);
-        chain_share_q <= chain;
+        chain_q       <= ((fire_share & share_joined_i) != '0);
+        chain_share_q <= fire_share & share_joined_i;
         chain_queue_q <= grant;
       end
     end
@@ -328,20 +340,40 @@ module mrn_sched_retire
   assign pick      = take_pick && (cand != '0);
   assign fire      = grant & {NQ{take_pick}};
 
+  // shares picked with each queue
   always_comb begin
-    pick_entry = '0;
-    pick_index = '0;
-    for (int unsigned q = 0; q < NQ; q++) begin
-      if (grant[q]) begin
-        pick_entry = pick_entry | send_q[q];
-        pick_index = pick_index | cand_index_q[q];
+    for (int unsigned s = 0; s < SH; s++) begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        share_sel[s][q] = cand_share_q[q] && (cand_index_q[q] == SW'(s));
       end
     end
+  end
+
+  always_comb begin
+    pick_entry = '0;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (grant[q]) pick_entry = pick_entry | send_q[q];
+    end
     pick_share = (grant & cand_share_q) != '0;
-    for (int unsigned s = 0; s < SH; s++) fire_share[s] = pick && pick_share && (pick_index == SW'(s));
+    for (int unsigned s = 0; s < SH; s++) fire_share[s] = take_pick && ((grant & share_sel[s]) != '0);
     for (int unsigned q = 0; q < NQ; q++) begin
       queue_fire[q] = fire[q];
       table_fire[q] = fire[q] && !cand_share_q[q];
+    end
+
+    // late select
+    fire_case = {(fire_share == '0), fire_share};
+    share_pick = '0;
+    for (int unsigned q = 0; q < NQ; q++) share_index[q] = '0;
+    for (int unsigned k = 0; k <= SH; k++) begin
+      share_pick = share_pick | (share_pick_case[k] & {NQ{fire_case[k]}});
+      for (int unsigned q = 0; q < NQ; q++) begin
+        share_index[q] = share_index[q] | (share_index_case[k][q] & {SW{fire_case[k]}});
+      end
+    end
+    for (int unsigned q = 0; q < NQ; q++) begin
+      table_offer[q] = table_ok[q] && (table_fire[q] ? table_offer_fired[q] : table_offer_idle[q]);
+      offer[q]       = table_offer[q] || share_pick[q];
     end
   end
 
