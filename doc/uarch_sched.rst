@@ -528,6 +528,11 @@ The hand-off is made when the record register is accepted or empty, and a
 new pick whenever the picked entry is handed off or there is none, so a
 queue's ready records still leave one a cycle. The split keeps the round
 robin and the record read of the picked entry in separate cycles.
+The next offer of every queue and every share is formed from registered
+state both for the case that it is picked in this cycle and for the case
+that it is not, and the grant selects between the two at the end. The
+round robin and the offers are therefore evaluated in parallel, which keeps
+the loop through ``chain_q`` within one clock cycle.
 
 The registers of the retire point are listed below.
 
