@@ -220,10 +220,12 @@ module mrn_sched_tag
     end
   end
 
+  // room_q is set only for a live share that is not dropped, so it gates
+  // room_o alone. This keeps drop_q out of the fetch pick.
   always_comb begin
     room_o = '0;
     for (int unsigned s = 0; s < SHARES; s++) begin
-      if (live_q[s] && !drop_q[s] && room_q[s]) room_o[owner_q[s]] = 1'b1;
+      if (room_q[s]) room_o[owner_q[s]] = 1'b1;
     end
   end
 
