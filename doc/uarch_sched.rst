@@ -458,7 +458,10 @@ free_q     The hand-off of that pick, one cycle later
 
 The share's room is 16 entries less those between ``free_q`` and
 ``alloc_q``, registered with the allocation and hand-off of the same cycle,
-so entries are free again at hand-off. The retire point sees ``whole_q -
+so entries are free again at hand-off. The room register is cleared when
+the share is dropped or given up, and the room reported to the fetch is
+taken from it alone, which keeps ``drop_q`` out of the fetch pick.
+The retire point sees ``whole_q -
 rd_q`` (``share_avail``), so a read's records are offered only when the
 whole read has arrived, and sees whether the entry at ``rd_q`` is the last
 of its read (``share_joined``). A share is given up when it is empty and its
