@@ -683,9 +683,19 @@ were gone, so those rows left the table, and rows 33 and 40 follow their
 moved lines. Rows 57 to 60 were drawn in the retire point and the completion
 writer as they are in the release, one control and one data row in each.
 Row 37 no longer builds after the read buffers of the AXI master changed, so
-it left the table too. The table holds 45 rows. Rows 4, 5, 11, 12, 21, 23 and
-35 left it earlier because their lines are gone, and row 38 because it does
-not build.
+it left the table too. Rows 4, 5, 11, 12, 21, 23 and 35 left it earlier
+because their lines are gone, and row 38 because it does not build.
+
+The registered outputs of the register block, the tag buffer and the
+pipelining that followed release 1.0 added rows drawn in the changed lines:
+61 to 71 and 120 to 121 in the register block and the job table's counters,
+72 to 80 in the tag buffer, the retire stages and the completion writer's
+burst joining (row 80 is the planted fault that keeps every record in a
+burst of its own, for ``abort_burst``), 90 to 99 in the encoder, selection
+unit, lock table, construction and search, and 140 to 152 in rate recovery,
+the read realigner, the encoder output and construction. Rows 2 and 58 left
+the table because their lines are gone. The table holds 86 rows, 46 in
+control logic.
 
 Row 39 survived the scheduler unit test, which checks the fetch order only
 with AGE_LIMIT 0, and it is now run against the top-level ``priority_age``
@@ -712,6 +722,14 @@ proved equivalent by k-induction (depth 2, 25 s) on the miter in
 ``dv/mutants/equiv/75``, which also asserts that every register of the two
 copies agrees, ``chain_q`` excepted while it selects nothing. PDR on the
 miter without these register assertions had not finished after 7 minutes.
+
+Row 143 changes the reset value of the read realigner's ``fits_q``, which is
+read only while ``busy_q`` is set, and every step that sets ``busy_q`` also
+writes it. It is proved equivalent in the same way on the miter in
+``dv/mutants/equiv/143``. Row 152 makes the channel de-interleaver's input
+ready stricter, which changes only its input rate, and is killed by
+``a_ready_room`` of ``mrn_rrec_chdeint_chk``, which requires the ready
+whenever the 32-value window has room for a further beat.
 
 Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:

@@ -807,9 +807,10 @@ order per queue with the rewind after a failure (``a_rec_order``), and no
 record before the queue's earlier jobs (``a_rec_window``). ``make
 formal-sched`` proves them at two queues and two engines, with two shares of
 four tag entries, to a bound of 16 cycles. ``make formal-sched_cover``
-reaches a tag record at step 15 within its bound of 18 cycles, but no
-longer reaches the resend of a failed record (``c_resend``), which the pick
-stage moved past 18 cycles; a run at 20 cycles did not finish within 600 s.
+reaches a tag record at step 15 within its bound of 18 cycles. The resend of
+a failed record (``c_resend``), which the pick stage moved past 18 cycles,
+runs alone in ``make formal-sched_resend`` and is reached at step 19 of its
+bound of 20 cycles.
 
 Mutant rows in the tag buffer, the retire stages, the queue state and the
 burst joining of ``mrn_cpl`` run with the unit test or with ``abort_burst``.
