@@ -79,7 +79,7 @@ package mrn_tests_recfg_pkg;
     // A queue stays ABORTING after its last record while an engine still owes
     // the skip of a job that got its record early, which can take the rest of
     // a decode, so firmware waits for ABORTING to clear before a resume.
-    task resume_after_abort(int q);
+    task wait_abort_end(int q);
       bit [31:0]   value;
       int unsigned start = env.apb_vif.cycle;
       do begin
@@ -87,8 +87,11 @@ package mrn_tests_recfg_pkg;
         if (!(value[0] && !value[2])) env.clocks(8);
       end while (!(value[0] && !value[2]) && env.apb_vif.cycle < start + 40000);
       if (!value[0] || value[2])
-        tb_error($sformatf("q%0d STATUS 0x%04h 40000 cycles after its abort settled", q,
-                           value[15:0]));
+        tb_error($sformatf("q%0d STATUS 0x%04h 40000 cycles after its abort", q, value[15:0]));
+    endtask
+
+    task resume_after_abort(int q);
+      wait_abort_end(q);
       env.apb.qwrite(q, Q_CMD, CMD_RESUME);
     endtask
 

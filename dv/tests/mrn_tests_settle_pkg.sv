@@ -506,17 +506,6 @@ package mrn_tests_settle_pkg;
       end
     endtask
 
-    task wait_paused(int q);
-      bit [31:0]   value;
-      int unsigned start = env.apb_vif.cycle;
-      do begin
-        env.apb.qread(q, Q_STATUS, value);
-        if (!(value[0] && !value[2])) env.clocks(8);
-      end while (!(value[0] && !value[2]) && env.apb_vif.cycle < start + 40000);
-      if (!value[0] || value[2])
-        tb_error($sformatf("q%0d STATUS 0x%04h after its abort", q, value[15:0]));
-    endtask
-
     virtual task body();
       int longest[17];
       env.setup_queue(1, 4, enc_ctx());
@@ -548,7 +537,7 @@ package mrn_tests_settle_pkg;
             lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
         tb_info($sformatf("%0d tag records after %0d waiting records left in bursts of%s", count,
                           LEAD, lengths));
-        wait_paused(0);
+        wait_abort_end(0);
         env.wait_done(20000);
       end
     endtask
