@@ -746,9 +746,11 @@ is never reported ABORTED.
 The descriptors that the abort reads hold no job-table entry. They go into
 a tag buffer of 64 entries, split into four shares of 16, on both builds.
 An aborting queue with descriptors left to read and a running completion
-stream takes a free share, the lowest-numbered waiting queue first, and
-keeps it until it has read and handed off all of them. Up to four queues
-therefore read at once, and a fifth waits for a share. The tag reads come
+stream takes a free share and keeps it until it has read and handed off all
+of them. When several queues wait, a free share goes to the queue whose
+abort was written first, so each abort waits only for aborts written before
+it. Up to four queues therefore read at once, and a fifth waits for a
+share. The tag reads come
 ahead of every other queue's fetch (section 6.2), so jobs of other queues,
 whatever their priority or age, cannot hold the abort back.
 
@@ -831,8 +833,9 @@ the GEN and IRQ_GROUP of that read, which can differ from those of the
 failed record after a commit. The abort settles only after the resume.
 
 An abort settles within 3,000 cycles of its APB write. The settle time is
-measured from the APB write of the abort to the B handshake of the last
-ABORTED record of the queue, for a full 64-entry ring with jobs of the queue
+measured from the APB write of the abort to the later of the B handshake of
+the last ABORTED record of the queue and the cycle in which ABORTING clears,
+for a full 64-entry ring with jobs of the queue
 in every unit, at the build's largest L and 100-cycle memory latency. It
 holds under any traffic on other queues, and for each queue when up to four
 queues with full rings are aborted by consecutive APB writes, each measured
@@ -852,6 +855,12 @@ contents-valid at its release, as section 16 gives. A COMB_FIRST descriptor
 whose COMB_BUF is NB or above (possible only for a tag read, which is not
 checked against rule 6) names no buffer and clears none. A tag read whose
 descriptor beat had an error response clears nothing.
+
+The clear of an aborted COMB_FIRST descriptor is raised once for its abort.
+A tag record that raised it at its hand-off raises none when its descriptor
+is read again after a failed tag-record write, so a sequence that another
+queue started on that buffer in between keeps its contents. A tag entry that
+was dropped before its hand-off raises the clear at its first hand-off.
 
 17.3 Engine offline
 -------------------
