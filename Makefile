@@ -192,10 +192,11 @@ EQUIV_SMALL_UNITS ?= mrn_sc
 EQUIV_BUDGET      ?= 1800
 EQUIV_THREADS     ?= 2
 EQUIV_GOLDEN_X    ?= free
-EQUIV_DIR         := $(BUILD_DIR)/equiv
+EQUIV_ROUTED      ?= 0
+EQUIV_DIR         := $(BUILD_DIR)/equiv$(if $(filter 1,$(EQUIV_ROUTED)),-routed)
 EQUIV_RUNS        := $(foreach unit,$(EQUIV_UNITS),equiv-$(if $(filter $(unit),$(EQUIV_SMALL_UNITS)),small,large)-$(unit))
 
-.PHONY: equiv $(EQUIV_RUNS)
+.PHONY: equiv equiv-routed $(EQUIV_RUNS)
 
 equiv:
 	@mkdir -p $(EQUIV_DIR)
@@ -213,6 +214,11 @@ equiv:
 	cat $(EQUIV_DIR)/summary.txt; \
 	awk 'NR > 1 && $$3 != "equivalent" { bad = 1 } END { exit bad }' $(EQUIV_DIR)/summary.txt
 
+# The routed netlists of make pnr, each against the RTL of its unit, with the
+# stages of a new synthesis of the unit as hints
+equiv-routed:
+	$(MAKE) equiv EQUIV_ROUTED=1
+
 # One unit: equiv-BUILD-UNIT
 $(EQUIV_RUNS):
 	@name=$(patsubst equiv-%,%,$@); build=$${name%%-*}; unit=$${name#*-}; \
@@ -223,6 +229,11 @@ $(EQUIV_RUNS):
 	SYNTH_TOP=$$unit $(EQUIV_STAGES)=$$in/stages $(SYNTH_RUN) syn/mrn_$${build}_syn.f syn/mrn_top.sdc \
 	  rtl/common/macros/macros.f $$in $(SYNTH_THREADS) > $$in/report.txt 2> $$in/messages.log; \
 	status=$$?; synth_time=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && [ "$(EQUIV_ROUTED)" = 1 ]; then \
+	  routed=$(BUILD_DIR)/pnr/$$build/$$unit/results/ihp-sg13g2/$$unit/base/6_final.v; \
+	  if [ -f $$routed ]; then cp $$routed $$in/$${unit}_syn.v; \
+	  else echo "equiv $$build $$unit: no routed netlist $$routed"; status=1; fi; \
+	fi; \
 	if [ $$status -eq 0 ]; then \
 	  $(EQUIV_REF) --top $$unit -o $$in/ref.v --findings $$in/findings.txt -f syn/mrn_$${build}_syn.f \
 	    > $$in/ref.log 2>&1; status=$$?; \
