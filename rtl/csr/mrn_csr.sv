@@ -121,9 +121,12 @@ module mrn_csr
   logic             stat_start;
   logic             stat_rd_q;
   logic             stat_wait_q;
-  logic [      9:0] stat_addr_q;
+  logic             setup;
+  logic             read_stat_q;
+  logic [      9:0] read_addr_q;
 
   assign access         = psel_i && penable_i;
+  assign setup          = psel_i && !penable_i;
   assign is_global      = (paddr_i[11:10] == 2'b00);
   assign is_queue       = (paddr_i[11:10] == 2'b01);
   assign is_stat        = paddr_i[11];
@@ -133,11 +136,23 @@ module mrn_csr
   assign queue_in_range = (32'(queue_raw) < NUM_QUEUES);
   assign queue_sel      = queue_raw[QID_W-1:0];
 
+  // The word address and the statistics flag are registered in the setup
+  // phase, and the read multiplexer and PREADY take them from there, so no
+  // path runs from the APB address to prdata_o or pready_o. They load in
+  // every setup phase, also in reset, and are not reset, so that an access
+  // held through a reset completes with its own address.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      read_stat_q <= !pwrite_i && is_stat;
+      read_addr_q <= paddr_i[11:2];
+    end
+  end
+
   // A statistics read sends a registered strobe in its second cycle and
   // completes in its third, when the counter RAM's data is back. The write
   // decode leaves out the reset, which has a large fan-out, because every
   // register it enables is reset in that cycle anyway.
-  assign stat_read      = access && !pwrite_i && is_stat;
+  assign stat_read      = access && read_stat_q;
   assign stat_start     = stat_read && !stat_rd_q && !stat_wait_q;
   assign pready_o       = rst_ni && !(stat_read && !stat_wait_q);
   assign access_done    = access && !(stat_read && !stat_wait_q);
@@ -147,16 +162,14 @@ module mrn_csr
     if (!rst_ni) begin
       stat_rd_q   <= 1'b0;
       stat_wait_q <= 1'b0;
-      stat_addr_q <= '0;
     end else begin
       stat_rd_q   <= stat_start;
       stat_wait_q <= stat_rd_q;
-      if (stat_start) stat_addr_q <= paddr_i[11:2];
     end
   end
 
   assign cq.stat_rd   = stat_rd_q;
-  assign cq.stat_addr = stat_addr_q;
+  assign cq.stat_addr = read_addr_q;
 
   // ===========================================================================
   // Queue state
@@ -623,27 +636,44 @@ module mrn_csr
   // ===========================================================================
   // Read data
   // ===========================================================================
+  // Every select below comes from read_addr_q, and every register is read as
+  // it is held in the completing cycle.
+  logic [           7:0] read_word;
+  logic [           3:0] read_queue_word;
+  logic [     QID_W-1:0] read_sel;
+  logic                  read_global;
+  logic                  read_queue;
+  logic [    RIDX_W-1:0] read_sq_cons;
+  logic [    RIDX_W-1:0] read_cq_prod;
   logic [     CTX_W-1:0] read_ctx;
   logic                  read_single;
   logic                  read_double;
   logic [    RIDX_W-1:0] in_flight;
   logic [APB_DATA_W-1:0] read_data;
 
+  assign read_word       = read_addr_q[7:0];
+  assign read_queue_word = read_addr_q[3:0];
+  assign read_sel        = read_addr_q[4+:QID_W];
+  assign read_global     = (read_addr_q[9:8] == 2'b00);
+  assign read_queue      = (read_addr_q[9:8] == 2'b01) && (32'(read_addr_q[7:4]) < NUM_QUEUES);
+  assign read_sq_cons    = qctl.sq_cons[read_sel];
+  assign read_cq_prod    = cq.cq_prod[read_sel];
+
   mrn_csr_secded_dec u_read_dec (
-    .word_i  (active_q[queue_sel]),
+    .word_i  (active_q[read_sel]),
     .data_o  (read_ctx),
     .single_o(read_single),
     .double_o(read_double)
   );
 
-  assign in_flight = sel_sq_cons - sel_cq_prod;
+  assign in_flight = read_sq_cons - read_cq_prod;
 
   always_comb begin
     read_data = '0;
-    if (is_stat) begin
+    if (read_addr_q[9]) begin
       read_data = cq.stat_rdata;
-    end else if (is_global) begin
-      case (global_word)
+    end else if (read_global) begin
+      case (read_word)
         G_ID: begin
           read_data[7:0]   = 8'(NUM_QUEUES);
           read_data[11:8]  = 4'(NUM_ENGINES);
@@ -679,30 +709,30 @@ module mrn_csr
         G_VERSION:    read_data[15:0] = {VERSION_MAJOR, VERSION_MINOR};
         default: begin
           for (int unsigned g = 0; g < IRQ_GROUPS; g++) begin
-            if (global_word == G_COAL + 8'(unsigned'(2 * g))) read_data[7:0] = coal_count_q[g];
-            if (global_word == G_COAL + 8'(unsigned'(2 * g + 1))) read_data[15:0] = coal_timer_q[g];
+            if (read_word == G_COAL + 8'(unsigned'(2 * g))) read_data[7:0] = coal_count_q[g];
+            if (read_word == G_COAL + 8'(unsigned'(2 * g + 1))) read_data[15:0] = coal_timer_q[g];
           end
         end
       endcase
-    end else if (is_queue && queue_in_range) begin
-      case (queue_word)
-        Q_SQ_BASE:   read_data = {sq_base_q[queue_sel], SQ_BASE_LSB'(0)};
-        Q_CQ_BASE:   read_data = {cq_base_q[queue_sel], CQ_BASE_LSB'(0)};
-        Q_RING_SIZE: read_data[2:0] = ring_log2_q[queue_sel];
-        Q_SQ_PROD:   read_data[RIDX_W-1:0] = sel_sq_prod;
-        Q_SQ_CONS:   read_data[RIDX_W-1:0] = sel_sq_cons;
-        Q_CQ_PROD:   read_data[RIDX_W-1:0] = sel_cq_prod;
-        Q_CQ_CONS:   read_data[RIDX_W-1:0] = sel_cq_cons;
-        Q_SHADOW:    read_data[CTX_W-1:0] = shadow_q[queue_sel];
+    end else if (read_queue) begin
+      case (read_queue_word)
+        Q_SQ_BASE:   read_data = {sq_base_q[read_sel], SQ_BASE_LSB'(0)};
+        Q_CQ_BASE:   read_data = {cq_base_q[read_sel], CQ_BASE_LSB'(0)};
+        Q_RING_SIZE: read_data[2:0] = ring_log2_q[read_sel];
+        Q_SQ_PROD:   read_data[RIDX_W-1:0] = sq_prod_q[read_sel];
+        Q_SQ_CONS:   read_data[RIDX_W-1:0] = read_sq_cons;
+        Q_CQ_PROD:   read_data[RIDX_W-1:0] = read_cq_prod;
+        Q_CQ_CONS:   read_data[RIDX_W-1:0] = cq_cons_q[read_sel];
+        Q_SHADOW:    read_data[CTX_W-1:0] = shadow_q[read_sel];
         Q_ACTIVE:    read_data[CTX_W-1:0] = read_ctx;
-        Q_GEN:       read_data[GEN_W-1:0] = gen_q[queue_sel];
+        Q_GEN:       read_data[GEN_W-1:0] = gen_q[read_sel];
         Q_STATUS: begin
-          read_data[0] = qctl.q_paused[queue_sel];
-          read_data[1] = stopped_q[queue_sel] || qctl.q_paused[queue_sel] ||
-                         qctl.q_aborting[queue_sel] || qctl.q_cpl_stopped[queue_sel];
-          read_data[2] = qctl.q_aborting[queue_sel];
-          read_data[3] = qctl.q_cpl_stopped[queue_sel];
-          read_data[4] = db_refused_q[queue_sel];
+          read_data[0] = qctl.q_paused[read_sel];
+          read_data[1] = stopped_q[read_sel] || qctl.q_paused[read_sel] ||
+                         qctl.q_aborting[read_sel] || qctl.q_cpl_stopped[read_sel];
+          read_data[2] = qctl.q_aborting[read_sel];
+          read_data[3] = qctl.q_cpl_stopped[read_sel];
+          read_data[4] = db_refused_q[read_sel];
           read_data[FLIGHT_LSB+:RIDX_W] = in_flight;
         end
         default:     read_data = '0;

@@ -16,6 +16,8 @@ module mrn_csr_chk
   input logic           [APB_DATA_W-1:0] pwdata_i,
   input logic                            pready_o,
   input logic                            pslverr_o,
+  input logic                            read_stat_q,
+  input logic           [           9:0] read_addr_q,
   input logic           [     GEN_W-1:0] gen_q      [NUM_QUEUES],
   input logic           [           2:0] ring_log2_q[NUM_QUEUES],
   input logic           [    RIDX_W-1:0] sq_prod_q  [NUM_QUEUES],
@@ -53,6 +55,16 @@ module mrn_csr_chk
   a_stat_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq.stat_rd |-> psel_i && penable_i && !pwrite_i && cq.stat_addr == paddr_i[11:2]);
+
+  // the read select holds the address and kind of the setup phase
+  a_read_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i |-> read_addr_q == paddr_i[11:2] &&
+                            read_stat_q == (!pwrite_i && paddr_i[11]));
+
+  a_no_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i && (pwrite_i || !paddr_i[11]) |-> pready_o);
 
   a_stat_rd_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq.stat_rd |=> !cq.stat_rd);

@@ -55,6 +55,9 @@ module mrn_csr_ctx_prop
   logic                  write_commit;
   logic                  write_inject;
   logic                  read_gen;
+  logic                  setup_seen_q;
+  logic [APB_ADDR_W-1:2] setup_addr_q;
+  logic [3:0]            read_queue;
 
   logic [CTX_W-1:0]      shadow_ref   [NQ];
   logic [CTX_W-1:0]      active_ref   [NQ];
@@ -76,9 +79,21 @@ module mrn_csr_ctx_prop
   assign write_shadow = done && pwrite_i && queue_ok && (reg_word == REG_SHADOW);
   assign write_commit = done && pwrite_i && queue_ok && (reg_word == REG_CMD) && pwdata_i[0];
   assign write_inject = done && pwrite_i && (paddr_i[11:2] == ADDR_INJ[11:2]);
-  assign read_gen     = done && !pwrite_i && queue_ok && (reg_word == REG_GEN);
+  assign read_queue   = setup_addr_q[9:6];
+  assign read_gen     = done && !pwrite_i && setup_seen_q && (setup_addr_q[11:10] == 2'b01) &&
+                        (32'(read_queue) < NQ) && (setup_addr_q[5:2] == REG_GEN);
   assign cap_mask_flips = ($countones(cap_mask) > 1) ? 2'd2 : 2'($countones(cap_mask));
   assign pend_flips     = ($countones(pend_mask_q) > 1) ? 2'd2 : 2'($countones(pend_mask_q));
+
+  // A read takes the register addressed in its setup phase.
+  always_ff @(posedge clk_i) begin
+    if (psel_i && !penable_i) begin
+      setup_seen_q <= 1'b1;
+      setup_addr_q <= paddr_i[APB_ADDR_W-1:2];
+    end else if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+    end
+  end
 
   // A commit is held for one cycle (pend_*), in which it takes effect, and
   // the reference is written at the end of that cycle.
@@ -161,7 +176,7 @@ module mrn_csr_ctx_prop
   assign exp_gen   = exp_gen_q[CAP_STAGES-1];
   assign exp_flips = exp_flips_q[CAP_STAGES-1];
 
-  assign read_gen_ref = gen_ref[reg_queue[QID_W-1:0]];
+  assign read_gen_ref = gen_ref[read_queue[QID_W-1:0]];
 
   // ===========================================================================
   // Properties
