@@ -544,10 +544,62 @@ module tb_csrcpl;
 
   task automatic check_read(input string what, input logic [11:0] addr, input logic [31:0] exp);
     apb(1'b0, addr, '0);
-    if (rd !== exp || err_flag) begin
-      $error("%s: read %h from %h, expected %h", what, rd, addr, exp);
+    if (rd !== exp || err_flag || wait_states != 0) begin
+      $error("%s: read %h from %h, expected %h, %0d wait states", what, rd, addr, exp,
+             wait_states);
       errors++;
     end
+  endtask
+
+  // SQ_CONS moves between the setup and the access phase of its read, which
+  // must return the value of the access cycle.
+  task automatic check_read_moving(input int q);
+    logic [RIDX_W-1:0] expected;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = qreg(q, Q_SQ_CONS);
+    pwdata  = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    force_fetch(q);
+    expected = sq_cons[q];
+    #1;
+    if (pready !== 1'b1 || prdata !== 32'(expected)) begin
+      $error("SQ_CONS moved in the setup cycle: read %h, PREADY %b, expected %h", prdata, pready,
+             expected);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // reset released with the setup phase of a read in the same cycle
+  task automatic reset_then_read(input string what, input logic [11:0] addr,
+                                 input logic [31:0] exp);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n   = 1'b1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (pready !== 1'b1 || prdata !== exp) begin
+      $error("%s: read %h, PREADY %b, expected %h", what, prdata, pready, exp);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   // ===========================================================================
@@ -865,7 +917,8 @@ module tb_csrcpl;
     check_write("CQ_BASE busy", qreg(0, Q_CQ_BASE), 32'h2000_0040, 1'b0);
 
     // fetch and complete four jobs of queue 0, ring slots wrap at S = 4
-    fetch(0, 4);
+    check_read_moving(0);
+    fetch(0, 3);
     check_read("in flight", qreg(0, Q_STATUS), 32'h0400);
     check_read("SQ_CONS", qreg(0, Q_SQ_CONS), 32'd4);
     for (int i = 0; i < 4; i++) begin
@@ -1210,11 +1263,18 @@ module tb_csrcpl;
           err_dma.valid = 1'b0;
         end
       join_none
-      for (int round = 0; round < 40; round++) begin
-        case ($urandom % 3)
+      for (int round = 0; round < 50; round++) begin
+        case ($urandom % 4)
           0: wr_reg(12'hC80, $urandom % 8);
           1: check_stat("STAT_BUSY_LO", 12'hC00 + 12'(8 * ($urandom % NUM_ENGINES)));
-          default: check_stat("STAT_AXI", 12'hC40 + 12'(4 * ($urandom % 3)));
+          2: check_stat("STAT_AXI", 12'hC40 + 12'(4 * ($urandom % 3)));
+          default: begin
+            // a write to STAT_BUSY_LO is ignored and captures no high word
+            int e;
+            e = int'($urandom % NUM_ENGINES);
+            wr_reg(12'hC00 + 12'(8 * e), $urandom);
+            check_stat("STAT_BUSY_HI after a write", 12'hC04 + 12'(8 * e));
+          end
         endcase
       end
       repeat (40) @(negedge clk);
@@ -1271,6 +1331,10 @@ module tb_csrcpl;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
     check_read("ECC_COUNT after a one-cycle reset", R_ECC_COUNT, 32'h0);
+
+    // a read with its setup phase in the first cycle after reset
+    wr_reg(R_AGE_LIMIT, 32'h55);
+    reset_then_read("AGE_LIMIT in the first cycle", R_AGE_LIMIT, 32'd2048);
 
     // random ring traffic against the index rules
     wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
