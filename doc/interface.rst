@@ -96,6 +96,21 @@ wait state except statistics reads, which take exactly two. Reads of unused
 addresses return 0 and writes to them are ignored. ``pslverr_o`` is asserted
 only for the refused writes named below.
 
+The block registers the address of every access in its setup phase (PSEL
+high, PENABLE low), and ``prdata_o`` is selected by that registered address.
+A read of any register outside the statistics returns the value the register
+holds in the access cycle, the cycle in which the read completes. It
+therefore shows every write that completed before that cycle and every
+change of state up to the clock edge that starts it. Statistics reads sample
+their counter in a later cycle, given in section 5.4. An access must keep its
+address and direction from the setup phase to its completion, as APB4
+requires.
+
+Only the access phase of a read acts, never its setup phase. The one read
+with a side effect is a STAT_BUSY_LO read, which copies bits 47:32 of its
+engine's count into STAT_BUSY_HI in the cycle in which it samples the low
+word. A write to a statistics address other than STAT_CLEAR has no effect.
+
 5.2 Global registers
 --------------------
 
@@ -209,7 +224,7 @@ w + 1 is kept, while one that counts in cycle w is cleared. A counter cleared
 in the cycle of a burst of n records reads n afterwards, and a busy counter
 cleared in the cycle of a job report holds that job's cycle count. Every
 read whose access completes after cycle w returns the cleared counter. A
-statistics read returns the counter as held in the second cycle of its enable
+statistics read returns the counter as held in the second cycle of its access
 phase (the last cycle with ``pready_o`` low), so events counted in that cycle
 show in the next read. The AXI error counters follow the error log entries of codes
 AXI_READ, AXI_WRITE and CPL_WRITE, and count also those that the log drops.

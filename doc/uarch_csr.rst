@@ -8,10 +8,11 @@ mrn_csr microarchitecture
 ``mrn_csr`` is the APB4 slave of the block. It decodes the register map,
 holds the ring registers owned by the host, the shadow and active contexts
 with their generations, the global settings, and it turns command writes into
-pulses for the scheduler, the rate-recovery unit and ``mrn_cpl``. Read data is
-a combinational multiplexer over the registers, so every access except a
-statistics read completes in its first access cycle. A statistics read takes
-two wait states.
+pulses for the scheduler, the rate-recovery unit and ``mrn_cpl``. Every access
+except a statistics read completes in its first access cycle, and a
+statistics read takes two wait states. Read data is a multiplexer over the
+registers whose select is the word address registered in the setup phase, so
+no path runs from an APB input to ``prdata_o``.
 
 Every signal by which the unit acts on another unit leaves it from a
 register: ring and base registers, doorbells, the ring clear, commits,
@@ -44,16 +45,27 @@ err           mrn_err_if.src     Refused-doorbell log entries
 =============
 
 An access completes when ``psel_i``, ``penable_i`` and ``pready_o`` are high.
-``pready_o`` is ``rst_ni`` gated, so it is low throughout reset. Every read in
-0x800 to 0xFFF is a statistics read, which runs as shown below. Writes to
-that range complete without a wait state. A write to 0xC80 (STAT_CLEAR)
-drives its bits [2:0] on ``cq.stat_clear`` in the cycle after it completes,
-and other writes there are ignored.
+``pready_o`` is ``rst_ni`` gated, so it is low throughout reset.
+
+In every setup phase ``paddr_i[11:2]`` is loaded into ``read_addr_q`` and a
+flag for a statistics read (a read in 0x800 to 0xFFF) into ``read_stat_q``.
+The read multiplexer decodes ``read_addr_q`` and reads the registers as they
+are held in the access cycle, and ``pready_o`` is formed from ``read_stat_q``,
+``psel_i``, ``penable_i`` and the wait-state registers. Both registers load
+in reset as well and have no reset, so an access held through a reset
+completes afterwards with its own address. No access phase can start
+without a setup phase that loaded them. ``cq.stat_addr`` is ``read_addr_q``.
+
+Writes decode ``paddr_i`` in the access cycle, because their targets are
+registers. Writes to 0x800 to 0xFFF complete without a wait state. A write
+to 0xC80 (STAT_CLEAR) drives its bits [2:0] on ``cq.stat_clear`` in the
+cycle after it completes, and other writes there are ignored. A statistics
+read runs as shown below.
 
 =============== ============ ====================================================
 Access cycle    ``pready_o`` Action
 =============== ============ ====================================================
-1               low          ``paddr_i[11:2]`` is loaded into ``stat_addr_q``
+1               low          The strobe ``stat_rd_q`` is registered
 2               low          ``cq.stat_rd`` is high, ``mrn_cpl`` registers the counter
 3               high         ``prdata_o`` is ``cq.stat_rdata``, the access completes
 =============== ============ ====================================================
@@ -191,6 +203,8 @@ Property             Check
 ==================== ======================================================
 a_ready_in_reset     ``pready_o`` low while ``rst_ni`` is low
 a_slverr_on_write    ``pslverr_o`` only in a completing write
+a_read_setup         in an access phase ``read_addr_q`` and ``read_stat_q`` match the held access
+a_no_wait            every access but a statistics read completes in its first access cycle
 a_stat_two_waits     a statistics read waits two cycles and sends ``cq.stat_rd`` in the second
 a_stat_addr          ``cq.stat_addr`` matches the held address while ``cq.stat_rd`` is high
 a_stat_rd_pulse      ``cq.stat_rd`` lasts one cycle
