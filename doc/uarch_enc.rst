@@ -57,11 +57,17 @@ the job on. A job with ``code.bad`` uses no half.
 
 The payload read asks for ceil(A/8) bytes at ``job.in_addr``. The beats are
 stored in a 1,024-bit register. The CRC register is kept left-aligned in 24
-bits, so that CRC6, CRC11 and CRC24C share one shift path, and eight payload
-bits are processed a cycle. The byte and its valid bits are registered one
-cycle ahead of the CRC step, so the CRC takes ceil(A/8) + 1 cycles. DCI starts
-from the register value after 24 ones and XORs the RNTI into the last 16 CRC
-bits. The payload and CRC are then assembled into c, with the CRC placed at
+bits, so that CRC6, CRC11 and CRC24C share one register. The whole bytes of
+the payload are processed eight bits a cycle and the last A mod 8 bits one a
+cycle. The byte step adds the byte into the top eight bits of the register
+and applies a constant XOR matrix of the job's polynomial, which is eight
+shifts of the register folded into one level of XOR trees. The bit step is
+one shift. The register's feedback therefore holds one matrix or one shift
+and a multiplexer whose selects (the step kind and the polynomial) are
+registers. The byte, the bit and the step kind are registered one cycle
+ahead of the step, so the CRC takes floor(A/8) + (A mod 8) + 1 cycles. DCI
+starts from the register value after 24 ones and XORs the RNTI into the
+last 16 CRC bits. The payload and CRC are then assembled into c, with the CRC placed at
 bit A by one shifter. For DCI and BCH, four bits a cycle of c' = c(ilv(k)) are
 gathered through the table. The table read is registered ahead of the gather,
 which therefore takes ceil(K/4) + 1 cycles. The u vector is built eight

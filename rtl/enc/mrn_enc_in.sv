@@ -80,6 +80,25 @@ module mrn_enc_in
 
   localparam logic [CRC_W-1:0] DCI_INIT = dci_init();
 
+  // Rows of the eight-bit step of a polynomial: bit j of row i is set when
+  // bit j of the register, with the byte already added into its top bits,
+  // reaches bit i after eight shifts.
+  function automatic logic [CRC_W-1:0][CRC_W-1:0] byte_rows(logic [CRC_W-1:0] poly);
+    logic [CRC_W-1:0][CRC_W-1:0] rows;
+    logic [CRC_W-1:0]            feedback;
+    for (int i = 0; i < CRC_W; i++) rows[i] = CRC_W'(1) << i;
+    for (int step = 0; step < 8; step++) begin
+      feedback = rows[CRC_W-1];
+      for (int i = CRC_W - 1; i > 0; i--) rows[i] = rows[i-1] ^ (poly[i] ? feedback : '0);
+      rows[0] = poly[0] ? feedback : '0;
+    end
+    return rows;
+  endfunction
+
+  localparam logic [CRC_W-1:0][CRC_W-1:0] ROWS_24C = byte_rows(POLY_24C);
+  localparam logic [CRC_W-1:0][CRC_W-1:0] ROWS_11 = byte_rows(POLY_11);
+  localparam logic [CRC_W-1:0][CRC_W-1:0] ROWS_6 = byte_rows(POLY_6);
+
   state_e                state_q;
   job_t                  job_q;
   code_t                 code_q;
@@ -91,8 +110,9 @@ module mrn_enc_in
   logic   [PAY_BITS-1:0] u_q;
   logic   [   CRC_W-1:0] crc_q;
   logic                  crc_run_q;
+  logic                  crc_tail_q;
   logic   [         7:0] crc_byte_q;
-  logic   [         7:0] crc_mask_q;
+  logic                  crc_bit_q;
   logic   [  ALEN_W-1:0] index_q;
   logic   [IL_LANES-1:0] gather_q;
   logic   [         7:0] gather_dst_q;
@@ -109,6 +129,12 @@ module mrn_enc_in
   logic   [  ALEN_W-1:0] a_len;
   logic   [         4:0] crc_len;
   logic   [   CRC_W-1:0] poly;
+  logic                  crc_whole;
+  logic   [  ALEN_W-1:0] crc_index_next;
+  logic   [         7:0] crc_byte;
+  logic   [   CRC_W-1:0] crc_word;
+  logic   [   CRC_W-1:0] crc_byte_next;
+  logic   [   CRC_W-1:0] crc_bit_next;
   logic   [   CRC_W-1:0] crc_next;
   logic   [   CRC_W-1:0] crc_vec;
   logic   [        31:0] crc_first;
@@ -184,8 +210,8 @@ module mrn_enc_in
         end
 
         ST_CRC: begin
-          index_q <= index_q + ALEN_W'('d8);
-          if (index_q + ALEN_W'('d8) >= a_len) state_q <= ST_CRC_LAST;
+          index_q <= crc_index_next;
+          if (crc_index_next >= a_len) state_q <= ST_CRC_LAST;
         end
 
         ST_CRC_LAST: begin
@@ -261,34 +287,46 @@ module mrn_enc_in
   end
 
   // ---------------------------------------------------------------------------
-  // CRC, eight payload bits a cycle, register left-aligned in 24 bits
+  // CRC, register left-aligned in 24 bits
   // ---------------------------------------------------------------------------
-  // The byte and its valid bits are registered a cycle ahead of the CRC step
+  // Whole bytes are taken eight bits a cycle and the last A mod 8 bits one a
+  // cycle, so that the register's feedback is one constant XOR matrix or one
+  // shift, picked by registers.
+  assign crc_whole      = (index_q + ALEN_W'('d8) <= a_len);
+  assign crc_index_next = index_q + (crc_whole ? ALEN_W'('d8) : ALEN_W'('d1));
+  assign crc_byte       = pay_q[8*int'(index_q[9:3])+:8];
+
+  // step, byte and bit registered a cycle ahead of the CRC step
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       crc_run_q <= 1'b0;
     end else begin
-      crc_run_q <= (state_q == ST_CRC);
+      crc_run_q <= (state_q == ST_CRC) && (index_q < a_len);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    crc_byte_q <= pay_q[8*int'(index_q[9:3])+:8];
-    for (int b = 0; b < 8; b++) crc_mask_q[b] <= (index_q + ALEN_W'(b) < a_len);
+    crc_tail_q <= !crc_whole;
+    crc_byte_q <= crc_byte;
+    crc_bit_q  <= crc_byte[index_q[2:0]];
   end
 
+  // byte step, first payload bit into the top bit
   always_comb begin
-    logic feedback;
-    feedback = 1'b0;
-    crc_next = crc_q;
-    for (int b = 0; b < 8; b++) begin
-      if (crc_mask_q[b]) begin
-        feedback = crc_next[CRC_W-1] ^ crc_byte_q[b];
-        crc_next = crc_next << 1;
-        if (feedback) crc_next ^= poly;
-      end
+    crc_word = crc_q;
+    for (int b = 0; b < 8; b++) crc_word[CRC_W-1-b] = crc_q[CRC_W-1-b] ^ crc_byte_q[b];
+    for (int i = 0; i < CRC_W; i++) begin
+      case (code_q.crc_kind)
+        CRC_6:   crc_byte_next[i] = ^(crc_word & ROWS_6[i]);
+        CRC_11:  crc_byte_next[i] = ^(crc_word & ROWS_11[i]);
+        default: crc_byte_next[i] = ^(crc_word & ROWS_24C[i]);
+      endcase
     end
   end
+
+  // bit step
+  assign crc_bit_next = {crc_q[CRC_W-2:0], 1'b0} ^ ((crc_q[CRC_W-1] ^ crc_bit_q) ? poly : '0);
+  assign crc_next     = crc_tail_q ? crc_bit_next : crc_byte_next;
 
   always_ff @(posedge clk_i) begin
     if ((state_q == ST_IDLE) && job_valid_i) begin

@@ -458,6 +458,26 @@ module tb_enc;
     send(gen.make(1, 7, 36, 0));
     wait_idle();
 
+    // Every payload length modulo 8 with each CRC, short and long payloads
+    for (int r = 0; r < 8; r++) begin
+      job_t sweep[5];
+      sweep[0] = gen.make(1, 16 + r, 216, 0);
+      sweep[1] = gen.make(1, 133 + r, 432, 0);
+      sweep[2] = gen.make(3, 12 + r, 240, 0);
+      sweep[3] = gen.make(3, 20 + r, 240, 0);
+      sweep[4] = gen.make(3, 1005 + r, 1060, 0);
+      foreach (sweep[j]) begin
+        if (mrn_model_code_check(int'(sweep[j].op), int'(sweep[j].a_len), int'(sweep[j].e_len)) == 0)
+        begin
+          errors++;
+          $error("tb_enc: op %0d A %0d E %0d is not a valid code", sweep[j].op, sweep[j].a_len,
+                 sweep[j].e_len);
+        end
+        send(sweep[j]);
+      end
+    end
+    wait_idle();
+
     // A bad descriptor and a read error, each reaching an idle encoder long
     // after the previous job started
     repeat (300) @(posedge clk);
