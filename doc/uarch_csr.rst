@@ -232,21 +232,27 @@ a write to it, the ring rules (including the S = 64 case), refused writes, a
 doorbell refused while the queue is aborting, a capture in the access cycle
 of a commit (old values) and in the cycle after it (new values), every
 single-bit and adjacent double-bit injection, the error log and a reset in
-mid-traffic. A random phase then drives doorbells, CQ_CONS writes, fetches
-and completions on one queue at three ring sizes (the first 64 entries) and
-checks every acceptance against the rule of section 4, written apart in the
-testbench.
+mid-traffic. Every read outside the statistics must complete without a wait
+state. A read of SQ_CONS whose value moves between the setup and the access
+cycle must return the value of the access cycle, a read whose setup phase is
+the first cycle after reset must return the reset value, and a write to
+STAT_BUSY_LO while the busy counters run must leave STAT_BUSY_HI as the last
+low-word read captured it. A random phase then drives doorbells, CQ_CONS
+writes, fetches and completions on one queue at three ring sizes (the first
+64 entries) and checks every acceptance against the rule of section 4,
+written apart in the testbench.
 
 The context properties of ``mrn_csr_ctx_prop`` compare every capture, GEN
 read, commit pulse and stored word with reference registers. They are bound
 into every simulation and proved by bounded model checking at two queues:
 16 cycles without ECC_INJECT writes (``ctx``) and 7 cycles with writes of one
-or two bits (``ctx_inject``). Seven cycles hold an injection, a commit and
+or two bits (``ctx_inject``). A GEN read takes its queue from the address of
+its setup phase, which the property registers itself. Seven cycles hold an injection, a commit and
 the check-stage result of a capture of the injected word.
 
-The registered acknowledge, STAT_CLEAR and statistics read of sections 3 and
-6 were checked by the unit test and the top-level interrupt and statistics
-tests. The commit register and capture stages of section 5 replaced a combinational
-read with a bypass from the APB inputs. The bounded proofs and the unit test
-were run on the new stages. The line coverage figure was not read after the
-change.
+The read select of section 3 was run in the unit test on both builds (the
+four simulator runs and the Verilator run of ``make test-unit-csr``), in the
+bounded proofs ``ctx`` and ``ctx_inject``, and in the top-level tests
+reg_version, irq, irq_coal, stat_counters, ecc_inject, gen_capture and
+commit_isolation on both builds in the simulator, which all passed. The line
+coverage figure was not read after the change.

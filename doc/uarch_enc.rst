@@ -140,14 +140,14 @@ failed job, whose report follows its start most closely.
 6. Performance
 ==============
 
-The job interval was measured by ``make test-unit-cons`` with back-to-back
-ENC_DCI and ENC_BCH jobs at N = 512 and E = 864, a 100-cycle read and
-write-response latency and no backpressure.
+The job interval was measured by the encoder test of ``make test-unit-cons``
+(seed 1) with back-to-back ENC_DCI and ENC_BCH jobs at N = 512 and E = 864, a
+100-cycle read and write-response latency and no backpressure.
 
 =================================== =========
 Measurement                         Cycles
 =================================== =========
-Average report interval, 39 jobs    196
+Average report interval, 39 jobs    197
 =================================== =========
 
 7. Verification
@@ -158,8 +158,11 @@ model of programmable latency, random backpressure and random SLVERR on
 reads and write responses. Every codeword is compared byte for byte with
 ``mrn_model_encode`` of the bit-true model, the strobes must cover exactly
 ceil(E/8) bytes, and every report is checked for order, job id and status.
-Every cycle count must be at least 1 and at most the cycles from the job's
-entry into ``mrn_enc`` to its report. A BAD_DESC job and a job with a read
-error each reach an idle encoder 300 cycles after the previous job started,
-so a count taken from the previous job's start fails the check.
+A directed sweep encodes every payload length modulo 8 with each CRC (DCI
+at A = 16 to 23 and 133 to 140, UCI at A = 12 to 19, 20 to 27 and 1,005 to
+1,012), so that each tail length of the CRC's bit step is taken with every
+polynomial. Every cycle count must be at least 1 and at most the cycles from
+the job's entry into ``mrn_enc`` to its report. A BAD_DESC job and a job with
+a read error each reach an idle encoder 300 cycles after the previous job
+started, so a count taken from the previous job's start fails the check.
 Abort is not exercised because the unit does not act on it.
