@@ -51,10 +51,11 @@ In every setup phase ``paddr_i[11:2]`` is loaded into ``read_addr_q`` and a
 flag for a statistics read (a read in 0x800 to 0xFFF) into ``read_stat_q``.
 The read multiplexer decodes ``read_addr_q`` and reads the registers as they
 are held in the access cycle, and ``pready_o`` is formed from ``read_stat_q``,
-``psel_i``, ``penable_i`` and the wait-state registers. Both registers load
-in reset as well and have no reset, so an access held through a reset
-completes afterwards with its own address. No access phase can start
-without a setup phase that loaded them. ``cq.stat_addr`` is ``read_addr_q``.
+``psel_i``, ``penable_i`` and the wait-state registers. ``read_stat_q`` is
+reset, because it decides the wait states. ``read_addr_q`` only selects read
+data and has no reset, because no access phase can start without a setup
+phase that loaded it. The APB side resets with the block, so no access is
+held through a reset. ``cq.stat_addr`` is ``read_addr_q``.
 
 Writes decode ``paddr_i`` in the access cycle, because their targets are
 registers. Writes to 0x800 to 0xFFF complete without a wait state. A write

@@ -138,14 +138,18 @@ module mrn_csr
 
   // The word address and the statistics flag are registered in the setup
   // phase, and the read multiplexer and PREADY take them from there, so no
-  // path runs from the APB address to prdata_o or pready_o. They load in
-  // every setup phase, also in reset, and are not reset, so that an access
-  // held through a reset completes with its own address.
+  // path runs from the APB address to prdata_o or pready_o. The address only
+  // selects data and is loaded before every access, so it has no reset.
   always_ff @(posedge clk_i) begin
-    if (setup) begin
+    if (!rst_ni) begin
+      read_stat_q <= 1'b0;
+    end else if (setup) begin
       read_stat_q <= !pwrite_i && is_stat;
-      read_addr_q <= paddr_i[11:2];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (setup) read_addr_q <= paddr_i[11:2];
   end
 
   // A statistics read sends a registered strobe in its second cycle and
