@@ -267,8 +267,10 @@ completion stream is neither stopped nor waiting for write results after a
 stop. While any queue has a tag read to issue, no other queue is fetched,
 promoted queues included. Other queues keep counting their age meanwhile, so
 a queue that was promoted is served first once the tag reads end. The hold
-starts and ends one cycle after the state that causes it. A tag read takes no
-job-table entry and needs no class room.
+starts and ends one cycle after the state that causes it. A fetch chosen
+before the hold still advances its SQ_CONS, so when the state begins in cycle
+s, SQ_CONS of every other queue keeps the value it has in cycle s + 2 while
+the state lasts. A tag read takes no job-table entry and needs no class room.
 
 7. Contexts and generations
 ===========================

@@ -77,14 +77,26 @@ decode       jobs < 2 x online engines
 encode       jobs < 2
 ============ ==============================================
 
-The class of a fetch is the queue's ``q_is_decode`` at the pick, and it is
-kept for the count until the job leaves the waiting list, even when the
-captured context names the other class. A dispatched job leaves the counts
-when it is presented, one cycle after its choice, a job that fails its
-checks one cycle after its capture, and the lock wait of a queue reaches the
-fetch one cycle after it arises. These delays keep the entry states, the
-dispatch choice and the descriptor checks off the path into the arbiter. The late lock wait can let
-one more descriptor of that queue in, within its two-job limit.
+The arbiter's grant is registered (3.2), and every count above is updated
+from that register in the cycle after the pick, the grant cycle. A pick in
+the grant cycle is possible only while the grant keeps a group of tag reads
+open (3.3), so only the states that a group uses count the grant for that
+pick: the descriptors left (a second one is needed, ``has_two_q``), the read
+tracker and the room of the tag buffer's share (5.7). A job-table grant is
+never followed by a pick in its own cycle, so the waiting counts, the class
+counts and the free entries take it before the next pick, and picks in
+consecutive cycles never overfill a queue, a class, the table, the tracker
+or a share.
+
+The class of a fetch is the queue's ``q_is_decode`` at the pick, registered
+with the grant, and it is kept for the count until the job leaves the
+waiting list, even when the captured context names the other class. A
+dispatched job leaves the counts when it is presented, one cycle after its
+choice, a job that fails its checks one cycle after its capture, and the
+lock wait of a queue reaches the fetch one cycle after it arises. These
+delays keep the entry states, the dispatch choice and the descriptor checks
+off the path into the arbiter. The late lock wait can let one more
+descriptor of that queue in, within its two-job limit.
 
 An aborting queue has a tag read to issue (``abort_read``) while SQ_PROD
 differs from SQ_CONS, its completion stream is neither stopped nor waiting
@@ -95,23 +107,25 @@ entry, and class room and the two-job limit do not apply.
 While any queue has a tag read to issue, no other queue is eligible
 (``abort_hold_q``), promoted queues included (review cases V1 and T2). The
 hold is the OR of the queues' tag-read states registered once, so it starts
-and ends one cycle late and the reduction stays off the pick path. A queue
-whose share is full, because its oldest job is still in a unit, does not
-hold the others. A stopped completion stream ends the hold, so an abort of a
-queue whose stream is stopped holds no other queue (review cases S3 and
-T1).
+and ends one cycle late and the reduction stays off the pick path. A job
+picked in the last cycle before the hold steps its SQ_CONS two cycles after
+that pick. A queue whose share is full, because its oldest job is still in
+a unit, does not hold the others. A stopped completion stream ends the hold,
+so an abort of a queue whose stream is stopped holds no other queue (review
+cases S3 and T1).
 
 The decode room is formed for every possible count of online engines from
 the waiting count alone, and ``eng_offline`` only selects one of them.
 
 The compare of SQ_PROD with SQ_CONS and the test of RING_SIZE are
-registered (``has_desc_q``, ``ring_on_q``), so the register block's outputs
-stay off the pick path. The compare is formed with SQ_CONS after the pick of
-the same cycle, so a doorbell is seen one cycle after it is written and a
-pick is never repeated on a stale compare. SQ_PROD only moves forward
-outside a ring clear, and a ring clear forces the compare to 0, so the
-registered compare can miss a new descriptor for one cycle but never shows
-one that is not there. The end of an abort still compares the live values.
+registered (``has_desc_q``, ``has_two_q``, ``ring_on_q``), so the register
+block's outputs stay off the pick path. The compares are formed with SQ_CONS
+after the grant of the same cycle, so a doorbell is seen one cycle after it
+is written and a pick is never repeated on a stale compare. SQ_PROD only
+moves forward outside a ring clear, and a ring clear forces the compares to
+0, so a registered compare can miss a new descriptor for one cycle but never
+shows one that is not there. The end of an abort still compares the live
+values.
 
 3.2 Arbitration
 ---------------
@@ -132,39 +146,66 @@ eligible queue with no older one, found for every queue in parallel. Every
 level forms its own round robin in parallel with the others, taking the
 lowest set bit of the level's queues at or above its pointer, else of all of
 them, each by a prefix OR in log2(NQ) levels. The top level is found as a
-one-hot vector and selects one of the four results by AND-OR. The
-grant leaves as a one-hot vector and as its index. Per-queue state (SQ_CONS,
-the descriptor address, the waiting count) is updated from the one-hot
-grant, and the facts of the pick that the fetch and the job table need
-(aborting, class, last slot of the ring) are formed per queue from registers
-and selected by AND-OR. A queue is not kept from promotion by a grant in the
-same cycle (the age block clears it instead), so the promotion order is off
-the grant path.
+one-hot vector and selects one of the four results by AND-OR.
+
+The pick ends at the grant register, which holds the one-hot grant, its
+index, its class, its level and whether it was promoted. A queue counts as
+served, and the round-robin pointer of its level moves, from that register
+in the next cycle (the grant cycle). Every other state that a pick moves is
+updated in the grant cycle as well: SQ_CONS, the descriptor address, the
+request register, the read tracker, the job-table entry and the waiting
+counts, and the tag buffer's allocation. The facts that these need (index,
+address, last slot of the ring) are formed per queue from registers and
+selected from the registered one-hot grant by AND-OR. A tag grant is told by
+the hold register of the pick cycle (``pick_abort_q``), because no other
+queue is picked while the hold is up. A queue is not kept from promotion by
+a grant in the same cycle (the age block clears it instead), so the
+promotion order is off the grant path.
+
+The table below lists the grant register.
+
+=================== ========================================================
+Register            Contents
+=================== ========================================================
+grant_valid_q       A pick was made in the cycle before
+grant_oh_q          One-hot queue of the pick
+grant_queue_q       Index of that queue
+grant_class_q       ``q_is_decode`` of that queue at the pick
+grant_level_q       Priority level of the pick
+grant_promoted_q    The pick was a promoted queue
+pick_abort_q        ``abort_hold_q`` at the pick, a tag read
+=================== ========================================================
 
 3.3 Reads and capture
 ---------------------
 
-The winner is loaded into the request register with its descriptor address
-(SQ_BASE + 32 x (index mod S)) in the pick cycle. SQ_CONS advances and a
-job-table entry is taken in that same cycle, one cycle or more before the
-read request is accepted. Each queue holds the address of its next
-descriptor in a register, stepped on a pick and rebuilt from SQ_BASE and
-SQ_CONS in every other cycle, so the pick only selects it. The job table
-chooses the free entry for the next pick one cycle ahead, from the entries
-that are free after the current cycle. A FIFO of 16 entries keeps queue, index, entry and
-address of every descriptor not yet returned. The pick is written into it
-one cycle late, from a register, in the cycle its read request is raised,
-so it is in the FIFO before any beat of that read. The read tracker's room
-counts the registered pick.
+In the grant cycle the winner is loaded into the request register with its
+descriptor address (SQ_BASE + 32 x (index mod S)), SQ_CONS advances and a
+job-table entry is taken. The request is raised in the next cycle. Each
+queue holds the address of its next descriptor in a register, stepped by its
+grant and rebuilt from SQ_BASE and SQ_CONS in every other cycle, so the grant
+only selects it. The job table chooses the free entry for the next
+allocation one cycle ahead, from the entries that are free after the current
+cycle. A FIFO of 16 entries keeps
+queue, index, entry and address of every descriptor not yet returned. The
+grant is written into it as it loads the request register, so it is in the
+FIFO before any beat of that read, and the read tracker's room counts the
+grant of the cycle.
 
-A pick of an aborting queue opens a group instead of issuing the read. While
-the group is open only that queue is eligible, and each further pick of it
-adds one descriptor. The group is issued as one read of 32 bytes a
-descriptor when the queue is not picked in a cycle, when it holds four
-descriptors, or when its last descriptor sits in the last slot of the ring.
-A group therefore holds the queue's next free slots in one burst and never
-wraps. The share's room is registered with the pick of the same cycle
-counted, so a group never takes more entries than the share has. A tag pick
+The arbiter picks only when the request register will be free in the grant
+cycle, whatever the read channel does meanwhile. That is the case in a cycle
+whose grant leaves a group open, and in a cycle with no grant and no group to
+close in which the register is empty or its request is accepted. Reads
+outside a group are therefore picked at most every other cycle, far above
+the rate that the class and queue limits allow.
+
+A grant of an aborting queue opens a group instead of issuing the read.
+While a grant leaves the group open only that queue is eligible, and each
+further grant of it adds one descriptor, so the picks of a group follow back
+to back. The group is issued as one read of 32 bytes a descriptor when the
+queue is not granted in a cycle, when it holds four descriptors, or when its
+last descriptor sits in the last slot of the ring. A group therefore holds
+the queue's next free slots in one burst and never wraps. A tag grant
 carries its share in place of a job-table entry, with a flag, through the
 FIFO and the capture stages, and its capture goes to the tag buffer.
 
@@ -449,7 +490,7 @@ share has five pointers, listed below.
 ========== ==================================================================
 Pointer    Moves at
 ========== ==================================================================
-alloc_q    A tag pick of the owner (read issued)
+alloc_q    A tag grant of the owner (read issued)
 fill_q     A capture into the share
 whole_q    The capture of the last descriptor of a read, to ``fill_q``
 rd_q       A pick of the share at the retire point
@@ -458,10 +499,15 @@ free_q     The hand-off of that pick, one cycle later
 
 The share's room is 16 entries less those between ``free_q`` and
 ``alloc_q``, registered with the allocation and hand-off of the same cycle,
-so entries are free again at hand-off. The room register is cleared when
-the share is dropped or given up, and the room reported to the fetch is
-taken from it alone, which keeps ``drop_q`` out of the fetch pick.
-The retire point sees ``whole_q -
+so entries are free again at hand-off. It is registered twice, as room for
+one more entry (``room_q``) and for two (``room_two_q``). A pick in the
+cycle of a grant to the same share takes the second, so the back-to-back
+picks of a group never take more entries than the share has. Both room
+registers are cleared when the share is dropped or given up, and the room
+reported to the fetch is taken from them alone, which keeps ``drop_q`` out
+of the fetch pick. A share with a grant in the cycle is not given up then,
+because the read of that grant is still to come. The retire point sees
+``whole_q -
 rd_q`` (``share_avail``), so a read's records are offered only when the
 whole read has arrived, and sees whether the entry at ``rd_q`` is the last
 of its read (``share_joined``). A share is given up when it is empty and its
@@ -494,8 +540,9 @@ descriptor is read again.
 
 Every queue keeps its jobs in a linked list in index order (head, tail and a
 next pointer per entry), and a send pointer to the oldest job whose record
-has not been handed off. The allocation of the fetch pick is registered at
-the input of the retire point and enters the lists a cycle later. A new
+has not been handed off. The allocation of the fetch grant is registered at
+the input of the retire point and enters the lists a cycle later, when
+SQ_CONS shows the job. A new
 entry stays in FETCH for several cycles, so it is in its list before it can
 be DONE. The job count that the queue status reads includes an allocation
 still in that register.
@@ -611,8 +658,8 @@ Output         Value
 sq_cons        Consumer index, cleared by ``ring_clear``
 q_idle         No job of the queue in the table, no engine report owed and no
                tag job without its completed record
-q_paused       Paused, not aborting, and no job of the queue in the table or
-               engine report owed
+q_paused       Paused, not aborting, no job of the queue in the table or
+               engine report owed, and no grant of the queue in the cycle
 q_cpl_stopped  A record write failed and no resume has followed
 q_aborting     Abort in progress (5.5)
 eng_idle[e]    Engine not busy, neither of its buffers reserved and no engine
@@ -824,26 +871,26 @@ specification.
 
 Synthesis of the unit alone by ``make synth-unit SYNTH_UNITS=mrn_sched``, at
 the slow corner with the 80 MHz clock and 2.5 ns of input and output delay,
-gave the worst slack below before placement. The path that missed in the
-full design ran from the offers of the retire point (``cand_q``) through the
-round robin, the picked entry and its record multiplexer into ``rec_q``. The
-picked entry is now registered and its record read in the next cycle (6).
-The tag buffer added paths from ``eng_offline`` through eligibility and the
-arbiter into the share counters and the job table's allocation, which missed
-by up to 0.47 ns in a first version. A tag pick is now told by the hold
-register alone, the share room is one of two registered answers selected by
-the pick, and the tag base and allocation counters step through a late
-select.
+gave the worst slack below before placement, with three synthesis threads.
+The paths that missed before the grant register ran from the job table's
+decode count (``u_table/alloc_dec_q``) and from the ``eng_offline`` port
+through the class room, eligibility and the arbiter into the tag buffer's
+allocation pointers (``u_tag/alloc_q``), by up to 0.58 ns. The pick now ends
+at the grant register. A first version with the share room selected per
+share behind the owner compare, and the grant's index and class formed
+before the register, missed by 0.28 ns into ``u_arb/grant_class_q``, so the
+share room is registered per queue and the index and class are formed from
+the registered one-hot grant.
 
 The table gives the worst slack in ns after these changes.
 
-=========== ============= ===========
-Build       Worst slack   Cells
-=========== ============= ===========
-large       0.397         73,378
-small       0.971         39,328
-=========== ============= ===========
+=========== ============= =========== ==============================================
+Build       Worst slack   Cells       Worst endpoint
+=========== ============= =========== ==============================================
+large       0.418         76,851      ``u_retire/cand_share_q``, offers of the retire
+                                      point
+small       1.150         40,540      ``desc_addr_q``, descriptor address step
+=========== ============= =========== ==============================================
 
-No path of either build misses. The descriptor buffer of ``mrn_dma`` grew
-from 8 to 31 beats for the tag reads (5.6). That unit alone gave 1.573 ns of
-slack on the large build, and ``mrn_cpl`` 1.478 ns.
+No path of either build misses, and no path through the arbiter is among
+the ten worst of the large build.

@@ -113,15 +113,26 @@ module mrn_sched
   logic [JW-1:0]        free_entry;
   logic                 fetch_room;
   logic                 fetch_take;
+  logic [NQ-1:0]        desc_left;
   logic [NQ-1:0]        waiting;
   logic [NQ-1:0]        abort_read;
   logic [NQ-1:0]        eligible;
-  logic                 grant_valid;
+  logic                 pick;
+  logic                 pick_abort_q;
+  logic                 pick_abort;
+  logic                 pick_dec;
+  logic                 table_pick;
   logic [QW-1:0]        grant_queue;
   logic [NQ-1:0]        grant_oh;
-  logic                 pick;
-  logic                 group_open;
-  logic [QW-1:0]        group_queue;
+
+  // The grant of the arbiter is registered (pick, grant_oh), and the counts
+  // take it in the grant cycle. A pick in that cycle is possible only while
+  // the grant keeps a group of tag reads open, so the descriptors left, the
+  // share room and the read tracker count the grant. The job-table counts
+  // need no such term, because a job-table grant is never followed by a
+  // pick in its own cycle (mrn_sched_fetch).
+  assign pick_abort = pick_abort_q;
+  assign table_pick = pick && !pick_abort;
 
   always_comb begin
     online_count = '0;
@@ -157,48 +168,60 @@ module mrn_sched
   logic [NQ-1:0] tag_room;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) abort_hold_q <= 1'b0;
-    else abort_hold_q <= (abort_read != '0);
+    if (!rst_ni) begin
+      abort_hold_q <= 1'b0;
+      pick_abort_q <= 1'b0;
+    end else begin
+      abort_hold_q <= (abort_read != '0);
+      pick_abort_q <= abort_hold_q;
+    end
   end
 
-  // Descriptors waiting, from a registered SQ_PROD compare that keeps the
+  // Descriptors waiting, from registered SQ_PROD compares that keep the
   // doorbell register off the pick path. A doorbell is seen one cycle later.
   // SQ_PROD only moves forward outside a ring clear, so the compare can miss
   // a new descriptor for a cycle but never shows one that is not there. The
   // ring size is registered as well, which is safe because a RING_SIZE write
-  // clears the ring and a doorbell needs an APB access of its own.
-  logic [NQ-1:0] has_desc_q;
-  logic [NQ-1:0] ring_on_q;
+  // clears the ring and a doorbell needs an APB access of its own. The
+  // compares are made with SQ_CONS after this cycle's grant, and a queue
+  // granted in this cycle needs a second descriptor for the next pick.
+  logic [RIDX_W-1:0] sq_cons_next [NQ];
+  logic [NQ-1:0]     has_desc_q;
+  logic [NQ-1:0]     has_two_q;
+  logic [NQ-1:0]     ring_on_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       has_desc_q <= '0;
+      has_two_q  <= '0;
       ring_on_q  <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
         logic [RIDX_W-1:0] cons_step;
-        logic              more_now;
-        logic              more_after;
-        ring_on_q[q] <= (qctl.ring_log2[q] != '0);
-        cons_step  = sq_cons_q[q] + 1'b1;
-        more_now   = (qctl.sq_prod[q] != sq_cons_q[q]);
-        more_after = (qctl.sq_prod[q] != cons_step);
-        has_desc_q[q] <= !qctl.ring_clear[q] && ((pick && grant_oh[q]) ? more_after : more_now);
+        cons_step = sq_cons_next[q] + 1'b1;
+        ring_on_q[q]  <= (qctl.ring_log2[q] != '0);
+        has_desc_q[q] <= !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]);
+        has_two_q[q]  <= !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]) &&
+                         (qctl.sq_prod[q] != cons_step);
       end
     end
   end
 
+  logic [NQ-1:0] q_decode;
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      waiting[q]    = ring_on_q[q] && !paused_q[q] && has_desc_q[q] &&
+      q_decode[q]   = qctl.q_is_decode[q];
+      desc_left[q]  = grant_oh[q] ? has_two_q[q] : has_desc_q[q];
+      waiting[q]    = ring_on_q[q] && !paused_q[q] && desc_left[q] &&
                       (32'(q_pend[q]) < Q_PEND_MAX) && !lock_wait[q];
       tag_want[q]   = aborting_q[q] && !cpl_stopped_q[q] && !tag_hold_q[q] && ring_on_q[q] &&
-                      has_desc_q[q];
+                      desc_left[q];
       tag_keep[q]   = aborting_q[q] && has_desc_q[q];
       abort_read[q] = tag_want[q] && tag_room[q];
       eligible[q]   = ((waiting[q] && (qctl.q_is_decode[q] ? dec_room : enc_room) &&
                         !abort_hold_q && free_valid) || (abort_read[q] && abort_hold_q)) &&
-                      fetch_room && (!group_open || (group_queue == QW'(q)));
+                      fetch_room && (!pick || grant_oh[q]);
     end
   end
 
@@ -209,22 +232,22 @@ module mrn_sched
     .rst_ni        (rst_ni),
     .waiting_i     (waiting | abort_read),
     .eligible_i    (eligible),
+    .class_i       (q_decode),
     .prio_i        (qctl.q_prio),
     .age_limit_i   (qctl.age_limit),
     .take_i        (fetch_take),
-    .grant_valid_o (grant_valid),
+    .grant_valid_o (pick),
     .grant_queue_o (grant_queue),
-    .grant_oh_o    (grant_oh)
+    .grant_oh_o    (grant_oh),
+    .grant_class_o (pick_dec)
   );
 
-  assign pick = grant_valid && fetch_take;
-
-  // Per-queue facts of the pick, formed from registers and selected by the
-  // one-hot grant with AND-OR: aborting, class, and whether the descriptor
-  // sits in the last slot of the ring.
+  // Per-queue facts of the grant, formed from registers and selected by the
+  // one-hot grant with AND-OR: whether the descriptor sits in the last slot
+  // of the ring. A tag read was picked while the hold was up, and no other
+  // queue then, so the hold register of the pick cycle (pick_abort_q) alone
+  // tells a tag grant from a job-table grant.
   logic [NQ-1:0] ring_end_vec;
-  logic          pick_abort;
-  logic          pick_dec;
   logic          pick_ring_end;
 
   always_comb begin
@@ -235,19 +258,12 @@ module mrn_sched
     end
   end
 
-  // Tag reads are picked only while the hold is up, and no other queue is
-  // then, so the hold register alone tells a tag pick from a job-table pick.
-  assign pick_abort    = abort_hold_q;
-  always_comb begin
-    pick_dec = 1'b0;
-    for (int unsigned q = 0; q < NQ; q++) pick_dec = pick_dec | (grant_oh[q] && qctl.q_is_decode[q]);
-  end
   assign pick_ring_end = |(grant_oh & ring_end_vec);
 
   // ===========================================================================
   // Descriptor address per queue
   // ===========================================================================
-  // Each queue keeps the address of its next descriptor, so a pick only
+  // Each queue keeps the address of its next descriptor, so a grant only
   // selects it. The address is rebuilt from SQ_BASE every cycle the queue is
   // not picked. SQ_BASE and RING_SIZE change only while the queue holds no
   // accepted descriptor, and a doorbell needs another APB access after them,
@@ -314,8 +330,6 @@ module mrn_sched
     .pick_ring_end_i (pick_ring_end),
     .take_o        (fetch_take),
     .room_o        (fetch_room),
-    .group_open_o  (group_open),
-    .group_queue_o (group_queue),
     .pick_addr_i   (pick_addr),
     .req_valid_o   (desc_rd.req_valid),
     .req_ready_i   (desc_rd.req_ready),
@@ -608,6 +622,28 @@ module mrn_sched
   // ===========================================================================
   // Tag jobs run from SQ_CONS back to tag_base_q, the oldest tag job whose
   // record has not completed. Outside an abort the base follows SQ_CONS.
+  //
+  // A job-table grant can still arrive in the first cycle of an abort, from
+  // a pick made before the command. It steps SQ_CONS and the base together,
+  // also past a stopped completion stream, because the job is in the table
+  // and must not be read again for its tag.
+  logic [NQ-1:0] table_step;
+  logic [NQ-1:0] tag_step;
+  logic [NQ-1:0] rewind;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      table_step[q]   = table_pick && grant_oh[q];
+      tag_step[q]     = pick && pick_abort && grant_oh[q];
+      rewind[q]       = aborting_q[q] && (cpl_stopped_q[q] || tag_hold_q[q]);
+      sq_cons_next[q] = sq_cons_q[q];
+      if (qctl.ring_clear[q]) sq_cons_next[q] = '0;
+      else if (table_step[q]) sq_cons_next[q] = sq_cons_q[q] + 1'b1;
+      else if (rewind[q]) sq_cons_next[q] = tag_base_q[q];
+      else if (tag_step[q]) sq_cons_next[q] = sq_cons_q[q] + 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       tag_idle[q]  = (tag_base_q[q] == sq_cons_q[q]);
@@ -629,7 +665,7 @@ module mrn_sched
         else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_q[q] <= 1'b0;
 
         if (qctl.ring_clear[q]) tag_base_q[q] <= '0;
-        else if (!aborting_q[q]) tag_base_q[q] <= (pick && grant_oh[q]) ? sq_cons_q[q] + 1'b1 : sq_cons_q[q];
+        else if (!aborting_q[q] || table_step[q]) tag_base_q[q] <= sq_cons_next[q];
         else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_q[q] <= tag_base_q[q] + 1'b1;
       end
     end
@@ -646,9 +682,7 @@ module mrn_sched
       for (int unsigned q = 0; q < NQ; q++) sq_cons_q[q] <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        if (qctl.ring_clear[q]) sq_cons_q[q] <= '0;
-        else if (aborting_q[q] && (cpl_stopped_q[q] || tag_hold_q[q])) sq_cons_q[q] <= tag_base_q[q];
-        else if (pick && grant_oh[q]) sq_cons_q[q] <= sq_cons_q[q] + 1'b1;
+        sq_cons_q[q] <= sq_cons_next[q];
 
         if (qctl.cmd_abort[q]) aborting_q[q] <= 1'b1;
         else if (abort_end[q]) aborting_q[q] <= 1'b0;
@@ -666,11 +700,14 @@ module mrn_sched
     end
   end
 
+  // A queue granted in this cycle steps SQ_CONS at its end, so it is not
+  // shown paused in between.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
       qctl.sq_cons[q]       = sq_cons_q[q];
       qctl.q_idle[q]        = (inflight[q] == '0) && !owed[q] && tag_idle[q];
-      qctl.q_paused[q]      = paused_q[q] && !aborting_q[q] && (inflight[q] == '0) && !owed[q];
+      qctl.q_paused[q]      = paused_q[q] && !aborting_q[q] && (inflight[q] == '0) && !owed[q] &&
+                              !grant_oh[q];
       qctl.q_cpl_stopped[q] = cpl_stopped_q[q];
     end
   end

@@ -14,13 +14,16 @@ module mrn_sched_arb
 
   input  logic [NQ-1:0] waiting_i,
   input  logic [NQ-1:0] eligible_i,
+  input  logic [NQ-1:0] class_i,
   input  logic [1:0]    prio_i [NQ],
   input  logic [15:0]   age_limit_i,
   input  logic          take_i,
 
+  // registered grant
   output logic          grant_valid_o,
   output logic [QW-1:0] grant_queue_o,
-  output logic [NQ-1:0] grant_oh_o
+  output logic [NQ-1:0] grant_oh_o,
+  output logic          grant_class_o
 );
 
   localparam int unsigned NUM_LEVELS = 4;
@@ -43,10 +46,16 @@ module mrn_sched_arb
   logic [NQ-1:0] rr_oh;
   logic [NQ-1:0] oldest_oh;
   logic [NQ-1:0] grant_oh;
-  logic [NQ-1:0] served;
+  logic          pick;
   logic          pick_promoted;
   logic [1:0]    top_level;
-  logic [QW-1:0] rr_queue;
+
+  logic          grant_valid_q;
+  logic [NQ-1:0] grant_oh_q;
+  logic [NQ-1:0] class_q;
+  logic          grant_promoted_q;
+  logic [1:0]    grant_level_q;
+  logic [QW-1:0] grant_queue;
 
   // ---------------------------------------------------------------------------
   // Search helpers, built as trees
@@ -123,12 +132,36 @@ module mrn_sched_arb
 
   assign pick_promoted = (promoted_elig != '0);
   assign grant_oh      = pick_promoted ? oldest_oh : rr_oh;
-  assign rr_queue      = encode(rr_oh);
-  assign grant_valid_o = (eligible_i != '0);
-  assign grant_oh_o    = grant_oh;
-  assign grant_queue_o = encode(grant_oh);
+  assign pick          = take_i && (eligible_i != '0);
 
-  assign served = (grant_valid_o && take_i) ? grant_oh : '0;
+  // ---------------------------------------------------------------------------
+  // Grant register
+  // ---------------------------------------------------------------------------
+  // The pick ends here. Every state that the grant moves, here and outside,
+  // is updated from this register in the next cycle. The index and the
+  // class are formed from the registered one-hot grant, the class from the
+  // classes of the pick cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      grant_valid_q    <= 1'b0;
+      grant_oh_q       <= '0;
+      class_q          <= '0;
+      grant_promoted_q <= 1'b0;
+      grant_level_q    <= '0;
+    end else begin
+      grant_valid_q    <= pick;
+      grant_oh_q       <= pick ? grant_oh : '0;
+      class_q          <= class_i;
+      grant_promoted_q <= pick_promoted;
+      grant_level_q    <= top_level;
+    end
+  end
+
+  assign grant_queue   = encode(grant_oh_q);
+  assign grant_valid_o = grant_valid_q;
+  assign grant_oh_o    = grant_oh_q;
+  assign grant_queue_o = grant_queue;
+  assign grant_class_o = ((grant_oh_q & class_q) != '0);
 
   // ---------------------------------------------------------------------------
   // Age counters and promotion order
@@ -143,7 +176,7 @@ module mrn_sched_arb
       end
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        if (served[q] || !waiting_i[q]) begin
+        if (grant_oh_q[q] || !waiting_i[q]) begin
           age_q[q]      <= '0;
           promoted_q[q] <= 1'b0;
         end else begin
@@ -166,8 +199,8 @@ module mrn_sched_arb
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned l = 0; l < NUM_LEVELS; l++) rr_ptr_q[l] <= '0;
-    end else if (grant_valid_o && take_i && !pick_promoted) begin
-      rr_ptr_q[top_level] <= (32'(rr_queue) == NQ - 1) ? '0 : rr_queue + 1'b1;
+    end else if (grant_valid_q && !grant_promoted_q) begin
+      rr_ptr_q[grant_level_q] <= (32'(grant_queue) == NQ - 1) ? '0 : grant_queue + 1'b1;
     end
   end
 

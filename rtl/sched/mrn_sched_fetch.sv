@@ -16,7 +16,7 @@ module mrn_sched_fetch
   input  logic                  clk_i,
   input  logic                  rst_ni,
 
-  // pick from the arbiter
+  // registered grant of the arbiter
   input  logic                  pick_valid_i,
   input  logic [QW-1:0]         pick_queue_i,
   input  logic [RIDX_W-1:0]     pick_idx_i,
@@ -26,8 +26,6 @@ module mrn_sched_fetch
   input  logic [AXI_ADDR_W-1:0] pick_addr_i,
   output logic                  take_o,
   output logic                  room_o,
-  output logic                  group_open_o,
-  output logic [QW-1:0]         group_queue_o,
 
   // descriptor read channel
   output logic                  req_valid_o,
@@ -79,8 +77,8 @@ module mrn_sched_fetch
   logic [AXI_ADDR_W-1:0] req_addr_q;
   logic [GROUP_W-1:0]    req_count_q;
   logic                  group_q;
-  logic [QW-1:0]         group_queue_q;
   logic                  group_full;
+  logic                  group_on;
   logic                  ring_end;
   logic                  beat_odd_q;
 
@@ -113,33 +111,35 @@ module mrn_sched_fetch
   // GROUP_MAX descriptors. The group stays open while the queue is picked
   // again in the next cycle, and closes at the end of the ring or when full.
   // Whether the picked descriptor sits in the last slot of its ring is
-  // formed per queue from registers and only selected by the pick.
+  // formed per queue from registers and only selected by the grant.
   assign ring_end   = pick_ring_end_i;
   assign group_full = group_q ? (32'(req_count_q) + 2 > GROUP_MAX) : (GROUP_MAX < 2);
+  assign group_on   = pick_valid_i && pick_abort_i && !group_full && !ring_end;
 
-  assign take_o        = !req_valid_q || req_ready_i;
-  assign req_valid_o   = req_valid_q;
-  assign req_addr_o    = req_addr_q;
-  assign req_len_o     = 16'(32'(req_count_q) * DESC_BYTES);
-  assign group_open_o  = group_q;
-  assign group_queue_o = group_queue_q;
+  // The arbiter may pick when the request register is free in the next
+  // cycle, whatever the read channel does then. A grant that leaves a group
+  // open keeps it free, so the picks of a group follow back to back, while
+  // other reads are picked at most every other cycle.
+  assign take_o = pick_valid_i ? group_on : (!group_q && (!req_valid_q || req_ready_i));
+
+  assign req_valid_o = req_valid_q;
+  assign req_addr_o  = req_addr_q;
+  assign req_len_o   = 16'(32'(req_count_q) * DESC_BYTES);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      req_valid_q   <= 1'b0;
-      req_addr_q    <= '0;
-      req_count_q   <= '0;
-      group_q       <= 1'b0;
-      group_queue_q <= '0;
+      req_valid_q <= 1'b0;
+      req_addr_q  <= '0;
+      req_count_q <= '0;
+      group_q     <= 1'b0;
     end else if (pick_valid_i) begin
       if (group_q) begin
         req_count_q <= req_count_q + 1'b1;
       end else begin
-        req_addr_q    <= pick_addr_i;
-        req_count_q   <= GROUP_W'(1);
-        group_queue_q <= pick_queue_i;
+        req_addr_q  <= pick_addr_i;
+        req_count_q <= GROUP_W'(1);
       end
-      if (pick_abort_i && !group_full && !ring_end) begin
+      if (group_on) begin
         group_q     <= 1'b1;
         req_valid_q <= 1'b0;
       end else begin
@@ -157,12 +157,9 @@ module mrn_sched_fetch
   // ===========================================================================
   // Reads in flight, in request order
   // ===========================================================================
-  // The pick is written into the FIFO a cycle late, to keep the entry write
-  // enables off the arbiter. Its request leaves in that same cycle, so the
-  // entry is in the FIFO before any beat of its read. The room counts it.
-  pend_t pend_q;
-  logic  pend_valid_q;
-
+  // The grant is written into the FIFO as it loads the request register, so
+  // the entry is in the FIFO before any beat of its read. The room counts
+  // the grant of this cycle.
   assign pend_in = '{
     qid: pick_queue_i,
     tag_read: pick_abort_i,
@@ -170,17 +167,7 @@ module mrn_sched_fetch
     idx: pick_idx_i,
     addr: pick_addr_i
   };
-  assign room_o  = (32'(fifo_count) + 32'(pend_valid_q)) < FETCH_DEPTH;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) pend_valid_q <= 1'b0;
-    else pend_valid_q <= pick_valid_i;
-  end
-
-  // loaded in every cycle, without an enable on the pick
-  always_ff @(posedge clk_i) begin
-    pend_q <= pend_in;
-  end
+  assign room_o  = (32'(fifo_count) + 32'(pick_valid_i)) < FETCH_DEPTH;
 
   // the read channel returns only what was asked for
   assign unused_fifo = fifo_valid ^ fifo_ready;
@@ -192,9 +179,9 @@ module mrn_sched_fetch
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .in_valid_i  (pend_valid_q),
+    .in_valid_i  (pick_valid_i),
     .in_ready_o  (fifo_ready),
-    .in_data_i   (pend_q),
+    .in_data_i   (pend_in),
     .out_valid_o (fifo_valid),
     .out_ready_i (last_beat),
     .out_data_o  (head),

@@ -18,7 +18,7 @@ module mrn_sched_table
   input  logic                clk_i,
   input  logic                rst_ni,
 
-  // allocation at fetch pick
+  // allocation from the registered fetch grant
   input  logic                alloc_i,
   input  logic [QW-1:0]       alloc_queue_i,
   input  logic [NQ-1:0]       alloc_oh_i,
@@ -184,7 +184,7 @@ module mrn_sched_table
   // Free entry
   // ===========================================================================
   // The next free entry is chosen a cycle ahead from the entries free after
-  // this cycle, so the fetch pick does not wait for the entry states.
+  // this cycle, so the allocation does not wait for the entry states.
   logic [JE-1:0] free_vec;
   logic [JE-1:0] owe_clear;
   logic [JE-1:0] free_next;
@@ -886,27 +886,12 @@ module mrn_sched_table
   // ===========================================================================
   // Occupancy counters
   // ===========================================================================
-  // A bad capture, a dispatch, a drop and the recalls can fall in one cycle,
-  // and all are counted. The allocation comes from the fetch pick, which
-  // reads these counts, so it is counted one cycle late from the registered
-  // allocation, and each output adds that cycle's late allocation back. The
-  // next value of a counter then depends on no other counter through the
-  // arbiter.
-  logic              alloc_dec_q;
-  logic [NQ-1:0]     alloc_oh_q;
+  // A bad capture, a dispatch, a drop, the recalls and an allocation can
+  // fall in one cycle, and all are counted. The allocation comes from the
+  // registered fetch grant, and no fetch pick falls in its cycle.
   logic [PEND_W-1:0] q_pend_base [NQ];
   logic [PEND_W-1:0] dec_pend_base;
   logic [PEND_W-1:0] enc_pend_base;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      alloc_dec_q <= 1'b0;
-      alloc_oh_q  <= '0;
-    end else begin
-      alloc_dec_q <= alloc_i && alloc_dec_i;
-      alloc_oh_q  <= alloc_i ? alloc_oh_i : '0;
-    end
-  end
 
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
@@ -935,19 +920,16 @@ module mrn_sched_table
       enc_pend_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        q_pend_q[q] <= q_pend_base[q] + PEND_W'(alloc_oh_q[q]);
+        q_pend_q[q] <= q_pend_base[q] + PEND_W'(alloc_i && alloc_oh_i[q]);
       end
-      dec_pend_q <= dec_pend_base + PEND_W'(alloc_dec_q);
-      enc_pend_q <= enc_pend_base + PEND_W'(alloc_late_q && !alloc_dec_q);
+      dec_pend_q <= dec_pend_base + PEND_W'(alloc_i && alloc_dec_i);
+      enc_pend_q <= enc_pend_base + PEND_W'(alloc_i && !alloc_dec_i);
     end
   end
 
-  for (genvar q = 0; q < NQ; q++) begin : g_pend_out
-    assign q_pend_o[q] = q_pend_q[q] + PEND_W'(alloc_oh_q[q]);
-  end
-
-  assign dec_pend_o = dec_pend_q + PEND_W'(alloc_dec_q);
-  assign enc_pend_o = enc_pend_q + PEND_W'(alloc_late_q && !alloc_dec_q);
+  assign q_pend_o   = q_pend_q;
+  assign dec_pend_o = dec_pend_q;
+  assign enc_pend_o = enc_pend_q;
 
   // ===========================================================================
   // Retire view

@@ -25,7 +25,7 @@ module mrn_sched_tag
   input  logic [NQ-1:0]       stopped_i,
   output logic [NQ-1:0]       room_o,
 
-  // entry taken at the tag-read pick
+  // entry taken at the registered tag-read grant
   input  logic                alloc_i,
   input  logic [NQ-1:0]       alloc_oh_i,
   output logic [SW-1:0]       alloc_share_o,
@@ -76,7 +76,8 @@ module mrn_sched_tag
   logic [DW:0]       whole_q  [SHARES];
   logic [DW:0]       rd_q     [SHARES];
   logic [DW:0]       free_q   [SHARES];
-  logic [SHARES-1:0] room_q;
+  logic [NQ-1:0]     room_q;
+  logic [NQ-1:0]     room_two_q;
   // verilog_format: on
 
   // ===========================================================================
@@ -144,11 +145,11 @@ module mrn_sched_tag
   // record of it is being picked or a read's records are still leaving.
   // The last pick of a dropped share still hands off, and its reads in
   // flight are discarded as they arrive, so the share is free only after
-  // both.
+  // both. The grant of a read picked before the stop is still counted.
   always_comb begin
     for (int unsigned s = 0; s < SHARES; s++) begin
       drop_now[s]      = live_q[s] && !drop_q[s] && stopped_i[owner_q[s]] && !busy_i[s];
-      release_share[s] = live_q[s] && (drop_q[s] ?
+      release_share[s] = live_q[s] && !alloc_hit[s] && (drop_q[s] ?
                          ((alloc_q[s] == fill_q[s]) && !(hand_pend_q && hand_share_q == SW'(s))) :
                          ((alloc_q[s] == free_q[s]) && !keep_i[owner_q[s]]));
     end
@@ -198,36 +199,41 @@ module mrn_sched_tag
     end
   end
 
-  // Room is registered with this cycle's allocation and hand-off counted,
-  // so a queue picked in consecutive cycles never overfills its share. The
-  // room with and without an allocation is formed from registers, and the
-  // pick only selects it, to keep the arbiter off the count.
+  // Room is registered per queue with this cycle's allocation and hand-off
+  // counted, for one more entry of its share (room_q) and for two
+  // (room_two_q). The grant of the next cycle allocates one entry, so a pick
+  // in that cycle needs the room for two, and a queue picked in consecutive
+  // cycles never overfills its share. A queue's room is set only for a live
+  // share that is not dropped, which keeps drop_q and the owners out of the
+  // fetch pick.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      room_q <= '0;
+      room_q     <= '0;
+      room_two_q <= '0;
     end else begin
+      logic [NQ-1:0] room_one;
+      logic [NQ-1:0] room_two;
+      room_one = '0;
+      room_two = '0;
       for (int unsigned s = 0; s < SHARES; s++) begin
-        logic [DW:0] used;
-        logic        room_kept;
-        logic        room_taken;
-        used       = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]);
-        room_kept  = (32'(used) < SHARE_DEPTH);
-        room_taken = (32'(used) + 1 < SHARE_DEPTH);
-        room_q[s] <= assign_oh[s] ||
-                     (live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s] &&
-                      (alloc_hit[s] ? room_taken : room_kept));
+        logic [DW:0]   used;
+        logic          usable;
+        logic [QW-1:0] owner;
+        used   = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]) + (DW + 1)'(alloc_hit[s]);
+        usable = live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s];
+        owner  = assign_oh[s] ? assign_queue : owner_q[s];
+        if (assign_oh[s] || (usable && (32'(used) < SHARE_DEPTH))) room_one[owner] = 1'b1;
+        if (assign_oh[s] || (usable && (32'(used) + 1 < SHARE_DEPTH))) room_two[owner] = 1'b1;
       end
+      room_q     <= room_one;
+      room_two_q <= room_two;
     end
   end
 
-  // room_q is set only for a live share that is not dropped, so it gates
-  // room_o alone. This keeps drop_q out of the fetch pick.
-  always_comb begin
-    room_o = '0;
-    for (int unsigned s = 0; s < SHARES; s++) begin
-      if (room_q[s]) room_o[owner_q[s]] = 1'b1;
-    end
-  end
+  logic [NQ-1:0] alloc_queue;
+
+  assign alloc_queue = alloc_i ? alloc_oh_i : '0;
+  assign room_o      = (room_q & ~alloc_queue) | (room_two_q & alloc_queue);
 
   // ===========================================================================
   // Entries
