@@ -484,8 +484,15 @@ queue with COMB_EN whose COMB_BUF names a buffer of the build, and the fetch
 clears COMB_FIRST and COMB_EN after a read error.
 
 An aborting queue that wants to read and holds no share takes the lowest
-free share, one assignment a cycle, the lowest-numbered queue first. Each
-share has five pointers, listed below.
+free share, one assignment a cycle. Among several such queues the share goes
+to the one whose abort was written first. An order matrix (``before_q``)
+keeps, for each queue, the queues whose abort command came before its own.
+Its row is written at the command that starts an abort, and its column is
+cleared in every other row then, so the aborting queues are always in a total
+order and exactly one asking queue has no earlier one. A command to a queue
+that already aborts keeps its place, and so does a queue that gave up its
+share after a failed record and asks again. Each share has five pointers,
+listed below.
 
 ========== ==================================================================
 Pointer    Moves at

@@ -534,6 +534,8 @@ module mrn_sched
   ) u_tag (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .abort_cmd_i    (qctl.cmd_abort),
+    .aborting_i     (aborting_q),
     .want_i         (tag_want),
     .keep_i         (tag_keep),
     .stopped_i      (cpl_stopped_q),

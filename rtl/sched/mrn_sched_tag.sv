@@ -20,6 +20,8 @@ module mrn_sched_tag
   input  logic                rst_ni,
 
   // queue state
+  input  logic [NQ-1:0]       abort_cmd_i,
+  input  logic [NQ-1:0]       aborting_i,
   input  logic [NQ-1:0]       want_i,
   input  logic [NQ-1:0]       keep_i,
   input  logic [NQ-1:0]       stopped_i,
@@ -78,15 +80,39 @@ module mrn_sched_tag
   logic [DW:0]       free_q   [SHARES];
   logic [NQ-1:0]     room_q;
   logic [NQ-1:0]     room_two_q;
+  logic [NQ-1:0]     before_q [NQ];
   // verilog_format: on
+
+  // ===========================================================================
+  // Abort order
+  // ===========================================================================
+  // before_q[q][p] is set when the abort of queue p was written before that
+  // of queue q. A command to a queue that already aborts keeps its place.
+  logic [NQ-1:0] abort_start;
+
+  assign abort_start = abort_cmd_i & ~aborting_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NQ; q++) before_q[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        for (int unsigned p = 0; p < NQ; p++) begin
+          if (abort_start[q]) before_q[q][p] <= aborting_i[p] || (abort_start[p] && p < q);
+          else if (abort_start[p]) before_q[q][p] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Share assignment
   // ===========================================================================
-  // One share a cycle goes to the lowest-numbered queue that wants one, and
-  // the lowest free share takes it.
+  // One share a cycle goes to the waiting queue whose abort was written
+  // first, and the lowest free share takes it.
   logic [NQ-1:0]     has_share;
   logic [NQ-1:0]     asking;
+  logic [NQ-1:0]     first_asking;
   logic              assign_valid;
   logic [QW-1:0]     assign_queue;
   logic [SW-1:0]     assign_share;
@@ -101,10 +127,13 @@ module mrn_sched_tag
     asking = want_i & ~has_share;
   end
 
+  // Every asking queue aborts, and the aborts are in a total order, so
+  // exactly one asking queue has no earlier one.
   always_comb begin
     assign_queue = '0;
-    for (int q = NQ - 1; q >= 0; q--) begin
-      if (asking[q]) assign_queue = QW'(q);
+    for (int unsigned q = 0; q < NQ; q++) begin
+      first_asking[q] = asking[q] && ((asking & before_q[q]) == '0);
+      assign_queue    = assign_queue | (first_asking[q] ? QW'(q) : '0);
     end
     assign_share = '0;
     assign_oh    = '0;
