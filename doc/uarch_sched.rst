@@ -536,10 +536,28 @@ and the combining fields select ``inv_valid`` and ``rel_buf``. A COMB_FIRST
 entry of a combining queue raises ``inv_valid`` with its buffer, which the
 lock table applies at once or at the owner's release (review case T4). The
 entry names its buffer on ``rel_buf`` without ``rel_valid``, so
-``rel_valid_after`` gives its contents-valid, 0 after its own clear, for
-the record's COMB_VALID. A record of a read that a failure rewound may still
-be handed off after the stop, and its clear is raised again when the
-descriptor is read again.
+``rel_valid_after`` gives the contents-valid of a buffer that the record
+does not clear, and every aborted COMB_FIRST record has COMB_VALID 0.
+
+The clear of an aborted COMB_FIRST descriptor is raised once for its abort.
+Tag records of a queue are handed off in index order, and a failed record
+sets the reads back to the first failed tag record, so a descriptor that is
+read again lies below the index after the last tag record handed off. That
+index is kept per queue (``mark_q``, valid from the first tag hand-off of
+the abort), with one bit per index below it that says whether the
+descriptor's clear has been raised (``raised_q``, 32 bits a queue, indexed
+modulo 32). Both are written from the entry read in the cycle after each
+hand-off, and the mark moves only forward. At a capture into a share, an
+entry below the mark whose bit is set gets no clear flag, and its own
+hand-off writes the bit set again, also when the new read had an error. A
+descriptor whose earlier record raised no clear (a read error, or a context
+without COMB_EN then) raises it when its new read calls for it, and an entry
+dropped before its hand-off lies at or above the mark and raises it at its
+first hand-off. The tag hold keeps every read again until the queue's
+records in flight have their write results, so every hand-off before it is
+in the mark and the bits by its capture. At most 32 records are in flight
+(``a_flight_bound``), so the indexes from the oldest tag record without a
+write result up to the mark never alias in the bits.
 
 
 6. Retire point

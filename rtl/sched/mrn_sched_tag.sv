@@ -272,9 +272,14 @@ module mrn_sched_tag
   entry_t            fill_entry;
   entry_t            hand_entry;
   logic [TE-1:0]     last_q;
+  logic [TE-1:0]     first_q;
   logic [TE-1:0]     clear_q;
   logic [TE-1:0]     comb_q;
   logic [CBUF_W-1:0] cbuf_q [TE];
+  logic [TE-1:0]     raised_e_q;
+  logic              comb_fill;
+  logic              first_fill;
+  logic              raised;
 
   always_comb begin
     fill_addr = '0;
@@ -308,19 +313,78 @@ module mrn_sched_tag
     .rdata_o (hand_entry)
   );
 
+  // ===========================================================================
+  // Clears already raised
+  // ===========================================================================
+  // mark_q holds, per queue, the index after the last tag record handed off
+  // in this abort, and raised_q whether the descriptor of each index below
+  // it has had its clear raised in this abort. Records leave in index order,
+  // so a descriptor read again after a failed record lies below the mark.
+  // It raises no clear when its bit is set, and its record's hand-off
+  // rewrites the bit. At most 32 records are in flight, so the indexes
+  // between the oldest tag record without a write result and the mark fit
+  // the 32 bits, taken modulo 32. Both are written from the entry read a
+  // cycle after the hand-off, and the tag hold keeps every read again until
+  // the records of the queue in flight are back, so they are current at its
+  // capture.
+  localparam int unsigned RAISE_SPAN = 32;
+  localparam int unsigned RAISE_W    = $clog2(RAISE_SPAN);
+
+  logic [RIDX_W-1:0]     mark_q       [NQ];
+  logic [NQ-1:0]         mark_valid_q;
+  logic [RAISE_SPAN-1:0] raised_q     [NQ];
+  logic                  hand_read_q;
+  logic                  hand_raised_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hand_read_q  <= 1'b0;
+      mark_valid_q <= '0;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        mark_q[q]   <= '0;
+        raised_q[q] <= '0;
+      end
+    end else begin
+      hand_read_q <= hand_i;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic [RIDX_W-1:0] ahead;
+        ahead = hand_entry.ring_idx - mark_q[q];
+        if (abort_start[q]) begin
+          mark_valid_q[q] <= 1'b0;
+        end else if (hand_read_q && (hand_entry.qid == QW'(q))) begin
+          raised_q[q][hand_entry.ring_idx[RAISE_W-1:0]] <= hand_raised_q;
+          if (!mark_valid_q[q] || !ahead[RIDX_W-1]) begin
+            mark_valid_q[q] <= 1'b1;
+            mark_q[q]       <= hand_entry.ring_idx + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Combining fields in flip-flops, read at hand-off for the clear and for
   // COMB_VALID. A COMB_FIRST descriptor of a combining queue clears only a
   // buffer of the build, and a failed read clears nothing (the fetch already
-  // zeroes its COMB_FIRST and COMB_EN).
+  // zeroes its COMB_FIRST and COMB_EN). A descriptor read again whose clear
+  // was raised keeps it raised, even when its new read failed.
+  always_comb begin
+    logic [RIDX_W-1:0] behind;
+    behind     = fill_job_i.ring_idx - mark_q[fill_job_i.queue];
+    raised     = mark_valid_q[fill_job_i.queue] && behind[RIDX_W-1] &&
+                 raised_q[fill_job_i.queue][fill_job_i.ring_idx[RAISE_W-1:0]];
+    comb_fill  = op_is_decode(fill_job_i.op) && fill_job_i.ctx.comb_en &&
+                 (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
+    first_fill = comb_fill && fill_job_i.comb_first;
+  end
+
   always_ff @(posedge clk_i) begin
     if (fill_we) begin
-      last_q[fill_addr]  <= fill_last_i;
-      comb_q[fill_addr]  <= op_is_decode(fill_job_i.op) && fill_job_i.ctx.comb_en &&
-                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
-      clear_q[fill_addr] <= fill_job_i.comb_first && op_is_decode(fill_job_i.op) &&
-                            fill_job_i.ctx.comb_en &&
-                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
-      cbuf_q[fill_addr]  <= fill_job_i.comb_buf;
+      last_q[fill_addr]     <= fill_last_i;
+      comb_q[fill_addr]     <= comb_fill;
+      first_q[fill_addr]    <= first_fill;
+      clear_q[fill_addr]    <= first_fill && !raised;
+      raised_e_q[fill_addr] <= first_fill || raised;
+      cbuf_q[fill_addr]     <= fill_job_i.comb_buf;
     end
   end
 
@@ -361,15 +425,17 @@ module mrn_sched_tag
   assign inv_valid_o = hand_i && clear_q[hand_addr_q];
   assign inv_buf_o   = cbuf_q[hand_addr_q];
 
-  // The record shows the buffer as the lock table has it at the hand-off,
-  // which is 0 after the clear of its own COMB_FIRST.
+  // The record shows the buffer as the lock table has it at the hand-off.
+  // An aborted COMB_FIRST record shows 0, also when its descriptor was read
+  // again and raised no clear.
   logic joined_q;
   logic comb_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (hand_i) begin
-      joined_q     <= !last_q[hand_addr_q];
-      comb_valid_q <= comb_q[hand_addr_q] && !clear_q[hand_addr_q] && valid_after_i;
+      joined_q      <= !last_q[hand_addr_q];
+      hand_raised_q <= raised_e_q[hand_addr_q];
+      comb_valid_q  <= comb_q[hand_addr_q] && !first_q[hand_addr_q] && valid_after_i;
     end
   end
 
