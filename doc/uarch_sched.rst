@@ -449,22 +449,20 @@ after about 7,200 cycles on the small build.
 
 The settle times below were measured on seed 1 with 100-cycle memory
 latency and random backpressure, each from the make target
-``build/tb/<build>/<sim|vlt>/<test>.res``. ``abort`` has no other traffic,
-``abort_contend`` keeps every other queue loaded, ``abort_hold`` is review
-case W1 (a decode queue whose jobs hold job-table entries for a whole
+``build/tb/<build>/sim/<test>.res``, in the simulator with the grant
+register and the share order of the abort writes. ``abort`` has no other
+traffic, ``abort_contend`` keeps every other queue loaded, ``abort_hold`` is
+review case W1 (a decode queue whose jobs hold job-table entries for a whole
 decode), ``abort_four`` aborts four queues with full rings by consecutive
 writes and gives the worst of the four, each from its own write, and
 ``abort_all`` aborts every queue of the build at once, which has no limit.
-The last three tests come from the settle test set written beside this
-design and were run from a tree that merges it.
+The Verilator runs were not made again for these changes.
 
 ============ ========== ======= ============= ========== ========== =========
 Build        Simulator  abort   abort_contend abort_hold abort_four abort_all
 ============ ========== ======= ============= ========== ========== =========
-Large        simulator  738     869           920        2,632      9,798
-Large        Verilator  727     812           889        2,635      9,870
-Small        simulator  702     793           868        2,639      2,570
-Small        Verilator  699     855           870        2,666      2,577
+Large        simulator  733     859           831        2,648      9,875
+Small        simulator  714     851           877        2,639      2,585
 ============ ========== ======= ============= ========== ========== =========
 
 Every figure but the last column is within the 3,000-cycle limit. All
@@ -506,14 +504,15 @@ free_q     The hand-off of that pick, one cycle later
 
 The share's room is 16 entries less those between ``free_q`` and
 ``alloc_q``, registered with the allocation and hand-off of the same cycle,
-so entries are free again at hand-off. It is registered twice, as room for
-one more entry (``room_q``) and for two (``room_two_q``). A pick in the
-cycle of a grant to the same share takes the second, so the back-to-back
-picks of a group never take more entries than the share has. Both room
-registers are cleared when the share is dropped or given up, and the room
-reported to the fetch is taken from them alone, which keeps ``drop_q`` out
-of the fetch pick. A share with a grant in the cycle is not given up then,
-because the read of that grant is still to come. The retire point sees
+so entries are free again at hand-off. It is registered per owner queue,
+as room for one more entry (``room_q``) and for two (``room_two_q``). A pick
+in the cycle of a grant to the same queue takes the second, so the
+back-to-back picks of a group never take more entries than the share has.
+A queue's room registers are cleared when its completion stream is stopped
+and when its share is dropped or given up, and the room reported to the
+fetch is taken from them alone, which keeps ``drop_q``, the owners and the
+retire point's pick out of the fetch pick. A share with a grant in the cycle
+is not given up then, because the read of that grant is still to come. The retire point sees
 ``whole_q -
 rd_q`` (``share_avail``), so a read's records are offered only when the
 whole read has arrived, and sees whether the entry at ``rd_q`` is the last
@@ -905,17 +904,20 @@ at the grant register. A first version with the share room selected per
 share behind the owner compare, and the grant's index and class formed
 before the register, missed by 0.28 ns into ``u_arb/grant_class_q``, so the
 share room is registered per queue and the index and class are formed from
-the registered one-hot grant.
+the registered one-hot grant. The per-queue room then took the retire
+point's pick through the share drop (0.12 ns of slack), so it is cleared by
+a stopped completion stream instead.
 
-The table gives the worst slack in ns after these changes.
+The table gives the worst slack in ns after these changes, with the share
+order and the clear-once state of the tag buffer included.
 
 =========== ============= =========== ==============================================
 Build       Worst slack   Cells       Worst endpoint
 =========== ============= =========== ==============================================
-large       0.418         76,851      ``u_retire/cand_share_q``, offers of the retire
+large       0.415         80,630      ``u_retire/cand_share_q``, offers of the retire
                                       point
-small       1.150         40,540      ``desc_addr_q``, descriptor address step
+small       1.382         41,890      ``desc_addr_q``, descriptor address step
 =========== ============= =========== ==============================================
 
-No path of either build misses, and no path through the arbiter is among
+No path of either build misses, and no path into the grant register is among
 the ten worst of the large build.

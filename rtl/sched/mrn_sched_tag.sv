@@ -234,7 +234,8 @@ module mrn_sched_tag
   // in that cycle needs the room for two, and a queue picked in consecutive
   // cycles never overfills its share. A queue's room is set only for a live
   // share that is not dropped, which keeps drop_q and the owners out of the
-  // fetch pick.
+  // fetch pick. It is cleared by a stopped stream already, which reads
+  // nothing, so the retire point's pick stays out of it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       room_q     <= '0;
@@ -249,7 +250,7 @@ module mrn_sched_tag
         logic          usable;
         logic [QW-1:0] owner;
         used   = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]) + (DW + 1)'(alloc_hit[s]);
-        usable = live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s];
+        usable = live_q[s] && !drop_q[s] && !stopped_i[owner_q[s]] && !release_share[s];
         owner  = assign_oh[s] ? assign_queue : owner_q[s];
         if (assign_oh[s] || (usable && (32'(used) < SHARE_DEPTH))) room_one[owner] = 1'b1;
         if (assign_oh[s] || (usable && (32'(used) + 1 < SHARE_DEPTH))) room_two[owner] = 1'b1;
