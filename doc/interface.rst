@@ -135,7 +135,7 @@ Offset    Name           Access Fields
 0x02C     LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
 0x030     LOG_ADDR       RO     head entry address
 0x034     LOG_POP        WO     any write removes the head entry
-0x038     VERSION        RO     [15:8] major, [7:0] minor release, reads 0x0000_0100
+0x038     VERSION        RO     [15:8] major, [7:0] minor release, reads 0x0000_0101
 0x040+8g  COAL_COUNT     RW     [7:0] completions that make group g signal, reset 0,
                                 0 and 1 signal every completion
 0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unsignalled completion

@@ -289,7 +289,7 @@ V8    On a grouped tag read with an error response on some beats, only the
 An encode that fails before it is encoded (BAD_DESC in construction, a read
 error on its payload) reports its own cycle count from its own start. The
 busy counters count every job an engine reports, payload or not. VERSION
-(0x038) reads 0x0000_0100.
+(0x038) reads 0x0000_0101.
 
 The record bursts of an abort are checked against rule V2 from the ports
 alone. Every descriptor read of the queue issued after the abort's APB write

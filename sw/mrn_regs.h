@@ -84,7 +84,7 @@
 #define MRN_VERSION_MINOR_MASK      0x000000FFu
 #define MRN_VERSION_MAJOR_SHIFT     8u
 #define MRN_VERSION_MAJOR_MASK      0x0000FF00u
-#define MRN_VERSION_RELEASE         0x00000100u
+#define MRN_VERSION_RELEASE         0x00000101u
 
 /* error log codes */
 #define MRN_ERR_DOORBELL            1u

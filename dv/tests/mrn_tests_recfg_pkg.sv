@@ -1381,7 +1381,7 @@ package mrn_tests_recfg_pkg;
   // VERSION register
   // ===========================================================================
   class test_reg_version extends mrn_test;
-    localparam bit [31:0] RELEASE = 32'h0000_0100;
+    localparam bit [31:0] RELEASE = 32'h0000_0101;
 
     task expect_version(string what);
       bit [31:0] value;

@@ -95,7 +95,7 @@ module mrn_csr
 
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd2048;
   localparam logic [7:0]  VERSION_MAJOR   = 8'd1;
-  localparam logic [7:0]  VERSION_MINOR   = 8'd0;
+  localparam logic [7:0]  VERSION_MINOR   = 8'd1;
 
   // ring entries S, 0 while the queue is disabled
   function automatic logic [RIDX_W:0] ring_entries(logic [2:0] log2);

@@ -847,9 +847,9 @@ module tb_csrcpl;
     check_read("unused", 12'h3F0, 32'h0);
 
     // release 1.0, read-only
-    check_read("VERSION", R_VERSION, 32'h0000_0100);
+    check_read("VERSION", R_VERSION, 32'h0000_0101);
     check_write("VERSION write", R_VERSION, 32'hFFFF_FFFF, 1'b0);
-    check_read("VERSION after write", R_VERSION, 32'h0000_0100);
+    check_read("VERSION after write", R_VERSION, 32'h0000_0101);
 
     // plain registers
     wr_reg(R_AGE_LIMIT, 32'hFFFF_1234);
