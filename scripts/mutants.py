@@ -7,12 +7,15 @@
 
 draw [--since REV] UNIT[/FILE]=TEST...
                add rows to dv/mutants/mutants.tsv; a named file gets one
-               control and one data row, and --since keeps the draw to lines
-               added or changed after that revision
+               control and one data row, --since keeps the draw to lines
+               added or changed after that revision, and a line that already
+               has a row is not drawn again
 run [ID...]    apply every enabled row, or the named rows, to a copy of the
                tree and run its test, or its equivalence proof when the row
-               is listed in dv/mutants/equivalent.txt; MRN_MUTANT_JOBS rows
-               run at once (two by default)
+               is listed in dv/mutants/equivalent.txt; each test is first run
+               on a clean copy, and the rows of a test that fails there are
+               not run and fail; MRN_MUTANT_JOBS rows run at once (two by
+               default)
 """
 
 import os
@@ -142,7 +145,11 @@ def draw(specs, since=None):
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for index, (spec, test) in enumerate(specs):
         unit, _, only = spec.partition("/")
-        pool = candidates(unit, only or None, since)
+
+        # a line that already has a row, from an earlier draw or an earlier
+        # spec of this one, is not drawn again
+        taken = {f"{r['file']}:{r['line']}" for r in rows}
+        pool = [c for c in candidates(unit, only or None, since) if f"{c[0]}:{c[1]}" not in taken]
         keyed = {f"{p}:{n}": (p, n, t, pat, rep, k) for p, n, t, pat, rep, k in pool}
         order = shuf(list(keyed))
         want_control = 1 if only else (2 if index % 2 == 0 else 1)
@@ -229,28 +236,40 @@ def run_one(row):
         shutil.rmtree(copy, ignore_errors=True)
 
 
-def run_copy(row, copy):
-    """Verdict of the row's test on a patched copy of the tree."""
+def run_baseline(test):
+    """Verdict of a test on an unpatched copy of the tree."""
+    copy = os.path.join(WORK, f"base-{test}")
+    try:
+        return test, run_copy(None, copy, test)
+    finally:
+        shutil.rmtree(copy, ignore_errors=True)
+
+
+def run_copy(row, copy, test=None):
+    """Verdict of the row's test on a patched copy of the tree, or of the
+    named test on a clean copy when there is no row."""
+    test = test or row["test"]
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = mutate(handle.readlines(), row)
-    if lines is None:
-        return "LINE GONE"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
+    if row is not None:
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = mutate(handle.readlines(), row)
+        if lines is None:
+            return "LINE GONE"
+        with open(path, "w") as handle:
+            handle.writelines(lines)
     env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build"))
-    build = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=copy, env=env,
+    build = subprocess.run(["make", "-s", f"{test}-build"], cwd=copy, env=env,
                            capture_output=True, text=True)
     if build.returncode != 0:
         return "NO BUILD"
     try:
-        test = subprocess.run(["make", "-s", row["test"]], cwd=copy, env=env,
-                              capture_output=True, text=True, timeout=900)
+        result = subprocess.run(["make", "-s", test], cwd=copy, env=env,
+                                capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return "TIMED OUT"
-    return "KILLED" if test.returncode != 0 else "SURVIVED"
+    return "KILLED" if result.returncode != 0 else "SURVIVED"
 
 
 def run(wanted):
@@ -279,8 +298,23 @@ def run(wanted):
             print(f"mutant {row['id']:>2} {row['unit']:<6} not run: unit tests not yet passing")
     os.makedirs(WORK, exist_ok=True)
 
+    # A test that fails on the clean tree would kill every row, so each test
+    # is run once unpatched first, and its rows are not run when it fails.
+    tests = sorted({r["test"] for r in active if r["id"] not in equivalent})
+    broken = {}
+    with ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
+        for test, verdict in pool.map(run_baseline, tests):
+            if verdict != "SURVIVED":
+                how = {"NO BUILD": "does not build", "TIMED OUT": "times out"}.get(verdict, "fails")
+                broken[test] = "NO BUILD" if verdict == "NO BUILD" else "TEST FAILS UNPATCHED"
+                print(f"{test} {how} on the clean tree, its rows are not run")
+
     def one(row):
-        return prove_one(row) if row["id"] in equivalent else run_one(row)
+        if row["id"] in equivalent:
+            return prove_one(row)
+        if row["test"] in broken:
+            return row, broken[row["test"]]
+        return run_one(row)
 
     passed = 0
     failed = 0
