@@ -1,0 +1,28 @@
+# ==============================================================================
+# 165.sby
+# Equivalence of mutant 165 in mrn_sched_arb
+# ==============================================================================
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_sched_arb.sv mutant.sv miter.sv --top miter
+prep -top miter
+flatten
+memory_map
+opt
+# Registers without reset start equal in both copies.
+setundef -undriven -zero
+setundef -zero
+zinit -all
+
+[files]
+$MRN_ROOT/rtl/pkg/mrn_cfg_pkg.sv
+$MRN_ROOT/rtl/sched/mrn_sched_arb.sv
+mutant.sv $MRN_MUTANT
+$MRN_ROOT/dv/mutants/equiv/165/miter.sv
