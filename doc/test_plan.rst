@@ -669,8 +669,11 @@ file and to the lines changed after a revision, and it then takes one line
 the script classes as control and one as data. ``make mutants`` runs each
 row against the unit run named in it, two rows at a time, and a row counts
 as killed only when that run fails, including by the cycle watchdog. A build
-failure or a wall-clock time-out is not a kill. Rows whose lines are gone or
-that do not build leave the table, and later draws only add rows.
+failure or a wall-clock time-out is not a kill. Each run is first made on an
+unpatched copy, and when it fails there its rows are not run and fail,
+because every fault would otherwise count as killed. A draw never takes a
+line that already has a row. Rows whose lines are gone or that do not build
+leave the table, and later draws only add rows.
 
 The first draw gave rows 1 to 30 over the ten units, and rows 31 to 36
 followed for the new completion writer and the AXI master. Rows 37 to 56 were
@@ -694,8 +697,19 @@ burst joining (row 80 is the planted fault that keeps every record in a
 burst of its own, for ``abort_burst``), 90 to 99 in the encoder, selection
 unit, lock table, construction and search, and 140 to 152 in rate recovery,
 the read realigner, the encoder output and construction. Rows 2 and 58 left
-the table because their lines are gone. The table holds 86 rows, 46 in
-control logic.
+the table because their lines are gone.
+
+The setup-phase read select of the register block, the byte-wide input CRC
+of the encoder and the registered fetch grant of the scheduler added rows
+153 to 170, drawn in the lines changed since the specification of the share
+order and the single contents-valid clear. Rows 153 to 156 lie in the
+register block, 157 to 160 in the input CRC, and 161 to 170 in the
+scheduler's fetch pick, fetch request, grant register and tag buffer. Rows
+64 and 65 left the table with the job table's registered allocation, whose
+lines are gone. Row 121 follows the statistics-read flag to its new line,
+which now takes the read from the setup-phase register, and row 76 follows
+the paused status, which gained a second line. The table holds 102 rows, 54
+in control logic.
 
 Row 39 survived the scheduler unit test, which checks the fetch order only
 with AGE_LIMIT 0, and it is now run against the top-level ``priority_age``
@@ -705,15 +719,10 @@ checker's ``a_table_done``, which requires every write result passed to the
 job table to follow one of the completion writer's. Rows 33, 40, 58 and 59
 are killed by their unit runs.
 
-Row 64 gives the decode allocation register of the job table a reset value
-of 1, so the decode pending count stays one too high, and row 72 keeps a
-dropped share of the tag buffer live once its reads are back and frees it
-while reads are still in flight. Both survived the scheduler unit test until
-checkers were bound to the job table and the tag buffer. ``a_dec_pend``,
-``a_enc_pend`` and ``a_q_pend`` compare each pending count with a count of
-the entries waiting for capture or dispatch, and ``a_fill_owned`` requires
-every descriptor captured for the tag buffer to go to a live share. The unit
-run now fails on both, on ``a_dec_pend`` and ``a_fill_owned``.
+Row 72 keeps a dropped share of the tag buffer live once its reads are back
+and frees it while reads are still in flight. It survived the scheduler unit
+test until a checker was bound to the tag buffer, whose ``a_fill_owned``
+requires every descriptor captured for the tag buffer to go to a live share.
 
 Row 75 changes the reset value of the retire point's ``chain_q``, which is
 overwritten in the first cycle after reset while the registers it selects
@@ -730,6 +739,36 @@ writes it. It is proved equivalent in the same way on the miter in
 ready stricter, which changes only its input rate, and is killed by
 ``a_ready_room`` of ``mrn_rrec_chdeint_chk``, which requires the ready
 whenever the 32-value window has room for a further beat.
+
+Row 165 gives the grant register's promoted flag a reset value of 1. The
+flag is read only with the grant valid register, which is clear in the first
+cycle after reset, and both are written in every later cycle. It is proved
+equivalent by k-induction (depth 2, about 20 s) on the miter in
+``dv/mutants/equiv/165``.
+
+The rows added or moved in this change were run as follows. The register
+block group holds rows 153 to 160 and the moved rows 1, 3, 17, 61, 62, 69 to
+71, 90, 91, 120 and 121. The engine group holds the moved rows 22, 24 to 27,
+36 and 39 and the proof of row 75. The scheduler group holds rows 40, 57, 66,
+67, 72 to 74, 76, 77 and 161 to 170.
+
+=============================== ==== ====== ====== ======== ===========
+Group                           Run  Killed Proved Survived Not decided
+=============================== ==== ====== ====== ======== ===========
+Register block and encoder      20   19     0      1        0
+Engine, AXI master, top level   8    7      1      0        0
+Scheduler                       19   0      1      0        18
+=============================== ==== ====== ====== ======== ===========
+
+The scheduler unit run ``mut-sched`` fails on the unpatched tree, because
+its checks do not yet follow the registered fetch grant and the single
+contents-valid clear, so its rows are not decided. Rows not named above were
+not run after this change. Row 153 turns the last OR of the FETCH_STOPPED
+status bit into an AND, so the bit no longer reads 1 while the scheduler
+reports the queue aborting or its completion stream stopped without a pause
+command. It survives ``mut-csr``, whose STATUS reads never see ABORTING or
+CPL_STOPPED from the scheduler. It is a gap in that unit test and is not
+listed as a known survivor, so ``make mutants`` fails on it.
 
 Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:
