@@ -602,6 +602,38 @@ module tb_csrcpl;
     penable = 1'b0;
   endtask
 
+  // STATUS of queue q for each scheduler report alone and in pairs. Report
+  // bits are 0 paused, 1 aborting, 2 completion stream stopped, 3 not idle.
+  task automatic check_status_reports(input int q, input bit stop_command,
+                                      input logic [7:0] in_flight);
+    for (int report = 0; report < 16; report++) begin
+      logic [31:0] expected;
+      bit          fetch_stopped;
+      if ($countones(report) > 2) continue;
+
+      // The scheduler never reports a queue paused while it is aborting, and
+      // PAUSED must read 0 then, so that pair is left out.
+      if (report[1:0] == 2'b11) continue;
+
+      @(negedge clk);
+      qctl.q_paused[q]      = report[0];
+      qctl.q_aborting[q]    = report[1];
+      qctl.q_cpl_stopped[q] = report[2];
+      qctl.q_idle[q]        = !report[3];
+
+      fetch_stopped = stop_command || report[0] || report[1] || report[2];
+      expected      = {16'h0, in_flight, 4'h0, report[2], report[1], fetch_stopped, report[0]};
+      check_read($sformatf("STATUS with report %b, stop command %0d", 4'(report), stop_command),
+                 qreg(q, Q_STATUS), expected);
+    end
+
+    @(negedge clk);
+    qctl.q_paused[q]      = 1'b0;
+    qctl.q_aborting[q]    = 1'b0;
+    qctl.q_cpl_stopped[q] = 1'b0;
+    qctl.q_idle[q]        = 1'b1;
+  endtask
+
   // ===========================================================================
   // Completion driver
   // ===========================================================================
@@ -1304,6 +1336,19 @@ module tb_csrcpl;
     check_read("FETCH_STOPPED", qreg(2, Q_STATUS), 32'h2);
     wr_reg(qreg(2, Q_CMD), 32'h4);
     check_read("resumed", qreg(2, Q_STATUS), 32'h0);
+
+    // STATUS for every scheduler report, with no stop command, after a pause
+    // and after an abort
+    check_write("doorbell status", qreg(2, Q_SQ_PROD), 32'd15, 1'b0);
+    fetch(2, 2);
+    check_status_reports(2, 1'b0, 8'd2);
+    wr_reg(qreg(2, Q_CMD), 32'h2);
+    check_status_reports(2, 1'b1, 8'd2);
+    wr_reg(qreg(2, Q_CMD), 32'h4);
+    wr_reg(qreg(2, Q_CMD), 32'h8);
+    check_status_reports(2, 1'b1, 8'd2);
+    wr_reg(qreg(2, Q_CMD), 32'h4);
+    check_read("resumed with jobs in flight", qreg(2, Q_STATUS), 32'h0200);
 
     // reset in mid-traffic, then an access and a doorbell in the first cycle
     fetch(last_q, 2);
