@@ -44,7 +44,15 @@ Target             Scope
 ================== ==================================================================
 test-unit-csr      mrn_csr and mrn_cpl: register map, ring rules, SECDED injection,
                    capture bypass, record bursts, error log, and coalescing and
-                   statistics against a cycle model of the specification
+                   statistics against a cycle model of the specification. Every
+                   STATUS bit of a queue is read while the scheduler stand-in
+                   reports it paused, aborting, with its completion stream
+                   stopped or not idle, alone and in pairs (except paused with
+                   aborting, which the scheduler never reports), with no stop
+                   command, after a pause and after an abort. FETCH_STOPPED is
+                   expected from the mrn_csr microarchitecture, section 6,
+                   because the interface specification names the bit without a
+                   rule.
 test-unit-sched    mrn_sched against a reference of fetch order, capture, dispatch,
                    waiting limits and record order
 test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
@@ -766,9 +774,12 @@ contents-valid clear, so its rows are not decided. Rows not named above were
 not run after this change. Row 153 turns the last OR of the FETCH_STOPPED
 status bit into an AND, so the bit no longer reads 1 while the scheduler
 reports the queue aborting or its completion stream stopped without a pause
-command. It survives ``mut-csr``, whose STATUS reads never see ABORTING or
-CPL_STOPPED from the scheduler. It is a gap in that unit test and is not
-listed as a known survivor, so ``make mutants`` fails on it.
+command. It survived that run of ``mut-csr``, whose STATUS reads then never
+saw ABORTING or CPL_STOPPED from the scheduler. The unit test has since
+gained the STATUS check of section 3, and ``scripts/mutants.py run`` of rows
+1, 3, 121 and 153 to 156 then killed all seven, row 153 on the STATUS reads
+with the queue only aborting or only with its completion stream stopped.
+The other rows of that group were not rerun after the new check.
 
 Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:
