@@ -166,6 +166,10 @@ Offset  Name           Access Fields
                               [3] CPL_STOPPED, [4] DB_REFUSED, [15:8] jobs in flight
 ======= ============== ====== ==========================================================
 
+STATUS[1] FETCH_STOPPED is set by a pause or abort command and cleared by
+the resume, and it also reads 1 while the queue is paused, aborting or has
+its completion stream stopped (STATUS[0], [2] and [3]).
+
 A write to SQ_BASE or RING_SIZE while the queue has a job in flight or an
 unconsumed completion record is refused with ``pslverr_o``. A write to
 RING_SIZE sets all four indexes of the queue to 0. CQ_BASE may be written at
