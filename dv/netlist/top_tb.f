@@ -18,4 +18,7 @@ dv/tests/mrn_tests_recfg_pkg.sv
 dv/tests/mrn_tests_list_pkg.sv
 dv/tests/mrn_tests_irq_pkg.sv
 dv/tests/mrn_tests_cov_pkg.sv
+dv/tests/mrn_tests_inflight_pkg.sv
+dv/tests/mrn_tests_settle_pkg.sv
+dv/tests/mrn_tests_recover_pkg.sv
 dv/tb/tb_top.sv
