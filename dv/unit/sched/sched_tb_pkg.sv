@@ -6,6 +6,8 @@
 package sched_tb_pkg;
   import mrn_cfg_pkg::*;
   import mrn_pkg::*;
+  import sched_arb_pkg::arb_ref;
+  import sched_arb_pkg::arb_cycle;
 
   localparam int NQ = NUM_QUEUES;
   localparam int NE = NUM_ENGINES;
@@ -61,6 +63,9 @@ package sched_tb_pkg;
     bit          rec_sent;
     bit          owed;
     bit          eng_started;
+    bit          counted;
+    bit          tag_read;
+    bit          inv_raised;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -77,17 +82,6 @@ package sched_tb_pkg;
       if (need_rrec && status_rank(rrec_status) > status_rank(status)) status = rrec_status;
       return status;
     endfunction
-  endclass
-
-  // ===========================================================================
-  // Fetch pick waiting for its check
-  // ===========================================================================
-  class pick_item;
-    int queue;
-    int snap_cycle;
-    bit elig     [NQ];
-    int prio     [NQ];
-    bit lockwait [NQ];
   endclass
 
   // ===========================================================================
@@ -172,7 +166,6 @@ package sched_tb_pkg;
     bit          abort_seen;
     bit          abort_live;
     bit          abort_ended;
-    bit          abort_first_rec;
     int          abort_groups;
     int          abort_group_max;
     int          abort_records;
@@ -197,7 +190,7 @@ package sched_tb_pkg;
     bit          abort_timed;
     int          abort_recall_timed;
     bit          abort_offline;
-    bit          hold_hist [3];
+    bit          hold_hist [sched_arb_pkg::PICK_LATENCY + 2];
     int          hold_prev_cons [NQ];
     int          hold_checks;
     int          recall_ended;
@@ -207,6 +200,9 @@ package sched_tb_pkg;
     int          early_records;
     int          early_seen;
     bit          lk_inv_pend [NUM_COMB_BUFS];
+    bit          inv_pend;
+    int          inv_pend_buf;
+    int          inv_pend_cycle;
     bit          s_aborting  [NQ];
     int          busy_mismatch;
     int          last_cons   [NQ];
@@ -214,19 +210,40 @@ package sched_tb_pkg;
     int          pend_q      [NQ];
     int          pend_class  [2];
     bit          dut_paused  [NQ];
-    bit          snap_elig   [NQ];
     // The DUT compares SQ_PROD of the cycle before with its consumer index.
     int          prod_seen   [NQ];
     bit          clear_seen  [NQ];
-    int          snap_prio   [NQ];
-    int          rr_ptr      [4];
-    bit          arb_valid;
-    int          arb_checks;
-    int          arb_unsure;
-    bit          snap_lockwait [NQ];
-    bit          lockwait_prev [NQ];
-    int          lockwait_at   [NQ][$];
-    pick_item    pick_list     [$];
+    arb_ref      arb;
+    bit          counts_fuzzy_now;
+    int          age_change_at;
+
+    // tag buffer shares and tag reads, as the specification gives them
+    localparam int TAG_SHARES = 4;
+    int          share_owner  [TAG_SHARES];
+    bit          share_drain  [TAG_SHARES];
+    int          share_used   [TAG_SHARES];
+    int          share_free_at [TAG_SHARES];
+    int          share_of     [NQ];
+    int          abort_write  [NQ];
+    bit          tag_hold_m   [NQ];
+    bit          tag_read_m   [NQ];
+    int          share_grants;
+    int          share_waits;
+
+    // queues in an abort, and the abort of several queues at once
+    bit          in_abort     [NQ];
+    bit          abort_first  [NQ];
+    bit          abort_live_q [NQ];
+    bit          abort_target [NQ];
+    bit          abort_failed [NQ];
+    int          many_q       [$];
+    ctx_t        many_ctx     [NQ];
+    bit          many_on;
+    bit          many_ended;
+    int          many_next;
+    int          many_write_at;
+    int          many_settle  [NQ];
+    int          many_records;
 
     // record hand-off order
     bit          cpl_stop    [NQ];
@@ -304,6 +321,7 @@ package sched_tb_pkg;
     err_entry_t   err_expect [$];
 
     // completion stand-in
+    localparam int CPL_SLOTS = (JE > 16) ? JE : 16;
     bit           cpl_ready;
     int           cpl_done_at [$];
     int           cpl_done_id [$];
@@ -364,7 +382,18 @@ package sched_tb_pkg;
       churn_on      = 1'b1;
       last_start    = -1;
       abort_q       = -1;
-      age_limit     = 16'(urand(0, 1) ? urand(16, 400) : 0);
+      many_next     = -1;
+      arb           = new();
+      age_limit     = next_age_limit();
+      age_change_at = urand(1000, 4000);
+      for (int s = 0; s < TAG_SHARES; s++) begin
+        share_owner[s]   = -1;
+        share_free_at[s] = -1;
+      end
+      for (int q = 0; q < NQ; q++) begin
+        share_of[q]    = -1;
+        abort_write[q] = -1;
+      end
       for (int q = 0; q < NQ; q++) begin
         active_ctx[q]           = '0;
         active_ctx[q].is_decode = urand(0, 1);
@@ -385,6 +414,26 @@ package sched_tb_pkg;
     function void fail(string msg);
       $error("[%0d] %s", cycle, msg);
       errors++;
+    endfunction
+
+    // AGE_LIMIT from 0 (no promotion) through small limits, under which most
+    // waiting queues are promoted, to large ones that only a starved queue
+    // reaches
+    function logic [15:0] next_age_limit();
+      case (urand(0, 5))
+        0:       return 16'd0;
+        1:       return 16'(urand(1, 4));
+        2:       return 16'(urand(5, 40));
+        3:       return 16'(urand(41, 400));
+        4:       return 16'(urand(401, 3000));
+        default: return 16'(urand(3001, 12000));
+      endcase
+    endfunction
+
+    // The queues of an abort run at priority 0 under load, and only their
+    // promotion brings their jobs into the units.
+    function logic [15:0] abort_age_limit();
+      return 16'(urand(1, 400));
     endfunction
 
     // =========================================================================
@@ -459,6 +508,10 @@ package sched_tb_pkg;
         cmd_resume[q] = 1'b0;
         commit_now[q] = 1'b0;
       end
+      if (cycle >= age_change_at) begin
+        age_limit     = abort_load ? abort_age_limit() : next_age_limit();
+        age_change_at = cycle + urand(1500, 5000);
+      end
       for (int q = 0; q < NQ; q++) begin
         // a RING_SIZE write on an idle queue: SQ_PROD and the size change in
         // the cycle after the clear pulse, as the register block does
@@ -489,7 +542,7 @@ package sched_tb_pkg;
         if (churn_on && cycle >= quiet_until[q] && ($urandom % 3000) == 0) begin
           quiet_until[q] = cycle + 600;
         end
-        if (((submit_on && cycle >= quiet_until[q]) || (abort_load && q != abort_q)) &&
+        if (((submit_on && cycle >= quiet_until[q]) || (abort_load && !abort_target[q])) &&
             outstanding[q] < (1 << ring_log2[q]) && chance(6)) begin
           submit(q);
         end
@@ -538,6 +591,7 @@ package sched_tb_pkg;
         for (int e = 0; e < NE; e++) eng_offline[e] = abort_offline;
       end
       abort_firmware();
+      many_firmware();
     endfunction
 
     // =========================================================================
@@ -736,39 +790,46 @@ package sched_tb_pkg;
     endfunction
 
     // =========================================================================
-    // Fetch arbitration reference, without age promotion
+    // Fetch arbitration: the state of each cycle for the pick reference
     // =========================================================================
     function void snapshot_arb();
-      int online;
+      arb_cycle st;
+      int       online;
       online = 0;
       for (int e = 0; e < NE; e++) online += s_offline[e] ? 0 : 1;
+      tag_model();
+      st              = new();
+      st.cycle        = cycle;
+      st.pend_dec     = pend_class[1];
+      st.pend_enc     = pend_class[0];
+      st.online       = online;
+      st.counts_fuzzy = counts_fuzzy_now;
+      st.age_limit    = int'(age_limit);
       for (int q = 0; q < NQ; q++) begin
-        bit room;
-        room = active_ctx[q].is_decode ? (pend_class[1] < 2 * online) : (pend_class[0] < 2);
-        snap_elig[q] = !dut_paused[q] && !clear_seen[q] && (prod_seen[q] != s_sq_cons[q]) &&
-                       (pend_q[q] < 2) && room;
+        st.paused[q]    = dut_paused[q];
+        st.clear[q]     = clear_seen[q];
+        st.prod[q]      = prod_seen[q];
+        st.cons[q]      = s_sq_cons[q];
+        st.pend[q]      = pend_q[q];
+        st.is_dec[q]    = active_ctx[q].is_decode;
+        st.prio[q]      = int'(active_ctx[q].prio);
+        st.lockwait[q]  = head_waits_for_lock(q);
+        st.tag_read[q]  = tag_read_m[q];
+        st.aborting[q]  = s_aborting[q];
+        st.ring_size[q] = 1 << ring_log2[q];
         prod_seen[q]  = sq_prod[q];
         clear_seen[q] = ring_clear[q];
-        snap_prio[q] = int'(active_ctx[q].prio);
-        snap_lockwait[q] = head_waits_for_lock(q);
-        if (snap_lockwait[q] != lockwait_prev[q]) lockwait_at[q].push_back(cycle);
-        lockwait_prev[q] = snap_lockwait[q];
-        while (lockwait_at[q].size() > 0 && lockwait_at[q][0] < cycle - 4 * LOCK_SETTLE) begin
-          void'(lockwait_at[q].pop_front());
-        end
+        // A resume during an abort leaves the queue paused.
         if (cmd_pause[q]) dut_paused[q] = 1'b1;
-        else if (cmd_resume[q]) dut_paused[q] = 1'b0;
+        else if (cmd_resume[q] && !s_aborting[q]) dut_paused[q] = 1'b0;
       end
-      arb_valid = 1'b1;
-      settle_picks();
+      counts_fuzzy_now = 1'b0;
+      arb.push(st);
+      while (arb.messages.size() > 0) fail(arb.messages.pop_front());
     endfunction
 
     // A queue whose oldest waiting job is a combining job without its lock is
-    // not eligible. The reference sees that state a cycle or two apart from
-    // the DUT, so a pick is checked LOCK_SETTLE cycles later, and a pick that
-    // another eligible queue's lock state may have decided is counted apart.
-    localparam int LOCK_SETTLE = 4;
-
+    // not eligible.
     function bit head_waits_for_lock(int q);
       for (int k = 0; k < 128; k++) begin
         job_item it;
@@ -781,66 +842,96 @@ package sched_tb_pkg;
       return 0;
     endfunction
 
-    function bit lockwait_sure(int q, int at);
-      foreach (lockwait_at[q][k]) begin
-        if (lockwait_at[q][k] >= at - LOCK_SETTLE && lockwait_at[q][k] <= at + LOCK_SETTLE) return 0;
+    // =========================================================================
+    // Tag reads and shares of the tag buffer
+    // =========================================================================
+    // An aborting queue has a tag read to issue while its completion stream
+    // runs, no record is in flight after a stop, descriptors are left and
+    // its share has a free entry. A share is taken when a queue wants one
+    // and one is free, one a cycle, by the queue whose abort was written
+    // first. It is given up when empty with nothing left to read, and
+    // dropped at a stop, free again once the queue's reads have returned.
+    // Entries are taken at a tag pick and free again at hand-off, the cycle
+    // before the record shows at the port.
+    localparam int DRAIN_DELAY = 3;
+
+    function void tag_model();
+      bit want [NQ];
+      int first;
+
+      // hand-off of a tag record
+      if (s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs) && ((s_cpl_job_id >> JOB_ID_W) & 1)) begin
+        int q;
+        q = int'(s_cpl_rec.queue);
+        if (q < NQ && share_of[q] >= 0 && share_used[share_of[q]] > 0) share_used[share_of[q]]--;
+        else if (q < NQ) drain_handoff(q);
       end
-      return 1;
+
+      // tag-read state of this cycle
+      for (int q = 0; q < NQ; q++) begin
+        int sh;
+        sh = share_of[q];
+        want[q] = s_aborting[q] && !cpl_stop[q] && !tag_hold_m[q] && (sq_prod[q] != s_sq_cons[q]);
+        tag_read_m[q] = 1'b0;
+        if (want[q] && sh >= 0) tag_read_m[q] = (share_used[sh] < TAG_SHARE);
+      end
+
+      // the next cycle's shares
+      for (int q = 0; q < NQ; q++) begin
+        if (cpl_stop[q]) tag_hold_m[q] = 1'b1;
+        else if (rec_flight[q] == 0) tag_hold_m[q] = 1'b0;
+      end
+      for (int sh = 0; sh < TAG_SHARES; sh++) begin
+        int q;
+        q = share_owner[sh];
+        if (q < 0) continue;
+        if (share_drain[sh]) begin
+          if (reads_in_flight(q)) share_free_at[sh] = cycle + DRAIN_DELAY;
+          else if (cycle >= share_free_at[sh]) share_owner[sh] = -1;
+        end else if (cpl_stop[q]) begin
+          share_drain[sh]   = 1'b1;
+          share_free_at[sh] = cycle + DRAIN_DELAY;
+          share_of[q]       = -1;
+        end else if (share_used[sh] == 0 && !(s_aborting[q] && sq_prod[q] != s_sq_cons[q])) begin
+          share_owner[sh] = -1;
+          share_of[q]     = -1;
+        end
+      end
+      first = -1;
+      for (int q = 0; q < NQ; q++) begin
+        if (!want[q] || share_of[q] >= 0) continue;
+        if (first < 0 || abort_write[q] < abort_write[first]) first = q;
+      end
+      if (first >= 0) begin
+        share_waits++;
+        for (int sh = 0; sh < TAG_SHARES; sh++) begin
+          if (share_owner[sh] < 0) begin
+            share_owner[sh] = first;
+            share_drain[sh] = 1'b0;
+            share_used[sh]  = 0;
+            share_of[first] = sh;
+            share_grants++;
+            break;
+          end
+        end
+      end
     endfunction
 
-    function void check_pick(int q);
-      pick_item p;
-      if (age_limit != 0 || !arb_valid || abort_q >= 0) return;
-      p            = new();
-      p.queue      = q;
-      p.snap_cycle = cycle - 1;
-      p.elig       = snap_elig;
-      p.prio       = snap_prio;
-      p.lockwait   = snap_lockwait;
-      pick_list.push_back(p);
+    // A record of a dropped share may still be handed off.
+    function void drain_handoff(int q);
+      for (int sh = 0; sh < TAG_SHARES; sh++) begin
+        if (share_owner[sh] == q && share_drain[sh] && share_used[sh] > 0) begin
+          share_used[sh]--;
+          return;
+        end
+      end
     endfunction
 
-    function void settle_picks();
-      while (pick_list.size() > 0 && cycle > pick_list[0].snap_cycle + LOCK_SETTLE) begin
-        pick_item p;
-        int       q;
-        int       level;
-        int       expect_q;
-        bit       elig [NQ];
-        bit       unsure;
-        p        = pick_list.pop_front();
-        q        = p.queue;
-        level    = p.prio[q];
-        expect_q = -1;
-        unsure   = 1'b0;
-        if (!p.elig[q]) fail($sformatf("queue %0d fetched while not eligible", q));
-        if (p.lockwait[q] && lockwait_sure(q, p.snap_cycle)) begin
-          fail($sformatf("queue %0d fetched while its oldest job waits for a lock", q));
-        end
-        for (int r = 0; r < NQ; r++) begin
-          elig[r] = p.elig[r] && !p.lockwait[r];
-          if (p.elig[r] && p.prio[r] >= level && !lockwait_sure(r, p.snap_cycle)) unsure = 1'b1;
-        end
-        if (unsure) begin
-          arb_unsure++;
-        end else begin
-          arb_checks++;
-          for (int k = 0; k < NQ; k++) begin
-            int r;
-            r = (rr_ptr[level] + k) % NQ;
-            if (expect_q < 0 && elig[r] && p.prio[r] == level) expect_q = r;
-          end
-          for (int r = 0; r < NQ; r++) begin
-            if (elig[r] && p.prio[r] > level) begin
-              fail($sformatf("queue %0d fetched ahead of queue %0d of higher priority", q, r));
-            end
-          end
-          if (expect_q >= 0 && expect_q != q) begin
-            fail($sformatf("queue %0d fetched, round robin gives %0d", q, expect_q));
-          end
-        end
-        rr_ptr[level] = (q + 1) % NQ;
+    function bit reads_in_flight(int q);
+      foreach (rd_addr[k]) begin
+        if (addr_queue(rd_addr[k]) == q) return 1;
       end
+      return 0;
     endfunction
 
     function void sample_dispatch(bit job_hs);
@@ -931,7 +1022,7 @@ package sched_tb_pkg;
       send_next[q] = (int'(s_cpl_rec.ring_idx) + 1) % 128;
       rec_flight[q]++;
       it = items[q][s_cpl_rec.ring_idx];
-      if (cpl_failed[q] && q == abort_q && it != null && !it.captured) begin
+      if (cpl_failed[q] && in_abort[q] && it != null && !it.captured) begin
         // a record of a read that the failure rewound, which fails as well
         late_records++;
       end else if (it == null || !it.captured) begin
@@ -976,21 +1067,16 @@ package sched_tb_pkg;
 
         // The first record of the aborted queue after the command may have
         // been handed off before it, with its own status.
-        if (q == abort_q && abort_seen) begin
-          if (abort_first_rec && it.aborted && int'(s_cpl_rec.status) != ST_ABORTED) begin
+        if (in_abort[q]) begin
+          if (abort_first[q] && it.aborted && int'(s_cpl_rec.status) != ST_ABORTED) begin
             it.aborted = 1'b0;
             exp_status = it.final_status();
             exp_metric = (it.dispatched && it.desc.op[3] &&
                           (exp_status == ST_OK || exp_status == ST_CRC_FAIL)) ? it.metric : 16'd0;
           end
-          abort_first_rec = 1'b0;
-          abort_records++;
-          if (it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en &&
-              it.desc.comb_first && !it.lock_held && !it.inv_due &&
-              int'(it.desc.comb_buf) < NUM_COMB_BUFS) begin
-            fail($sformatf("queue %0d record %0d: aborted COMB_FIRST job without an invalidate",
-                           q, it.idx));
-          end
+          abort_first[q] = 1'b0;
+          if (q == abort_q) abort_records++;
+          else many_records++;
           if (it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} && it.ctx.comb_en &&
               it.desc.comb_first && int'(it.desc.comb_buf) >= NUM_COMB_BUFS) begin
             inv_outside++;
@@ -1104,61 +1190,64 @@ package sched_tb_pkg;
         end
       end
 
-      // invalidate of an aborted COMB_FIRST job at its record hand-off
+      // Invalidate of an aborted COMB_FIRST job at its record hand-off. The
+      // record shows at the port in the next cycle, where the clear is
+      // matched with it.
       if (inv_valid) begin
-        job_item found;
-        found = null;
-        // after a failed record, the record due is the failed one or one
-        // already chosen that still leaves ahead of it
-        for (int q = 0; q < NQ; q++) begin
-          for (int k = 0; k < 2; k++) begin
-            it = items[q][(k == 0) ? send_next[q] : cpl_fail_idx[q]];
-            if (k == 1 && !cpl_failed[q]) continue;
-            if (it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
-                it.ctx.comb_en && it.desc.comb_first && !it.lock_held &&
-                int'(it.desc.comb_buf) == inv_buf) begin
-              found = it;
-            end
-          end
-        end
         if (inv_buf >= NUM_COMB_BUFS) begin
           fail($sformatf("invalidate of buffer %0d, outside the build's %0d buffers", inv_buf,
                          NUM_COMB_BUFS));
-        end else if ((found == null || rel_valid) && !late_invalidate(inv_buf)) begin
-          fail($sformatf("invalidate of buffer %0d with no aborted COMB_FIRST record due (queue %0d next record %0d, failed %0d at %0d, SQ_CONS %0d)",
-                         inv_buf, abort_q, abort_q >= 0 ? send_next[abort_q] : -1,
-                         abort_q >= 0 ? cpl_failed[abort_q] : 0, abort_q >= 0 ? cpl_fail_idx[abort_q] : -1,
-                         abort_q >= 0 ? s_sq_cons[abort_q] : -1));
-        end else if (found == null || rel_valid) begin
-          // a record of a rewound read that left after the failure
+        end else begin
+          inv_pend       = 1'b1;
+          inv_pend_buf   = inv_buf;
+          inv_pend_cycle = cycle;
           if (lk_owned[inv_buf]) lk_inv_pend[inv_buf] = 1'b1;
           else lk_cvalid[inv_buf] = 1'b0;
-        end else begin
-          found.inv_due = 1'b1;
-          inv_seen++;
-          if (inv_buf < NUM_COMB_BUFS) begin
-            if (lk_owned[inv_buf]) lk_inv_pend[inv_buf] = 1'b1;
-            else lk_cvalid[inv_buf] = 1'b0;
-          end
         end
       end
     endfunction
 
-    // A COMB_FIRST record of a read that a failed record rewound may still
-    // leave, and clear its buffer, before the descriptor is read again.
-    function bit late_invalidate(int inv_buf);
-      int q;
-      q = abort_q;
-      if (q < 0 || !cpl_failed[q]) return 0;
-      for (int k = 0; k < 64; k++) begin
-        job_item it;
-        it = items[q][(cpl_fail_idx[q] + k) % 128];
-        if (it != null && !it.captured && it.desc.op inside {4'h9, 4'hA} && it.desc.comb_first &&
-            int'(it.desc.comb_buf) == inv_buf) begin
-          return 1;
+    // The clear of an aborted COMB_FIRST job that holds no lock is raised
+    // once, at the first hand-off of its record, also for a record of a
+    // read that a failed record rewound, and not again when the descriptor
+    // is read again.
+    function void match_invalidate(bit start, int q, int idx);
+      job_item it;
+      bit      due;
+      if (start && q < NQ) begin
+        it  = items[q][idx];
+        due = it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
+              it.ctx.comb_en && it.desc.comb_first && !it.lock_held && !it.inv_raised &&
+              int'(it.desc.comb_buf) < NUM_COMB_BUFS;
+        if (inv_pend && (!due || int'(it.desc.comb_buf) != inv_pend_buf)) begin
+          fail($sformatf("invalidate of buffer %0d at the hand-off of queue %0d record %0d, %s%s",
+                         inv_pend_buf, q, idx,
+                         (it != null && it.inv_raised) ? "which raised it at an earlier hand-off" : "which owes none",
+                         abort_text()));
+        end else if (inv_pend) begin
+          it.inv_raised = 1'b1;
+          if (it.captured) it.inv_due = 1'b1;
+          inv_seen++;
+        end else if (due) begin
+          fail($sformatf("queue %0d record %0d: aborted COMB_FIRST job without an invalidate", q, idx));
+          it.inv_raised = 1'b1;
         end
+        inv_pend = 1'b0;
+      end else if (inv_pend && inv_pend_cycle < cycle) begin
+        fail($sformatf("invalidate of buffer %0d with no record handed off", inv_pend_buf));
+        inv_pend = 1'b0;
       end
-      return 0;
+    endfunction
+
+    function string abort_text();
+      string text;
+      text = "";
+      for (int q = 0; q < NQ; q++) begin
+        if (!in_abort[q]) continue;
+        text = {text, $sformatf(" (queue %0d next record %0d, failed %0d at %0d, SQ_CONS %0d)", q,
+                                send_next[q], cpl_failed[q], cpl_fail_idx[q], s_sq_cons[q])};
+      end
+      return text;
     endfunction
 
     // The job asking is the oldest waiting job of some queue, so the oldest
@@ -1218,6 +1307,8 @@ package sched_tb_pkg;
 
     function void check_record_order(bit cpl_hs);
       int q;
+      match_invalidate(s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs), int'(s_cpl_rec.queue),
+                       int'(s_cpl_rec.ring_idx));
       if (s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs)) begin
         q = int'(s_cpl_rec.queue);
         // the records of one tag read follow each other by design
@@ -1307,7 +1398,8 @@ package sched_tb_pkg;
           dut_paused[q] = 1'b1;
           fw_paused[q]  = 1'b1;
           resume_at[q]  = cycle + urand(20, 300);
-          hold_check[q] = !(q == abort_q && abort_seen);
+          hold_check[q] = !in_abort[q];
+          if (in_abort[q]) abort_failed[q] = 1'b1;
           hold_armed[q] = 1'b0;
           hold_delay[q] = 1;
         end else begin
@@ -1383,16 +1475,22 @@ package sched_tb_pkg;
       it.rrec_status = ST_OK;
       it.recalled    = 1'b1;
       it.recalls++;
+      it.counted = 1'b1;
       pend_q[it.queue]++;
       pend_class[it.pick_dec]++;
       recall_wait[it.queue]++;
       recall_class[it.pick_dec]++;
       recall_count++;
-      for (int q = 0; q < NQ; q++) lockwait_at[q].push_back(cycle);
+      counts_fuzzy_now = 1'b1;
     endfunction
 
     // jobs fetched and not yet dispatched, per queue and per class
+    // An aborted entry leaves the counts at its drop, one a cycle, which the
+    // reference does not time.
     function void leave(job_item it);
+      if (!it.counted) return;
+      it.counted = 1'b0;
+      if (it.aborted) counts_fuzzy_now = 1'b1;
       if (it.recalled) begin
         recall_wait[it.queue]--;
         recall_class[it.pick_dec]--;
@@ -1417,7 +1515,7 @@ package sched_tb_pkg;
         back   = (prev_sq_cons[q] - s_sq_cons[q] + 128) % 128;
         picked = (prev_sq_cons[q] - fetch_next[q] + 128) % 128;
         prev_sq_cons[q] = s_sq_cons[q];
-        if (back == 0 || back > 64 || q != abort_q || !s_aborting[q]) continue;
+        if (back == 0 || back > 64 || !in_abort[q] || !s_aborting[q]) continue;
         if ((s_sq_cons[q] - retire_next[q] + 128) % 128 > (fetch_next[q] - retire_next[q] + 128) % 128) begin
           fail($sformatf("queue %0d rewound to %0d behind its oldest job %0d", q, s_sq_cons[q],
                          retire_next[q]));
@@ -1442,21 +1540,39 @@ package sched_tb_pkg;
       end
     endfunction
 
+    // A step of SQ_CONS shows a grant. A tag read takes no job-table entry
+    // and counts in no waiting limit, and its share of the tag buffer takes
+    // an entry.
     function void sample_occupancy();
       for (int q = 0; q < NQ; q++) begin
         if (s_sq_cons[q] != last_cons[q]) begin
-          if (items[q][last_cons[q]] != null) items[q][last_cons[q]].pick_dec = prev_dec[q];
-          check_pick(q);
-          pend_q[q]++;
-          pend_class[prev_dec[q]]++;
+          arb_cycle grant;
+          job_item  it;
+          bit       tag;
+          bit       dec;
+          grant = arb.at(cycle - sched_arb_pkg::PICK_LATENCY);
+          void'(arb.add_pick(q, cycle, last_cons[q]));
+          tag = (grant != null) ? grant.pick_tag : s_aborting[q];
+          dec = (grant != null) ? grant.is_dec[q] : prev_dec[q];
+          it  = items[q][last_cons[q]];
+          if (tag) begin
+            if (it != null) it.tag_read = 1'b1;
+            if (share_of[q] >= 0) share_used[share_of[q]]++;
+          end else begin
+            if (it != null) begin
+              it.pick_dec = dec;
+              it.counted  = 1'b1;
+            end
+            pend_q[q]++;
+            pend_class[dec]++;
+          end
           last_cons[q] = s_sq_cons[q];
         end
         prev_dec[q] = active_ctx[q].is_decode;
-        // tag reads of an aborting queue are not limited
-        if (pend_q[q] - recall_wait[q] > 2 && !(q == abort_q && abort_seen)) fail($sformatf("queue %0d has %0d jobs waiting", q, pend_q[q]));
+        if (pend_q[q] - recall_wait[q] > 2) fail($sformatf("queue %0d has %0d jobs waiting", q, pend_q[q]));
       end
-      if (pend_class[1] - recall_class[1] > 2 * NE && !abort_seen) fail($sformatf("%0d decode jobs waiting", pend_class[1]));
-      if (pend_class[0] - recall_class[0] > 2 && !abort_seen) fail($sformatf("%0d encode jobs waiting", pend_class[0]));
+      if (pend_class[1] - recall_class[1] > 2 * NE) fail($sformatf("%0d decode jobs waiting", pend_class[1]));
+      if (pend_class[0] - recall_class[0] > 2) fail($sformatf("%0d encode jobs waiting", pend_class[0]));
     endfunction
 
     function void sample_status();
@@ -1490,7 +1606,7 @@ package sched_tb_pkg;
 
         // SQ_CONS moves at pick, at most one read ahead of the read channel,
         // or one group of tag reads
-        if ((s_sq_cons[q] - fetch_next[q] + 128) % 128 > (q == abort_q ? 4 : 1)) begin
+        if ((s_sq_cons[q] - fetch_next[q] + 128) % 128 > ((q == abort_q || in_abort[q]) ? 4 : 1)) begin
           fail($sformatf("queue %0d SQ_CONS %0d, reads %0d", q, s_sq_cons[q], fetch_next[q]));
         end
       end
@@ -1591,8 +1707,9 @@ package sched_tb_pkg;
         end
       end
 
-      // completion writes
-      cpl_ready = chance(60);
+      // completion writes, with at most CPL_SLOTS records waiting for their
+      // results, as the completion writer holds
+      cpl_ready = chance(60) && (cpl_done_at.size() < CPL_SLOTS);
       cpl_done  = 1'b0;
       if (cpl_done_at.size() > 0 && cycle >= cpl_done_at[0]) begin
         cpl_done     = 1'b1;
@@ -1668,8 +1785,9 @@ package sched_tb_pkg;
       // a queue at priority 0 seldom reaches an engine under this load
       abort_ctx.prio      = abort_decoding ? 2'd3 : 2'd0;
       abort_at            = -1;
-      abort_first_rec = 1'b1;
-      abort_load      = 1'b1;
+      abort_load          = 1'b1;
+      abort_target[abort_q] = 1'b1;
+      age_limit           = abort_age_limit();
     endfunction
 
     function void abort_firmware();
@@ -1791,11 +1909,12 @@ package sched_tb_pkg;
     // V1: while the aborting queue has descriptors left and its completion
     // stream runs, it takes every free job-table entry, so no other queue's
     // SQ_CONS moves. The scheduler sees that state one cycle late and the
-    // pick shows in SQ_CONS one cycle after, so the check looks two samples
-    // back.
+    // pick shows in SQ_CONS PICK_LATENCY cycles after, so the check looks
+    // that many samples further back.
     function void check_abort_hold();
       int  q;
       bit  cond;
+      bit  held;
       q = abort_q;
       // The queue holds the others only while its share of the tag buffer has
       // room. Its share holds at most the tag jobs read and not yet sent, and
@@ -1806,7 +1925,9 @@ package sched_tb_pkg;
              (s_sq_cons[q] - send_next[q] + 128) % 128 <= TAG_SHARE - 4;
       // A share of the tag buffer is taken one cycle after the abort state,
       // so the hold starts a cycle later than it ends.
-      if (hold_hist[0] && hold_hist[1] && hold_hist[2]) begin
+      held = 1'b1;
+      foreach (hold_hist[k]) held = held && hold_hist[k];
+      if (held) begin
         hold_checks++;
         for (int r = 0; r < NQ; r++) begin
           if (r != q && s_sq_cons[r] != hold_prev_cons[r] && !ring_clear[r]) begin
@@ -1814,8 +1935,7 @@ package sched_tb_pkg;
           end
         end
       end
-      hold_hist[2] = hold_hist[1];
-      hold_hist[1] = hold_hist[0];
+      for (int k = $size(hold_hist) - 1; k > 0; k--) hold_hist[k] = hold_hist[k - 1];
       hold_hist[0] = cond;
       for (int r = 0; r < NQ; r++) hold_prev_cons[r] = s_sq_cons[r];
     endfunction
@@ -1823,25 +1943,33 @@ package sched_tb_pkg;
     // Jobs are marked after the sampled cycle of the command, because a
     // record handed off in that cycle keeps its own status.
     function void mark_abort();
-      int q;
-      q = abort_q;
-      if (q < 0 || abort_seen || !abort_cmd[q]) return;
-      abort_seen    = 1'b1;
-      abort_start   = cycle;
-      dut_paused[q] = 1'b1;
-      fw_paused[q]  = 1'b1;
-      hold_check[q] = 1'b0;
-      // a stopped completion stream still needs the resume that restarts it
-      resume_at[q]  = cpl_stop[q] ? cycle + urand(20, 300) : cycle + 1000000;
-      for (int k = 0; k < 128; k++) begin
-        job_item it;
-        it = items[q][(retire_next[q] + k) % 128];
-        if (it == null || (retire_next[q] + k) % 128 == sq_prod[q]) break;
-        // a record already handed over keeps its status, also when its write
-        // fails and it is sent again
-        if (it.rec_sent) continue;
-        if (it.captured && !it.bad && !it.read_err && !it.lock_bad && !it.presented) leave(it);
-        it.aborted = 1'b1;
+      for (int q = 0; q < NQ; q++) begin
+        if (!abort_cmd[q] || in_abort[q]) continue;
+        in_abort[q]      = 1'b1;
+        abort_first[q]   = 1'b1;
+        abort_live_q[q]  = 1'b0;
+        abort_failed[q]  = 1'b0;
+        abort_write[q]   = cycle;
+        counts_fuzzy_now = 1'b1;
+        if (q == abort_q) begin
+          abort_seen  = 1'b1;
+          abort_start = cycle;
+        end
+        dut_paused[q] = 1'b1;
+        fw_paused[q]  = 1'b1;
+        hold_check[q] = 1'b0;
+        // a stopped completion stream still needs the resume that restarts it
+        resume_at[q]  = cpl_stop[q] ? cycle + urand(20, 300) : cycle + 1000000;
+        for (int k = 0; k < 128; k++) begin
+          job_item it;
+          it = items[q][(retire_next[q] + k) % 128];
+          if (it == null || (retire_next[q] + k) % 128 == sq_prod[q]) break;
+          // a record already handed over keeps its status, also when its
+          // write fails and it is sent again
+          if (it.rec_sent) continue;
+          if (it.captured && !it.bad && !it.read_err && !it.lock_bad && !it.presented) leave(it);
+          it.aborted = 1'b1;
+        end
       end
     endfunction
 
@@ -1853,11 +1981,119 @@ package sched_tb_pkg;
       if (!abort_live || s_aborting[q]) return;
       abort_ended  = 1'b1;
       abort_load   = 1'b0;
+      in_abort[q]  = 1'b0;
       abort_settle = cycle - abort_start;
       if (abort_settle > 3000) fail($sformatf("abort of queue %0d settled after %0d cycles", q, abort_settle));
       if (outstanding[q] != 0) fail($sformatf("abort of queue %0d ended with %0d jobs", q, outstanding[q]));
       if (s_sq_cons[q] != sq_prod[q]) fail($sformatf("abort of queue %0d ended before SQ_PROD", q));
       if (!s_q_paused[q]) fail($sformatf("abort of queue %0d ended without PAUSED", q));
+    endfunction
+
+    // =========================================================================
+    // Abort of several queues
+    // =========================================================================
+    // More than four queues on the large build, and all but one on the
+    // small build, fill 64-entry rings of decodes at priority 0 while the
+    // other queues keep their load, and are then aborted by writes two
+    // cycles apart in descending queue order. The shares of the tag buffer
+    // then go to the queues in that order, and the tag reads of each queue
+    // come ahead of every other fetch.
+    function void start_many();
+      int count;
+      count = (NQ > 4) ? urand(5, 8) : NQ - 1;
+      for (int q = NQ - 1; q >= 0; q--) begin
+        if (urand(0, q) < count - many_q.size()) many_q.push_back(q);
+      end
+      foreach (many_q[k]) begin
+        int q;
+        q = many_q[k];
+        many_ctx[q]           = active_ctx[q];
+        many_ctx[q].is_decode = 1'b1;
+        many_ctx[q].comb_en   = chance(50);
+        many_ctx[q].list_log2 = 2'(urand(0, 1));
+        many_ctx[q].prio      = 2'd0;
+        abort_target[q]       = 1'b1;
+        many_settle[q]        = -1;
+      end
+      many_on    = 1'b1;
+      abort_load = 1'b1;
+      age_limit  = abort_age_limit();
+    endfunction
+
+    function void many_firmware();
+      bit all_full;
+      if (!many_on) return;
+      foreach (many_q[k]) abort_cmd[many_q[k]] = 1'b0;
+      if (many_next < 0) begin
+        all_full = 1'b1;
+        foreach (many_q[k]) begin
+          int q;
+          q = many_q[k];
+          if (cycle < ring_settle[q]) begin
+            all_full = 1'b0;
+          end else if (ring_log2[q] != 6 || ring_apply[q]) begin
+            all_full = 1'b0;
+            if (!ring_apply[q] && !ring_clear[q] && outstanding[q] == 0 && rec_flight[q] == 0 &&
+                fetch_next[q] == sq_prod[q]) begin
+              ring_clear[q] = 1'b1;
+              ring_apply[q] = 1'b1;
+              ring_next[q]  = 6;
+            end
+          end else if (active_ctx[q] != many_ctx[q]) begin
+            all_full = 1'b0;
+            if (!commit_now[q]) begin
+              shadow_ctx[q] = many_ctx[q];
+              commit_now[q] = 1'b1;
+            end
+          end else if (fw_paused[q]) begin
+            all_full      = 1'b0;
+            cmd_resume[q] = 1'b1;
+            fw_paused[q]  = 1'b0;
+            hold_check[q] = 1'b0;
+          end else if (outstanding[q] < (1 << ring_log2[q])) begin
+            all_full = 1'b0;
+            submit(q, chance(15));
+          end
+        end
+        if (all_full) begin
+          many_next     = 0;
+          many_write_at = cycle;
+        end
+      end else if (many_next < many_q.size() && cycle >= many_write_at) begin
+        abort_cmd[many_q[many_next]] = 1'b1;
+        many_next++;
+        many_write_at = cycle + 2;
+      end
+    endfunction
+
+    // Each abort settles within the limit when at most three were written
+    // before it, unless one of its records failed and the abort waited for
+    // firmware's resume.
+    function void check_many_end();
+      bit all_done;
+      if (!many_on || many_ended) return;
+      all_done = (many_next == many_q.size());
+      foreach (many_q[k]) begin
+        int q;
+        q = many_q[k];
+        if (s_aborting[q]) abort_live_q[q] = 1'b1;
+        if (in_abort[q] && abort_live_q[q] && !s_aborting[q]) begin
+          in_abort[q]    = 1'b0;
+          many_settle[q] = cycle - abort_write[q];
+          if (k < 4 && !abort_failed[q] && many_settle[q] > 3000) begin
+            fail($sformatf("abort of queue %0d, written after %0d others, settled after %0d cycles",
+                           q, k, many_settle[q]));
+          end
+          if (outstanding[q] != 0) fail($sformatf("abort of queue %0d ended with %0d jobs", q, outstanding[q]));
+          if (s_sq_cons[q] != sq_prod[q]) fail($sformatf("abort of queue %0d ended before SQ_PROD", q));
+          if (!s_q_paused[q]) fail($sformatf("abort of queue %0d ended without PAUSED", q));
+        end
+        if (in_abort[q] || !abort_live_q[q]) all_done = 1'b0;
+      end
+      if (all_done) begin
+        many_ended = 1'b1;
+        abort_load = 1'b0;
+      end
     endfunction
 
     function void first_doorbell();

@@ -288,6 +288,7 @@ module tb;
     env.apply_commits();
     env.mark_abort();
     env.check_abort_end();
+    env.check_many_end();
     env.check_abort_hold();
     env.cycle++;
   endtask
@@ -310,6 +311,20 @@ module tb;
   // ===========================================================================
   int total_completed;
   int total_errors;
+  int pick_stats [9];
+
+  // fetch picks of both halves of the run, before and after the reset
+  task automatic add_pick_stats();
+    pick_stats[0] += env.arb.picks_seen;
+    pick_stats[1] += env.arb.checks;
+    pick_stats[2] += env.arb.unsure;
+    pick_stats[3] += env.arb.promoted_picks;
+    pick_stats[4] += env.arb.tag_picks;
+    pick_stats[5] += env.arb.held_queue_limit;
+    pick_stats[6] += env.arb.held_class_room;
+    pick_stats[7] += env.arb.held_lock;
+    pick_stats[8] += env.arb.held_tag_hold;
+  endtask
 
   initial begin
     int seed;
@@ -318,7 +333,6 @@ module tb;
 
     // traffic, then a reset in mid-traffic
     env = new();
-    set_age_limit(seed);
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -327,12 +341,12 @@ module tb;
     rst_n = 1'b0;
     total_completed = env.completed;
     total_errors    = env.errors;
+    add_pick_stats();
     repeat (3) @(posedge clk);
     check_reset_state();
 
     // a fresh firmware and memory side, doorbell in the first cycle
     env = new();
-    set_age_limit(seed);
     env.first_doorbell();
 
     // every third seed changes queue classes often, so that jobs of one
@@ -373,13 +387,25 @@ module tb;
     if (!env.abort_ended) env.fail("abort did not end");
     while (!env.drained() && env.cycle < RUN_CYCLES + 3 * DRAIN_CYCLES) @(posedge clk);
     if (!env.drained()) env.fail("traffic did not drain after the abort");
+
+    // several queues aborted at once, then drain again
+    env.start_many();
+    while (!env.many_ended && env.cycle < RUN_CYCLES + 5 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.many_ended) env.fail("aborts of several queues did not end");
+    while (!env.drained() && env.cycle < RUN_CYCLES + 6 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.drained()) env.fail("traffic did not drain after the aborts of several queues");
     repeat (20) @(posedge clk);
     if (env.errors == 0) env.check_idle();
 
     total_completed += env.completed;
     total_errors    += env.errors;
-    $display("sched unit: %0d records completed, %0d dispatched, %0d fetch picks checked, %0d near a lock change not compared, %0d record starts checked, %0d ring clears, %0d errors",
-             total_completed, env.dispatched_count, env.arb_checks, env.arb_unsure, env.order_checks, env.rings_cleared, total_errors);
+    add_pick_stats();
+    $display("sched unit: %0d records completed, %0d dispatched, %0d record starts checked, %0d ring clears, %0d errors",
+             total_completed, env.dispatched_count, env.order_checks, env.rings_cleared, total_errors);
+    $display("sched unit: %0d fetch picks, %0d checked with one winner, %0d within the reference's bounds with several, %0d promoted, %0d tag reads",
+             pick_stats[0], pick_stats[1], pick_stats[2], pick_stats[3], pick_stats[4]);
+    $display("sched unit: queues at or above the winner's priority held by the two-job limit %0d, class room %0d, a lock wait %0d, a tag read %0d",
+             pick_stats[5], pick_stats[6], pick_stats[7], pick_stats[8]);
     $display("sched unit: %0d locks granted, %0d refused while owned, %0d refused as bad, %0d recalls (after the reset)",
              env.lock_grants, env.lock_refusals, env.lock_mismatches, env.recall_count);
     $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, %0d grouped tag reads of up to %0d, %0d invalidates, ended after %0d cycles",
@@ -409,6 +435,17 @@ module tb;
     end
     $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
              env.group_one_err, env.inv_outside);
+    $display("sched unit: %0d queues aborted by writes in descending order, %0d records, %0d shares taken",
+             env.many_q.size(), env.many_records, env.share_grants);
+    foreach (env.many_q[k]) begin
+      $display("sched unit:   queue %0d written %0d, settled after %0d cycles%s", env.many_q[k], k,
+               env.many_settle[env.many_q[k]], env.abort_failed[env.many_q[k]] ? ", with a failed record" : "");
+    end
+    if (pick_stats[1] == 0 || pick_stats[3] == 0 || pick_stats[4] == 0 || pick_stats[5] == 0 ||
+        pick_stats[6] == 0) begin
+      $error("a kind of fetch pick was never checked");
+      total_errors++;
+    end
     if (env.hold_checks == 0) begin
       $error("no cycle of the abort's tag reads was checked");
       total_errors++;
@@ -425,12 +462,6 @@ module tb;
     $display("1 passed, 0 failed");
     $finish;
   end
-
-  // Even seeds run without age promotion, so that every fetch pick can be
-  // checked against the priority and round-robin reference.
-  task automatic set_age_limit(int seed);
-    env.age_limit = (seed % 2 == 0) ? 16'd0 : 16'(urand(16, 400));
-  endtask
 
   // outputs held idle in reset
   task automatic check_reset_state();
