@@ -111,6 +111,13 @@ module mrn_sched_prop
   logic [JW-1:0]     done_entry;
   logic [RIDX_W-1:0] accept_next  [NQ];
 
+  // Records of a queue in flight, from the table or the tag buffer: their
+  // count and the index of the oldest. They always hold consecutive indexes,
+  // because a failed record is sent again only with none of its queue in
+  // flight.
+  logic [RIDX_W-1:0] flight_base  [NQ];
+  logic [5:0]        flight_count [NQ];
+
   assign cpl_tag    = cpl_job_id[JW];
   assign done_tag   = cpl_done_id[JW];
   assign cpl_entry  = cpl_job_id[JW-1:0];
@@ -161,6 +168,10 @@ module mrn_sched_prop
   logic              rel_holds;
   logic [CBUF_W-1:0] rel_hold_buf;
   logic              comb_dispatch;
+  logic [RIDX_W-1:0] rec_flight_base;
+  logic [5:0]        rec_flight_count;
+  logic [RIDX_W-1:0] done_flight_base;
+  logic [5:0]        done_flight_count;
 
   assign pick_busy        = in_use[pick_entry];
   assign cap_owned        = in_use[cap_entry];
@@ -192,6 +203,26 @@ module mrn_sched_prop
   assign rel_holds        = holds[send_entry];
   assign rel_hold_buf     = hold_buf[send_entry];
   assign comb_dispatch    = job_fire && op_is_decode(job.op) && job.ctx.comb_en;
+  assign rec_flight_base  = flight_base[rec_queue];
+  assign rec_flight_count = flight_count[rec_queue];
+  assign done_flight_base = flight_base[done_queue];
+  assign done_flight_count = flight_count[done_queue];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NQ; q++) flight_count[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic fire_q;
+        logic done_q;
+        fire_q = cpl_fire && (rec_queue == QW'(q));
+        done_q = cpl_done && (done_queue == QW'(q));
+        flight_count[q] <= flight_count[q] + 6'(fire_q) - 6'(done_q);
+        if (done_q) flight_base[q] <= flight_base[q] + 1'b1;
+        else if (fire_q && (flight_count[q] == '0)) flight_base[q] <= cpl_rec.ring_idx;
+      end
+    end
+  end
 
   // An aborted job may leave its record before its engine report, so its id
   // stays in use until both are done.
@@ -369,6 +400,20 @@ module mrn_sched_prop
   a_rec_one_per_job : assert property (@(posedge clk_i)
     !rst_ni || !done_ok ||
     (done_sent && (done_tag || (done_idx == done_retire_next)) && (done_span != '0)));
+
+  // A record handed off while others of its queue are in flight follows
+  // them, and every write result, from the table or the tag buffer, belongs
+  // to the oldest record of its queue in flight. A result without error
+  // retires exactly the oldest accepted job still owed a record, so no job
+  // gets two records and none is skipped.
+  a_rec_flight_next : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_fire || (rec_flight_count == '0) ||
+    (cpl_rec.ring_idx == rec_flight_base + RIDX_W'(rec_flight_count)));
+
+  a_rec_exactly_once : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_done ||
+    ((done_flight_count != '0) &&
+     (cpl_done_err || ((done_flight_base == done_retire_next) && (done_span != '0)))));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     logic owed;

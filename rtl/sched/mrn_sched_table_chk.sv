@@ -3,6 +3,8 @@
 // Bound assertions of the job table's pending counts
 // =============================================================================
 
+// Every property is one clocked expression, so the proof reads the same text
+// as the simulations.
 module mrn_sched_table_chk
   import mrn_cfg_pkg::*;
 #(
@@ -58,15 +60,18 @@ module mrn_sched_table_chk
   // ===========================================================================
   // Count checks
   // ===========================================================================
-  a_dec_pend : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_pend == dec_count);
+  logic [PEND_W-1:0] q_pend_seen [NQ];
+  logic [PEND_W-1:0] q_count_seen [NQ];
 
-  a_enc_pend : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    enc_pend == enc_count);
+  a_dec_pend : assert property (@(posedge clk_i) !rst_ni || (dec_pend == dec_count));
+
+  a_enc_pend : assert property (@(posedge clk_i) !rst_ni || (enc_pend == enc_count));
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
-    a_q_pend : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      q_pend[q] == q_count[q]);
+    assign q_pend_seen[q]  = q_pend[q];
+    assign q_count_seen[q] = q_count[q];
+
+    a_q_pend : assert property (@(posedge clk_i) !rst_ni || (q_pend_seen[q] == q_count_seen[q]));
   end
 
 endmodule

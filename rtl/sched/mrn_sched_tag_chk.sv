@@ -1,24 +1,33 @@
 // =============================================================================
 // mrn_sched_tag_chk.sv
-// Bound assertions of the tag buffer's share ownership
+// Bound assertions of the tag buffer's shares and order
 // =============================================================================
 
-module mrn_sched_tag_chk #(
+// Every property is one clocked expression, so the proof reads the same text
+// as the simulations. Array reads go through wires first.
+module mrn_sched_tag_chk
+  import mrn_pkg::*;
+#(
   parameter  int unsigned SHARES      = 4,
   parameter  int unsigned SHARE_DEPTH = 16,
   localparam int unsigned SW          = (SHARES > 1) ? $clog2(SHARES) : 1,
   localparam int unsigned DW          = $clog2(SHARE_DEPTH)
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  logic          live      [SHARES],
-  input  logic          drop      [SHARES],
-  input  logic [DW:0]   alloc     [SHARES],
-  input  logic [DW:0]   fill      [SHARES],
-  input  logic          hand_pend,
-  input  logic [SW-1:0] hand_share,
-  input  logic          fill_valid,
-  input  logic [SW-1:0] fill_share
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              live       [SHARES],
+  input  logic              drop       [SHARES],
+  input  logic [DW:0]       alloc      [SHARES],
+  input  logic [DW:0]       fill       [SHARES],
+  input  logic [SHARES-1:0] assign_oh,
+  input  logic              hand_pend,
+  input  logic [SW-1:0]     hand_share,
+  input  logic              hand,
+  input  logic              fill_valid,
+  input  logic              fill_write,
+  input  logic [SW-1:0]     fill_share,
+  input  logic [RIDX_W-1:0] fill_idx,
+  input  logic [RIDX_W-1:0] rec_idx
 );
 
   // ===========================================================================
@@ -42,15 +51,61 @@ module mrn_sched_tag_chk #(
   end
 
   // ===========================================================================
-  // Ownership checks
+  // Index order of each share
   // ===========================================================================
-  for (genvar s = 0; s < SHARES; s++) begin : g_share
-    a_idle_freed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(idle_q[s] && idle[s]));
+  // From its assignment a share is filled with consecutive descriptors of
+  // its queue, and hands its records off in that order, starting with the
+  // first one filled. The hand-off's record comes from the entry RAM in the
+  // next cycle.
+  logic [SHARES-1:0] filled_q;
+  logic [RIDX_W-1:0] fill_next_q [SHARES];
+  logic [RIDX_W-1:0] hand_next_q [SHARES];
+  logic              hand_q;
+  logic [SW-1:0]     read_share_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+      hand_q   <= 1'b0;
+    end else begin
+      hand_q <= hand;
+      for (int unsigned s = 0; s < SHARES; s++) begin
+        if (assign_oh[s]) begin
+          filled_q[s] <= 1'b0;
+        end else if (fill_write && (fill_share == SW'(s))) begin
+          filled_q[s]    <= 1'b1;
+          fill_next_q[s] <= fill_idx + 1'b1;
+          if (!filled_q[s]) hand_next_q[s] <= fill_idx;
+        end
+        if (hand_q && (read_share_q == SW'(s))) hand_next_q[s] <= rec_idx + 1'b1;
+      end
+    end
+    if (hand) read_share_q <= hand_share;
   end
 
-  a_fill_owned : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid |-> live[fill_share]);
+  logic              fill_live;
+  logic              fill_filled;
+  logic [RIDX_W-1:0] fill_expect;
+  logic [RIDX_W-1:0] hand_expect;
+
+  assign fill_live   = live[fill_share];
+  assign fill_filled = filled_q[fill_share];
+  assign fill_expect = fill_next_q[fill_share];
+  assign hand_expect = hand_next_q[read_share_q];
+
+  // ===========================================================================
+  // Ownership and order checks
+  // ===========================================================================
+  for (genvar s = 0; s < SHARES; s++) begin : g_share
+    a_idle_freed : assert property (@(posedge clk_i) !rst_ni || !(idle_q[s] && idle[s]));
+  end
+
+  a_fill_owned : assert property (@(posedge clk_i) !rst_ni || !fill_valid || fill_live);
+
+  a_fill_order : assert property (@(posedge clk_i)
+    !rst_ni || !fill_write || !fill_filled || (fill_idx == fill_expect));
+
+  a_hand_order : assert property (@(posedge clk_i) !rst_ni || !hand_q || (rec_idx == hand_expect));
 
 endmodule
 
@@ -64,8 +119,13 @@ bind mrn_sched_tag mrn_sched_tag_chk #(
   .drop       (drop_q),
   .alloc      (alloc_q),
   .fill       (fill_q),
+  .assign_oh  (assign_oh),
   .hand_pend  (hand_pend_q),
   .hand_share (hand_share_q),
+  .hand       (hand_i),
   .fill_valid (fill_i),
-  .fill_share (fill_share_i)
+  .fill_write (fill_we),
+  .fill_share (fill_share_i),
+  .fill_idx   (fill_job_i.ring_idx),
+  .rec_idx    (rec_o.ring_idx)
 );

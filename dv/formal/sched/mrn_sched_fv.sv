@@ -470,8 +470,30 @@ module mrn_sched_fv
 
   // A resend needs about 20 cycles, far deeper than the other covers, so it
   // runs alone in its own task to keep both searches short.
+  // A failed tag record and the rewind of its queue's tag reads.
+  logic [RIDX_W-1:0] cons_q [NQ];
+  logic [NQ-1:0]     rewind;
+  logic              tag_failed_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned q = 0; q < NQ; q++) cons_q[q] <= qctl.sq_cons[q];
+    if (!rst_ni) tag_failed_q <= 1'b0;
+    else if (cpl_done && cpl_done_err && head_id[JW]) tag_failed_q <= 1'b1;
+  end
+
+  for (genvar q = 0; q < NQ; q++) begin : g_rewind
+    assign rewind[q] = qctl.q_aborting[q] && (qctl.sq_cons[q] != cons_q[q]) &&
+                       (qctl.sq_cons[q] != cons_q[q] + 1'b1);
+  end
+
 `ifdef MRN_COVER_RESEND
   c_resend : cover property (@(posedge clk_i) rst_ni && resend);
+
+  c_tag_fail : cover property (@(posedge clk_i) rst_ni && cpl_done && cpl_done_err && head_id[JW]);
+
+  c_tag_rewind : cover property (@(posedge clk_i) rst_ni && started_q && (rewind != '0));
+
+  c_tag_fail_rewind : cover property (@(posedge clk_i) rst_ni && tag_failed_q && (rewind != '0));
 `else
   c_retire : cover property (@(posedge clk_i) rst_ni && cpl_done && !cpl_done_err);
 
