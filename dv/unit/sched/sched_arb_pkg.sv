@@ -25,14 +25,14 @@ package sched_arb_pkg;
   // GROUP_MAX      descriptors in one grouped tag read
   //
   // A queue is promoted in the cycle after its age passes the limit, which
-  // the recurrence in evaluate() gives. The descriptors left of a queue
-  // count every pick before the cycle, also one that SQ_CONS does not yet
-  // show.
+  // the recurrence in evaluate() gives. The descriptors left of a queue and
+  // the free entries of its share count every pick before the cycle, also
+  // one that SQ_CONS does not yet show.
   //
   // The reference follows some state a cycle or two apart from the block.
   // Such a bit counts as unknown within its settle time of a change, and a
   // pick is judged only once that window has passed.
-  localparam int PICK_LATENCY  = 1;
+  localparam int PICK_LATENCY  = 2;
   localparam int SERVE_DELAY   = PICK_LATENCY - 1;
   localparam bit GRANT_HOLD    = (PICK_LATENCY > 1);
   localparam int HOLD_DELAY    = 1;
@@ -82,7 +82,9 @@ package sched_arb_pkg;
     bit is_dec       [NQ];
     int prio         [NQ];
     bit lockwait     [NQ];
-    bit tag_read     [NQ];
+    bit tag_want     [NQ];
+    int tag_used     [NQ];
+    int tag_depth;
     bit aborting     [NQ];
     bit counts_fuzzy;
     int age_limit;
@@ -195,6 +197,12 @@ package sched_arb_pkg;
       return s.pick_tag;
     endfunction
 
+    // A tag grant in the cycle its queue is rewound moves no SQ_CONS and is
+    // never seen. Its round-robin step may have been taken.
+    function void lost_pick(int q, int prio);
+      rr_set[prio] = rr_set[prio] | (NQ'(1) << ((q + 1) % NQ));
+    endfunction
+
     function bit aborting_at(int q, int c);
       arb_cycle s;
       s = at(c);
@@ -214,13 +222,34 @@ package sched_arb_pkg;
         if (s == null) continue;
         case (kind)
           0: value = s.lockwait[q];
-          1: value = s.tag_read[q];
+          1: value = tag_read_at(k, q);
           default: value = s.paused[q];
         endcase
         if (first < 0) first = value;
         else if (value != first) return TX;
       end
       return (first < 0) ? TX : first;
+    endfunction
+
+    // A queue has a tag read to issue while it wants one, has descriptors
+    // left and its share has an entry free, counting every pick before the
+    // cycle.
+    function bit tag_read_at(int c, int q);
+      arb_cycle s;
+      int       used;
+      int       picks;
+      s = at(c);
+      if (s == null || !s.tag_want[q]) return 1'b0;
+      used  = s.tag_used[q];
+      picks = 0;
+      for (int g = c - PICK_LATENCY + 1; g < c; g++) begin
+        arb_cycle p;
+        p = at(g);
+        if (p == null || p.pick != q) continue;
+        picks++;
+        if (p.pick_tag) used++;
+      end
+      return (used < s.tag_depth) && !s.clear[q] && (s.prod[q] != (s.cons[q] + picks) % 128);
     endfunction
 
     function bit counts_near(int c);

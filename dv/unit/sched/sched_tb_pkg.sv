@@ -66,6 +66,7 @@ package sched_tb_pkg;
     bit          counted;
     bit          tag_read;
     bit          inv_raised;
+    bit          cap_read_err;
     int          job_id;
     int          main_status;
     int          rrec_status;
@@ -226,7 +227,7 @@ package sched_tb_pkg;
     int          share_of     [NQ];
     int          abort_write  [NQ];
     bit          tag_hold_m   [NQ];
-    bit          tag_read_m   [NQ];
+    bit          tag_want_m   [NQ];
     int          share_grants;
     int          share_waits;
 
@@ -265,6 +266,7 @@ package sched_tb_pkg;
     int           rd_epoch [$];
     int           q_epoch [NQ];
     bit           stale_ok [NQ];
+    bit           stale_maybe [NQ];
     int           prev_sq_cons [NQ];
     int           rewinds;
     int           late_records;
@@ -637,6 +639,7 @@ package sched_tb_pkg;
         it          = items[q][ci.idx];
         it.captured = 1'b1;
         it.read_err = ci.read_err;
+        it.cap_read_err = ci.read_err;
         it.ctx      = ci.ctx;
         it.gen      = ci.gen;
         it.ecc_dbl  = ci.ecc_dbl;
@@ -686,7 +689,12 @@ package sched_tb_pkg;
           ready_at = cycle + urand(2, 40);
           slot     = fetch_next[q] % (1 << ring_log2[q]);
           // A tag read already in the request register when its queue was
-          // rewound still leaves, and its descriptors are discarded.
+          // rewound still leaves, and its descriptors are discarded. So does
+          // a registered tag grant of the rewind cycle, whose step of
+          // SQ_CONS the rewind overrides, and its read names a slot past
+          // the rewound index.
+          if (stale_maybe[q] && s_req_addr != sq_base[q] + 32'(32 * slot)) stale_ok[q] = 1'b1;
+          stale_maybe[q] = 1'b0;
           if (stale_ok[q]) begin
             stale_ok[q] = 1'b0;
             for (int k = 0; k < count; k++) begin
@@ -805,6 +813,7 @@ package sched_tb_pkg;
       st.online       = online;
       st.counts_fuzzy = counts_fuzzy_now;
       st.age_limit    = int'(age_limit);
+      st.tag_depth    = TAG_SHARE;
       for (int q = 0; q < NQ; q++) begin
         st.paused[q]    = dut_paused[q];
         st.clear[q]     = clear_seen[q];
@@ -814,7 +823,8 @@ package sched_tb_pkg;
         st.is_dec[q]    = active_ctx[q].is_decode;
         st.prio[q]      = int'(active_ctx[q].prio);
         st.lockwait[q]  = head_waits_for_lock(q);
-        st.tag_read[q]  = tag_read_m[q];
+        st.tag_want[q]  = tag_want_m[q];
+        st.tag_used[q]  = (share_of[q] >= 0) ? share_used[share_of[q]] : 0;
         st.aborting[q]  = s_aborting[q];
         st.ring_size[q] = 1 << ring_log2[q];
         prod_seen[q]  = sq_prod[q];
@@ -867,13 +877,11 @@ package sched_tb_pkg;
         else if (q < NQ) drain_handoff(q);
       end
 
-      // tag-read state of this cycle
+      // tag-read state of this cycle, without the share's room, which the
+      // reference forms with the picks it has not yet seen
       for (int q = 0; q < NQ; q++) begin
-        int sh;
-        sh = share_of[q];
         want[q] = s_aborting[q] && !cpl_stop[q] && !tag_hold_m[q] && (sq_prod[q] != s_sq_cons[q]);
-        tag_read_m[q] = 1'b0;
-        if (want[q] && sh >= 0) tag_read_m[q] = (share_used[sh] < TAG_SHARE);
+        tag_want_m[q] = s_aborting[q] && !cpl_stop[q] && !tag_hold_m[q] && (share_of[q] >= 0);
       end
 
       // the next cycle's shares
@@ -1216,7 +1224,7 @@ package sched_tb_pkg;
       bit      due;
       if (start && q < NQ) begin
         it  = items[q][idx];
-        due = it != null && it.aborted && !it.read_err && it.desc.op inside {4'h9, 4'hA} &&
+        due = it != null && it.aborted && !it.cap_read_err && it.desc.op inside {4'h9, 4'hA} &&
               it.ctx.comb_en && it.desc.comb_first && !it.lock_held && !it.inv_raised &&
               int'(it.desc.comb_buf) < NUM_COMB_BUFS;
         if (inv_pend && (!due || int'(it.desc.comb_buf) != inv_pend_buf)) begin
@@ -1230,7 +1238,6 @@ package sched_tb_pkg;
           inv_seen++;
         end else if (due) begin
           fail($sformatf("queue %0d record %0d: aborted COMB_FIRST job without an invalidate", q, idx));
-          it.inv_raised = 1'b1;
         end
         inv_pend = 1'b0;
       end else if (inv_pend && inv_pend_cycle < cycle) begin
@@ -1301,7 +1308,10 @@ package sched_tb_pkg;
       // a tag record waits for the rest of its read, which is not modelled
       if (it.aborted && !it.dispatched) return 0;
       if (it.read_err || it.bad || it.lock_bad) return 1;
-      if (it.aborted && it.dispatched && it.desc.op[3] && (!it.need_rrec || it.rrec_done)) return 1;
+      // an aborted decode that its engine never started may leave early, one
+      // that it decodes waits for the stop and its report
+      if (it.aborted && it.dispatched && it.desc.op[3] && !it.eng_started &&
+          (!it.need_rrec || it.rrec_done)) return 1;
       return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
     endfunction
 
@@ -1537,6 +1547,8 @@ package sched_tb_pkg;
         last_cons[q]  = s_sq_cons[q];
         q_epoch[q]++;
         stale_ok[q] = (picked > 0 && picked <= 4);
+        stale_maybe[q] = (sched_arb_pkg::PICK_LATENCY > 1);
+        arb.lost_pick(q, int'(active_ctx[q].prio));
       end
     endfunction
 
