@@ -132,6 +132,7 @@ formal:
 	@$(MAKE) --no-print-directory -j 2 -k $(addprefix formal-,$(FORMAL_NAMES))
 
 formal-%:
+	@mkdir -p $(BUILD_DIR)/formal
 	@proof=$$(ls dv/formal/*/$*.sby); start=$$(date +%s); \
 	MRN_ROOT=$(CURDIR) timeout $(FORMAL_BACKSTOP) sby -f -d $(BUILD_DIR)/formal/$* $$proof \
 	  > $(BUILD_DIR)/formal/$*.log 2>&1; \
