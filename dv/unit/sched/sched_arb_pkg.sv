@@ -89,10 +89,11 @@ package sched_arb_pkg;
     bit counts_fuzzy;
     int age_limit;
 
-    // the grant of this cycle, filled in when SQ_CONS shows it
+    // the grant of this cycle, from the grant register in the next cycle
     int pick;
     int pick_idx;
     bit pick_tag;
+    bit shown;
     int ring_size    [NQ];
 
     function new();
@@ -141,6 +142,7 @@ package sched_arb_pkg;
     int       held_lock;
     int       held_tag_hold;
     int       picks_seen;
+    bit       flushing;
 
     localparam int NEVER = 32'h7fff_ffff;
 
@@ -183,24 +185,41 @@ package sched_arb_pkg;
       end
     endfunction
 
+    // Every grant is judged, also a tag grant in the cycle its queue is
+    // rewound, which moves no SQ_CONS.
+    function void add_grant(int q, int c, int idx);
+      arb_cycle s;
+      s = at(c);
+      if (s == null) return;
+      picks_seen++;
+      s.pick     = q;
+      s.pick_idx = idx;
+      s.pick_tag = s.aborting[q];
+    endfunction
+
     // A step of SQ_CONS seen in cycle now belongs to the grant PICK_LATENCY
     // cycles earlier. Returns whether that grant was a tag read.
     function bit add_pick(int q, int now, int idx);
       arb_cycle s;
       s = at(now - PICK_LATENCY);
       if (s == null) return 1'b0;
-      picks_seen++;
-      if (s.pick >= 0) fail($sformatf("queues %0d and %0d granted in cycle %0d", s.pick, q, s.cycle));
-      s.pick     = q;
-      s.pick_idx = idx;
-      s.pick_tag = s.aborting[q];
-      return s.pick_tag;
+      if (s.pick != q || s.pick_idx != idx) begin
+        fail($sformatf("cycle %0d: SQ_CONS of queue %0d stepped from %0d, but the grant of cycle %0d was %0d at %0d",
+                       now, q, idx, s.cycle, s.pick, s.pick_idx));
+      end
+      s.shown = 1'b1;
+      return s.aborting[q];
     endfunction
 
-    // A tag grant in the cycle its queue is rewound moves no SQ_CONS and is
-    // never seen. Its round-robin step may have been taken.
-    function void lost_pick(int q, int prio);
-      rr_set[prio] = rr_set[prio] | (NQ'(1) << ((q + 1) % NQ));
+    // Picks of the last cycles before a reset or the end of the run, with
+    // the cycles not yet seen taken as unknown
+    function void flush();
+      if (hist.size() == 0) return;
+      flushing = 1'b1;
+      while (next_eval <= hist[$].cycle) begin
+        evaluate(next_eval);
+        next_eval++;
+      end
     endfunction
 
     function bit aborting_at(int q, int c);
@@ -219,6 +238,7 @@ package sched_arb_pkg;
       for (int k = c - settle; k <= c + settle; k++) begin
         arb_cycle s;
         s = at(k);
+        if (s == null && flushing && k > hist[$].cycle) return TX;
         if (s == null) continue;
         case (kind)
           0: value = s.lockwait[q];
@@ -256,6 +276,7 @@ package sched_arb_pkg;
       for (int k = c - COUNT_SETTLE; k <= c + COUNT_SETTLE; k++) begin
         arb_cycle s;
         s = at(k);
+        if (s == null && flushing && k > hist[$].cycle) return 1'b1;
         if (s != null && s.counts_fuzzy) return 1'b1;
       end
       return 1'b0;
@@ -354,6 +375,9 @@ package sched_arb_pkg;
 
       // the pick
       q = s.pick;
+      if (q >= 0 && !s.shown && !s.pick_tag && !(flushing && c > hist[$].cycle - PICK_LATENCY)) begin
+        fail($sformatf("cycle %0d: queue %0d granted, and its SQ_CONS did not move", c, q));
+      end
       if (q >= 0) begin
         int winners;
         string who;

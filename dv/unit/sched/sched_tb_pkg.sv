@@ -1548,7 +1548,6 @@ package sched_tb_pkg;
         q_epoch[q]++;
         stale_ok[q] = (picked > 0 && picked <= 4);
         stale_maybe[q] = (sched_arb_pkg::PICK_LATENCY > 1);
-        arb.lost_pick(q, int'(active_ctx[q].prio));
       end
     endfunction
 

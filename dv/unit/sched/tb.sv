@@ -268,6 +268,8 @@ module tb;
       env.s_offline[e]  = offline_vec[e];
       env.s_eng_busy[e] = qctl.eng_busy[e];
     end
+    // the grant register holds the pick of the cycle before
+    if (u_dut.pick) env.arb.add_grant(int'(u_dut.grant_queue), env.cycle - 1, int'(u_dut.pick_idx));
     env.check_rewind();
     env.sample_status();
     env.sample_present(job_hs);
@@ -315,6 +317,8 @@ module tb;
 
   // fetch picks of both halves of the run, before and after the reset
   task automatic add_pick_stats();
+    env.arb.flush();
+    while (env.arb.messages.size() > 0) env.fail(env.arb.messages.pop_front());
     pick_stats[0] += env.arb.picks_seen;
     pick_stats[1] += env.arb.checks;
     pick_stats[2] += env.arb.unsure;
@@ -339,9 +343,9 @@ module tb;
     while (env.cycle < RESET_AT) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
+    add_pick_stats();
     total_completed = env.completed;
     total_errors    = env.errors;
-    add_pick_stats();
     repeat (3) @(posedge clk);
     check_reset_state();
 
@@ -397,9 +401,9 @@ module tb;
     repeat (20) @(posedge clk);
     if (env.errors == 0) env.check_idle();
 
+    add_pick_stats();
     total_completed += env.completed;
     total_errors    += env.errors;
-    add_pick_stats();
     $display("sched unit: %0d records completed, %0d dispatched, %0d record starts checked, %0d ring clears, %0d errors",
              total_completed, env.dispatched_count, env.order_checks, env.rings_cleared, total_errors);
     $display("sched unit: %0d fetch picks, %0d checked with one winner, %0d within the reference's bounds with several, %0d promoted, %0d tag reads",
@@ -440,6 +444,10 @@ module tb;
     foreach (env.many_q[k]) begin
       $display("sched unit:   queue %0d written %0d, settled after %0d cycles%s", env.many_q[k], k,
                env.many_settle[env.many_q[k]], env.abort_failed[env.many_q[k]] ? ", with a failed record" : "");
+    end
+    if (pick_stats[1] + pick_stats[2] != pick_stats[0]) begin
+      $error("%0d fetch picks left unchecked", pick_stats[0] - pick_stats[1] - pick_stats[2]);
+      total_errors++;
     end
     if (pick_stats[1] == 0 || pick_stats[3] == 0 || pick_stats[4] == 0 || pick_stats[5] == 0 ||
         pick_stats[6] == 0) begin
