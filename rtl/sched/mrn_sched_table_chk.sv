@@ -4,7 +4,7 @@
 // =============================================================================
 
 // Every property is one clocked expression, so the proof reads the same text
-// as the simulations.
+// as the simulations. Array reads go through wires first.
 module mrn_sched_table_chk
   import mrn_cfg_pkg::*;
 #(

@@ -19,6 +19,7 @@ module mrn_sched_tag_chk
   input  logic              drop       [SHARES],
   input  logic [DW:0]       alloc      [SHARES],
   input  logic [DW:0]       fill       [SHARES],
+  input  logic [DW:0]       free       [SHARES],
   input  logic [SHARES-1:0] assign_oh,
   input  logic              hand_pend,
   input  logic [SW-1:0]     hand_share,
@@ -48,6 +49,18 @@ module mrn_sched_tag_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) idle_q <= '0;
     else idle_q <= idle;
+  end
+
+  // ===========================================================================
+  // Entries of each share
+  // ===========================================================================
+  // Reads issued and not yet handed off never exceed the share.
+  logic [SHARES-1:0] overfull;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      overfull[s] = live[s] && (32'((DW + 1)'(alloc[s] - free[s])) > SHARE_DEPTH);
+    end
   end
 
   // ===========================================================================
@@ -98,6 +111,8 @@ module mrn_sched_tag_chk
   // ===========================================================================
   for (genvar s = 0; s < SHARES; s++) begin : g_share
     a_idle_freed : assert property (@(posedge clk_i) !rst_ni || !(idle_q[s] && idle[s]));
+
+    a_share_bound : assert property (@(posedge clk_i) !rst_ni || !overfull[s]);
   end
 
   a_fill_owned : assert property (@(posedge clk_i) !rst_ni || !fill_valid || fill_live);
@@ -119,6 +134,7 @@ bind mrn_sched_tag mrn_sched_tag_chk #(
   .drop       (drop_q),
   .alloc      (alloc_q),
   .fill       (fill_q),
+  .free       (free_q),
   .assign_oh  (assign_oh),
   .hand_pend  (hand_pend_q),
   .hand_share (hand_share_q),
