@@ -468,7 +468,7 @@ module mrn_sched_fv
   assign resend        = cpl_fire && write_failed[rec_queue] && (cpl.rec.ring_idx == rec_failed_idx);
   assign decode_record = cpl_fire && (cpl.rec.status == ST_OK) && (resv[0] != '0) && (resv[1] != '0);
 
-  // A resend needs about 20 cycles, far deeper than the other covers, so it
+  // A resend is reached at step 20, two steps past the other covers, so it
   // runs alone in its own task to keep both searches short.
   // A failed tag record and the rewind of its queue's tag reads.
   logic [RIDX_W-1:0] cons_q [NQ];

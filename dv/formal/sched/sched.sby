@@ -1,11 +1,11 @@
 # ==============================================================================
 # sched.sby
-# Scheduler proof at two queues and two engines, bounded at 16 cycles
+# Scheduler proof at two queues and two engines, bounded at 19 cycles
 # ==============================================================================
 
 [options]
 mode bmc
-depth 16
+depth 19
 timeout 700
 
 [engines]

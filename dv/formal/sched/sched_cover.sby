@@ -1,12 +1,12 @@
 # ==============================================================================
 # sched_cover.sby
-# Scheduler reachability at two queues and two engines, within 18 cycles
+# Scheduler reachability at two queues and two engines, within 20 cycles
 # ==============================================================================
 
 [options]
 mode cover
-depth 18
-timeout 300
+depth 20
+timeout 600
 
 [engines]
 smtbmc yices

@@ -1,12 +1,12 @@
 # ==============================================================================
 # sched_resend.sby
-# Scheduler resend reachability, within 20 cycles
+# Scheduler resend reachability, within 22 cycles
 # ==============================================================================
 
 [options]
 mode cover
-depth 20
-timeout 400
+depth 22
+timeout 600
 
 [engines]
 smtbmc yices
