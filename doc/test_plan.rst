@@ -45,8 +45,10 @@ Target             Scope
 test-unit-csr      mrn_csr and mrn_cpl: register map, ring rules, SECDED injection,
                    capture bypass, record bursts, error log, and coalescing and
                    statistics against a cycle model of the specification
-test-unit-sched    mrn_sched against a reference of fetch order, capture, dispatch,
-                   waiting limits and record order
+test-unit-sched    mrn_sched: every fetch pick against an arbitration reference with
+                   age promotion and tag reads, capture, dispatch, waiting limits,
+                   record order, share order of several aborts and one
+                   contents-valid clear per aborted COMB_FIRST descriptor
 test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
                    RAM wrappers
 test-unit-cons     mrn_cons tables against the model and the construction vectors,
@@ -575,28 +577,40 @@ ctx            Capture of context and GEN with a commit in the  bmc, 16
                stored state, with ECC_INJECT never written
 ctx_inject     The same properties with ECC_INJECT writes of    bmc, 5
                one or two bits                                  cycles
-sched          Job-table ownership, records per queue in index  bmc, 16
-               order and once each with resend after a failed   cycles
-               write, one record per accepted job, no job owed
-               by an idle queue, and combining lock use
-sched_cover    Reachability of a retired record, a lock         cover, 18
+sched          Job-table ownership and pending counts, tag-     bmc, 19
+               buffer share ownership, bound and index order,   cycles
+               records per queue in index order and once each,
+               one record per accepted job, no job owed by an
+               idle queue, and combining lock use
+sched_cover    Reachability of a retired record, a lock         cover, 20
                release, an ABORTED record, a tag record, both   cycles
                engines reserved, a recall, a record after a
                recall and a ring resize after a retire
-sched_resend   Reachability of a record written again after a   cover, 20
-               failed write                                     cycles
+sched_resend   Reachability of a failed tag record, a rewind    cover, 22
+               of tag reads and a record written again after a  cycles
+               failed write
 ============== ================================================ ============
 
-On the shared build machine, with a Verilator build of the testbench
-beside it, ``make formal`` took 144 s. The proofs took 21 s (ctx), 8 s
-(ctx_inject), 4 s (lock), 37 s (sched), 61 s (sched_cover) and 107 s
-(sched_resend), two at a time.
+The table below gives the run time of each scheduler proof by its own make
+target on the shared build machine, with one other proof or simulation
+running beside it. The other proofs took 21 s (ctx), 8 s (ctx_inject) and
+4 s (lock) in an earlier run of ``make formal`` and were not run again.
 
-The registered fetch pick and write results of the release moved the resend
-past 15 cycles. The separate pick and record stages of the retire point
-then moved it to cycle 19, and a run of every cover to 20 cycles did not end
-within 600 s, so the resend has its own cover task (sched_resend) to 20
-cycles and the other covers stay at 18.
+==================== ======= ========
+Target               Depth   Time
+==================== ======= ========
+formal-sched         19      577 s
+formal-sched_cover   20      118 s
+formal-sched_resend  22      273 s
+==================== ======= ========
+
+The registered grant of the fetch pick moved the first tag record to step
+17 and a lock release to step 18. The covers therefore run to 20 cycles,
+and the resend, reached at step 20, keeps its own cover task to 22 cycles.
+Each step about doubles the time of the main proof. A run to 18 cycles
+finished step 16 after 91 s and step 17 after 180 s, and took 216 s in all,
+so the bound of 19 is the deepest at which the proof ends within 10 minutes
+and its time limit of 700 s.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
@@ -629,16 +643,22 @@ ctx         k-induction, yices, depth 3        Base case passed, induction step 
                                                undecided after 4 minutes
 =========== ================================== ======================================
 
-The cover proof gives the length of the scheduler's sequences at the formal
-configuration. From reset it reaches a recall and an ABORTED record at step 9,
-a retired record at step 10, a ring resize after a retire at step 11, a record
-after a recall at step 12, a lock release and both engines reserved at step
-13, and a resend after a failed write at step 14. A job from its doorbell to
-its retired record thus takes ten cycles, and the proof's 16 cycles hold each
-of these sequences, the longest with a cycle to spare. No cover shows a full
-round of the four-descriptor ring or all four job-table entries used and
-freed again within the depth, so these cases rest on simulation. The context
-harness puts no handshake on the APB inputs, so an access can complete in
+The cover proofs give the length of the scheduler's sequences at the formal
+configuration. From reset they reach a recall at step 13, an ABORTED record
+at step 14, a retired record at step 15, a ring resize after a retire at
+step 16, a tag record, a record after a recall and both engines reserved at
+step 17, a lock release and a failed tag record at step 18, and a resend
+after a failed write at step 20. The main proof's 19 cycles (steps 0 to 18)
+hold the write result of a job-table record, the hand-off of a tag record
+and the earliest write result of one, which comes no sooner than the cycle
+after its hand-off, so the pending counts, the share checks and the
+one-record property all meet records of both kinds. The resend lies two
+steps past the bound, so the record order after a failed write is proved
+only up to the failure and rests on simulation from there, as do a full
+round of the four-descriptor ring and all four job-table entries used and
+freed again.
+
+The context harness puts no handshake on the APB inputs, so an access can complete in
 every cycle in which the register block is ready. Sixteen cycles then hold
 several rounds of shadow write, commit and capture of both queues, and the
 five cycles of the injection proof hold an ECC_INJECT write, a commit and

@@ -833,8 +833,7 @@ random delay. An offline engine recalls it, once rate recovery has reported
 a combining job, or in about one case in seven releases it as failed before
 decoding, and ``busy`` is high only while a job decodes. The reference model
 returns a recalled job to the waiting jobs with its lock and checks that it
-is dispatched again with its captured context and generation. Fetch picks
-within four cycles of a recall are not compared with the priority reference.
+is dispatched again with its captured context and generation.
 The completion stand-in accepts several records of a queue and fails every
 later record of a queue after a failed one until that record comes again,
 as mrn_cpl does, and the testbench checks the send order and that a failed
@@ -857,17 +856,54 @@ no buffer is owned after the drain. ``make test-unit-sched`` runs seeds 1
 to 5 of each build in the simulator, from a random start state, and in
 Verilator with line coverage.
 
-On even seeds AGE_LIMIT is 0 and every fetch pick is checked against a
-priority and round-robin reference, which compares the SQ_PROD of the cycle
-before with SQ_CONS, as the block does. A queue whose oldest waiting job is a
-combining job without its lock counts as not eligible. The reference sees
-that state a cycle or two apart from the block, so a pick is compared only
-when no eligible queue at or above its priority changed that state within
-4 cycles of the pick. The other picks are counted and reported apart. Age
-promotion runs on odd seeds, where its order is not checked beyond the drain
-of all traffic. A failed record write and a resume of the same queue in one
-cycle leave the completion stream stopped, as they leave the queue paused. The commit stall count
-is checked only by its assertion.
+Every fetch pick of the run is checked against a reference of the
+arbitration (``sched_arb_pkg``), in traffic, in the single abort and in the
+aborts of several queues. AGE_LIMIT changes every 1,500 to 5,000 cycles
+among 0 and limits drawn from 1 to 4, 5 to 40, 41 to 400, 401 to 3,000 and
+3,001 to 12,000. Per cycle the reference keeps each queue's eligibility as
+3.1 gives it, its age counter and promotion, one round-robin pointer per
+priority level (a promoted pick moves none), the tag-read state of each
+aborting queue with the shares of the tag buffer given in the order of the
+abort writes, the hold of every other queue that follows a tag read by a
+cycle, and an open group of tag reads. Each pick is taken from the grant
+register in the cycle after it and judged in its pick cycle, so a tag grant
+that a rewind discards in the same cycle is judged as well. The step of
+SQ_CONS that shows a grant must come PICK_LATENCY cycles after its pick,
+from the granted index, and a job-table grant that SQ_CONS never shows
+fails the run. The waiting counts of a cycle include every grant before it.
+The latency is 2 for the registered grant, and it and the settle times
+below are set in one place at the top of that package. The picks of the
+last cycles before the reset and before the end of the run are judged with
+the cycles not yet seen taken as unknown.
+
+The reference follows some state a cycle or two apart from the block: the
+lock wait of a queue's oldest job, the tag-read state, a pause that a
+capture or a failed record sets, and the class counts near a recall or an
+abort mark. Such a bit counts as unknown within its settle time of a
+change (2 to 6 cycles), ages are kept as bounds and promotion as known or
+unknown. A pick fails when no value of the unknown bits lets the picked
+queue win, and is counted as checked with one winner when exactly one queue
+can win. The run prints both counts, the promoted picks and tag reads among
+the checked ones, and how often a queue at or above the winner's priority
+was held by the two-job limit, class room, a lock wait or a tag read. It
+fails when the two counts do not add up to every grant, or when no checked
+pick was promoted, a tag read, or made against the two-job limit or class
+room.
+
+After the single abort and a drain, five to eight queues of the large build
+and three of the small build fill 64-entry rings of decodes at priority 0
+while the other queues keep their load, and are aborted by APB writes two
+cycles apart in descending queue order. Their records are checked as in the
+single abort, the pick reference checks that each of them reads tags only
+while it holds a share given in the order of the writes, and each of the
+first four written must settle within 3,000 cycles unless one of its
+records failed. The contents-valid clear of an aborted COMB_FIRST
+descriptor is expected once: a descriptor read again after a failed tag
+record must raise no second clear once its first hand-off raised one.
+
+A failed record write and a resume of the same queue in one cycle leave the
+completion stream stopped, as they leave the queue paused. The commit stall
+count is checked only by its assertion.
 
 The properties of ``mrn_sched_prop`` are written as single clocked
 expressions, so the simulations and the proof read the same text. They take
@@ -875,13 +911,24 @@ a job as accepted when SQ_CONS passes it, tag reads included, and follow
 every record through its id, so they cover the tag buffer as well: one
 record per accepted job (``a_rec_one_per_job``, ``a_rec_none_lost``), index
 order per queue with the rewind after a failure (``a_rec_order``), and no
-record before the queue's earlier jobs (``a_rec_window``). ``make
-formal-sched`` proves them at two queues and two engines, with two shares of
-four tag entries, to a bound of 16 cycles. ``make formal-sched_cover``
-reaches a tag record at step 15 within its bound of 18 cycles. The resend of
-a failed record (``c_resend``), which the pick stage moved past 18 cycles,
-runs alone in ``make formal-sched_resend`` and is reached at step 19 of its
-bound of 20 cycles.
+record before the queue's earlier jobs (``a_rec_window``). Every write
+result retires the oldest record of its queue in flight
+(``a_rec_exactly_once``), and records of a queue in flight hold consecutive
+indexes (``a_rec_flight_next``). The checkers of the job table compare each
+pending count with the entries waiting (``a_dec_pend``, ``a_enc_pend``,
+``a_q_pend``), and those of the tag buffer require a capture to go to a
+live share (``a_fill_owned``), no share to hold more reads than its entries
+(``a_share_bound``), an idle dropped share to be freed (``a_idle_freed``),
+and fills and hand-offs of each share in index order (``a_fill_order``,
+``a_hand_order``). ``make formal-sched`` proves all of them at two queues
+and two engines, with two shares of four tag entries, to a bound of 19
+cycles. The registered grant moved the first tag record to step 17 and its
+earliest write result to step 18, so the bound reaches both. ``make
+formal-sched_cover`` reaches every cover by step 18 within its bound of 20
+cycles, the lock release last. The resend of a failed record
+(``c_resend``), reached at step 20, runs alone in ``make
+formal-sched_resend`` with a bound of 22 cycles. Section 6 of the test plan
+gives the steps of each cover and the run times.
 
 Mutant rows in the tag buffer, the retire stages, the queue state and the
 burst joining of ``mrn_cpl`` run with the unit test or with ``abort_burst``.
