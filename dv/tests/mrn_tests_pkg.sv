@@ -9,6 +9,19 @@ package mrn_tests_pkg;
   import mrn_tb_env_pkg::*;
 
   localparam int MAX_LIST_LOG2 = (MAX_L >= 8) ? 3 : 2;
+  localparam int SETTLE_LIMIT  = 3000;
+
+  // One watched abort. ABORTING was still set in cycle set_seen and was clear in
+  // cycle clear_seen, and record is the write response of the last record.
+  typedef struct {
+    int unsigned write;
+    int unsigned record;
+    int unsigned set_seen;
+    int unsigned clear_seen;
+    bit          open;
+    bit          owed;
+    int          cpl_seen;
+  } settle_t;
 
   // ===========================================================================
   // Descriptor reads seen on the bus
@@ -228,6 +241,148 @@ package mrn_tests_pkg;
         tb_error($sformatf("%s: commit at t + %0d gave generation %0d status %0d, expected %0d and %0d",
                            job.name(), offset, word1[15:0], word0[18:16], gen, status));
     endtask
+
+    // -------------------------------------------------------------------------
+    // Abort settle
+    // -------------------------------------------------------------------------
+    // The settle of an abort ends at the later of the write response of the
+    // queue's last record and the end of ABORTING. STATUS is read every
+    // SETTLE_GAP cycles while records are owed, which catches an early clear,
+    // and back to back once they are complete, so that the clear is bracketed
+    // by two reads two cycles apart when nothing else holds the bus.
+    localparam int SETTLE_GAP = 32;
+
+    settle_t settles[16];
+    bit      settle_polling;
+
+    task watch_settle(int q, int unsigned write_cycle);
+      settles[q].write      = write_cycle;
+      settles[q].record     = 0;
+      settles[q].set_seen   = write_cycle;
+      settles[q].clear_seen = 0;
+      settles[q].open       = 1;
+      settles[q].owed       = env.sb.has_pending(q);
+      settles[q].cpl_seen   = env.sb.cpl_next[q];
+      if (!settle_polling) begin
+        settle_polling = 1;
+        fork
+          poll_settles();
+        join_none
+      end
+    endtask
+
+    task read_settle_status(int q);
+      bit [31:0] value;
+      env.apb.qread(q, Q_STATUS, value);
+      if (value[0] && value[2])
+        tb_error($sformatf("q%0d STATUS 0x%04h at cycle %0d: PAUSED with ABORTING", q,
+                           value[15:0], env.apb.last_cycle));
+      if (!settles[q].open) return;
+      if (value[2]) begin
+        settles[q].set_seen = env.apb.last_cycle;
+        return;
+      end
+      settles[q].clear_seen = env.apb.last_cycle;
+      settles[q].open       = 0;
+      if (!value[0] || value[15:8] != 0)
+        tb_error($sformatf("q%0d STATUS 0x%04h at cycle %0d as ABORTING clears", q, value[15:0],
+                           env.apb.last_cycle));
+    endtask
+
+    // The scoreboard's pending check runs only when a record of the queue completes.
+    task poll_settles();
+      int next  = 0;
+      int quiet = 0;
+      forever begin
+        int tight = -1;
+        int loose = -1;
+        for (int k = 0; k < 16; k++) begin
+          int q = (next + k) % 16;
+          if (!settles[q].open) continue;
+          if (env.sb.cpl_next[q] != settles[q].cpl_seen) begin
+            settles[q].cpl_seen = env.sb.cpl_next[q];
+            settles[q].owed     = env.sb.has_pending(q);
+          end
+          if (!settles[q].owed && tight < 0) tight = q;
+          if (loose < 0) loose = q;
+        end
+        if (loose < 0) break;
+        if (tight < 0 && quiet < SETTLE_GAP) begin
+          @(posedge env.apb_vif.clk);
+          quiet++;
+          continue;
+        end
+        next = (tight >= 0) ? tight : loose;
+        read_settle_status(next);
+        next  = next + 1;
+        quiet = 0;
+      end
+      settle_polling = 0;
+    endtask
+
+    // A queue still open at the end stops being watched, so that no read of it
+    // holds the bus afterwards.
+    task wait_settles(int queues[$], int unsigned max_cycles);
+      int unsigned start = env.apb_vif.cycle;
+      bit          busy;
+      do begin
+        busy = 0;
+        foreach (queues[i])
+          if (settles[queues[i]].open || env.sb.has_pending(queues[i])) busy = 1;
+        if (busy) env.clocks(10);
+      end while (busy && env.apb_vif.cycle < start + max_cycles);
+      foreach (queues[i]) settles[queues[i]].open = 0;
+    endtask
+
+    // Reports a watched abort's settle and checks it against the limit where
+    // one applies. Returns -1 for an abort that did not end.
+    function int settle_figure(int q, bit limited, string what);
+      int unsigned write  = settles[q].write;
+      int unsigned clear  = settles[q].clear_seen;
+      int unsigned record = 0;
+      int unsigned after;
+      int          settle;
+      mrn_tb_job   last_job;
+
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job job = env.sb.all_jobs[i];
+        if (job.q != q || job.done_count == 0 || job.done_cycle <= write) continue;
+        if (job.done_cycle > record) begin
+          record   = job.done_cycle;
+          last_job = job;
+        end
+      end
+      settles[q].record = record;
+      if (env.sb.has_pending(q)) begin
+        tb_error($sformatf("%s: q%0d has jobs without a record after its abort", what, q));
+        return -1;
+      end
+      if (last_job == null) begin
+        tb_error($sformatf("%s: q%0d wrote no record after its abort", what, q));
+        return -1;
+      end
+      if (last_job.status_seen != ST_ABORTED)
+        tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
+      if (clear == 0) begin
+        tb_error($sformatf("%s: q%0d still ABORTING at cycle %0d, last record at write + %0d",
+                           what, q, settles[q].set_seen, record - write));
+        return -1;
+      end
+      if (clear <= record)
+        tb_error($sformatf("%s: q%0d ABORTING clear at write + %0d, last record at write + %0d",
+                           what, q, clear - write, record - write));
+
+      // the clear lies after both the last read that saw it set and the last record
+      after  = (settles[q].set_seen > record) ? settles[q].set_seen : record;
+      settle = int'(((clear > record) ? clear : record) - write);
+      $display("TB: %s q%0d: settle %0d cycles (%s), last record at %0d, ABORTING clear from %0d to %0d",
+               what, q, settle, limited ? $sformatf("limit %0d", SETTLE_LIMIT) : "no limit",
+               record - write, after + 1 - write, clear - write);
+      if (limited && settle > SETTLE_LIMIT)
+        tb_error($sformatf("%s: q%0d settled in %0d cycles, limit %0d", what, q, settle,
+                           SETTLE_LIMIT));
+      return settle;
+    endfunction
   endclass
 
   // ===========================================================================
@@ -950,8 +1105,6 @@ package mrn_tests_pkg;
   endclass
 
   class test_abort extends mrn_test;
-    localparam int LIMIT = 3000;
-
     bit stop_feed;
     bit feed_idle;
 
@@ -979,12 +1132,11 @@ package mrn_tests_pkg;
       bit [31:0]   value;
       bit          seen;
       int unsigned start;
-      int unsigned settle = 0;
+      int          settle;
       int          unfinished = 0;
       int          after = 0;
       int          desc_reads = 0;
       int          llr_reads = 0;
-      mrn_tb_job   last_job;
 
       env.axi.latency   = 100;
       env.axi.b_latency = 100;
@@ -1013,6 +1165,7 @@ package mrn_tests_pkg;
       if (!seen || desc_reads == 0) tb_error("no descriptor read open to start the abort on");
       env.apb.qwrite(0, Q_CMD, CMD_ABORT);
       start = env.apb.last_cycle;
+      watch_settle(0, start);
       foreach (env.sb.all_jobs[i])
         if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count == 0) begin
           unfinished++;
@@ -1022,38 +1175,19 @@ package mrn_tests_pkg;
                         start, unfinished, desc_reads, llr_reads));
       if (unfinished < 60) tb_error($sformatf("only %0d jobs in flight at the abort", unfinished));
 
-      // settle time to the write response of the last record
-      while (pending_of(0) > 0 && env.apb_vif.cycle < start + 40000) env.clocks(10);
-      foreach (env.sb.all_jobs[i])
-        if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count > 0 &&
-            env.sb.all_jobs[i].done_cycle > start &&
-            env.sb.all_jobs[i].done_cycle - start > settle) begin
-          settle   = env.sb.all_jobs[i].done_cycle - start;
-          last_job = env.sb.all_jobs[i];
-        end
-      if (pending_of(0) > 0)
-        tb_error($sformatf("%0d jobs of q0 without a record 40000 cycles after the abort",
-                           pending_of(0)));
-      else if (last_job != null && last_job.status_seen != ST_ABORTED)
-        tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
+      wait_settles('{0}, 40000);
+      settle = settle_figure(0, 1'b1, "abort");
       foreach (env.sb.all_jobs[i])
         if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count > 0 &&
             env.sb.all_jobs[i].done_cycle > start) after++;
-      if (after > 1)
+      if (after > 1 && settle > 0)
         tb_info($sformatf("%0d records after the abort, one every %0d cycles on average", after,
                           settle / after));
-      $display("TB: abort settle: %0d cycles (limit %0d)", settle, LIMIT);
-      if (settle > LIMIT) tb_error($sformatf("abort settled in %0d cycles, limit %0d", settle, LIMIT));
 
-      // PAUSED and the end of ABORTING may follow the last record by a few cycles.
-      for (int poll = 0; poll < 4; poll++) begin
-        env.apb.qread(0, Q_STATUS, value);
-        if (value[0] && !value[2]) break;
-        env.clocks(2);
-      end
-      if (!value[0]) tb_error("queue not paused after the abort");
-      if (value[2]) tb_error("ABORTING still set after the last record");
-      if (value[15:8] != 0) tb_error($sformatf("%0d jobs in flight after the abort", value[15:8]));
+      // STATUS once ABORTING has cleared
+      env.apb.qread(0, Q_STATUS, value);
+      if (!value[0] || value[2] || value[15:8] != 0)
+        tb_error($sformatf("q0 STATUS 0x%04h after the abort", value[15:0]));
       env.apb.qread(0, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
       env.apb.qread(0, Q_CQ_PROD, value);

@@ -863,7 +863,6 @@ package mrn_tests_recfg_pkg;
   // Abort settle time with every other queue loaded at higher priority
   // ===========================================================================
   class test_abort_contend extends mrn_recfg_test;
-    localparam int LIMIT      = 3000;
     localparam int OTHER_LOG2 = 4;
 
     bit stop_abort_feed;
@@ -919,11 +918,9 @@ package mrn_tests_recfg_pkg;
 
     virtual task body();
       int unsigned start;
-      int unsigned settle = 0;
-      int unsigned last_record = 0;
+      int          settle;
       int          unfinished = 0;
       int          others_during = 0;
-      mrn_tb_job   last_job;
       bit          seen;
       bit [31:0]   value;
 
@@ -953,6 +950,7 @@ package mrn_tests_recfg_pkg;
       if (!seen) tb_error("no descriptor read of queue 0 to start the abort on");
       env.apb.qwrite(0, Q_CMD, CMD_ABORT);
       start = env.apb.last_cycle;
+      watch_settle(0, start);
       foreach (env.sb.all_jobs[i])
         if (env.sb.all_jobs[i].q == 0 && env.sb.all_jobs[i].done_count == 0 &&
             !env.sb.all_jobs[i].no_record) begin
@@ -963,36 +961,18 @@ package mrn_tests_recfg_pkg;
                         start, unfinished, NUM_QUEUES - 1));
       if (unfinished < 60) tb_error($sformatf("only %0d jobs in flight at the abort", unfinished));
 
-      // settle time to the write response of the last record, other queues still loaded
-      while (pending_of(0) > 0 && env.apb_vif.cycle < start + 40000) env.clocks(10);
-      foreach (env.sb.all_jobs[i]) begin
-        mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q != 0 || job.done_count == 0 || job.done_cycle <= start) continue;
-        if (job.done_cycle - start > settle) begin
-          settle   = job.done_cycle - start;
-          last_job = job;
-        end
-      end
-      last_record = start + settle;
+      // settle with the other queues still loaded
+      wait_settles('{0}, 40000);
+      settle = settle_figure(0, 1'b1, "abort under load");
       foreach (env.sb.all_jobs[i])
         if (env.sb.all_jobs[i].q != 0 && env.sb.all_jobs[i].done_count > 0 &&
-            env.sb.all_jobs[i].done_cycle > start && env.sb.all_jobs[i].done_cycle <= last_record)
+            env.sb.all_jobs[i].done_cycle > start &&
+            env.sb.all_jobs[i].done_cycle <= start + settle)
           others_during++;
-      if (pending_of(0) > 0)
-        tb_error($sformatf("%0d jobs of q0 without a record 40000 cycles after the abort",
-                           pending_of(0)));
-      else if (last_job != null && last_job.status_seen != ST_ABORTED)
-        tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
       tb_info($sformatf("%0d records of other queues completed while the abort settled",
                         others_during));
       if (others_during == 0) tb_error("other queues completed nothing while the abort settled");
-      if (pending_of(0) > 0)
-        $display("TB: abort settle under load: above 40000 cycles, %0d of %0d records missing (limit %0d)",
-                 pending_of(0), unfinished, LIMIT);
-      else $display("TB: abort settle under load: %0d cycles (limit %0d)", settle, LIMIT);
-      if (pending_of(0) == 0 && settle > LIMIT)
-        tb_error($sformatf("abort settled in %0d cycles under load, limit %0d", settle, LIMIT));
-      check_abort_bursts(env, 0, start, last_record);
+      check_abort_bursts(env, 0, start, settles[0].record);
 
       // The other queues are aborted too, because draining their decodes would take
       // far longer than the test.
@@ -1004,12 +984,7 @@ package mrn_tests_recfg_pkg;
       end
       for (int q = 1; q < NUM_QUEUES; q++) wait_queue(q, 40000);
       for (int q = 1; q < NUM_QUEUES; q++) resume_after_abort(q);
-      wait_queue(0, 40000);
-      for (int poll = 0; poll < 4; poll++) begin
-        env.apb.qread(0, Q_STATUS, value);
-        if (value[0] && !value[2]) break;
-        env.clocks(2);
-      end
+      env.apb.qread(0, Q_STATUS, value);
       if (!value[0] || value[2]) tb_error($sformatf("q0 STATUS 0x%04h after the abort", value[15:0]));
       env.apb.qread(0, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[0][6:0]) tb_error("SQ_CONS differs from SQ_PROD after abort");
