@@ -14,12 +14,12 @@ package mrn_tests_settle_pkg;
   // Shared steps
   // ===========================================================================
   class mrn_settle_test extends test_abort_contend;
-    localparam int SETTLE_LIMIT = 3000;
-    localparam int FULL_RING    = 64;
+    localparam int FULL_RING  = 64;
+    localparam int TAG_SHARES = 4;
 
-    bit          ring_stop[16];
-    bit          ring_busy[16];
-    int unsigned abort_at[16];
+    bit ring_stop[16];
+    bit ring_busy[16];
+    int settle_seen[16];
 
     // 100-cycle memory with backpressure, as an abort settle is measured
     function void settle_bus();
@@ -36,15 +36,18 @@ package mrn_tests_settle_pkg;
       repeat (q + 1) env.commit(q, dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio));
     endtask
 
+    function mrn_tb_job ring_job(int q);
+      mrn_tb_job job = dec_job(q, OP_DEC_UCI, 117, 1024, 4.0);
+      job.abort_ok = 1;
+      return job;
+    endfunction
+
     // Keeps up to depth jobs of long decodes at the build's largest L submitted.
     task feed_ring(int q, int depth = FULL_RING);
       ring_busy[q] = 1;
       while (!ring_stop[q]) begin
-        if ((env.sq_prod[q] - env.cq_cons[q] + 128) % 128 < depth) begin
-          mrn_tb_job job = dec_job(q, OP_DEC_UCI, 117, 1024, 4.0);
-          job.abort_ok = 1;
-          env.submit(job);
-        end else env.clocks(10);
+        if ((env.sq_prod[q] - env.cq_cons[q] + 128) % 128 < depth) env.submit(ring_job(q));
+        else env.clocks(10);
       end
       ring_busy[q] = 0;
     endtask
@@ -60,89 +63,50 @@ package mrn_tests_settle_pkg;
       wait (!ring_busy[q]);
     endtask
 
-    function int in_flight(int q);
-      int count = 0;
-      foreach (env.sb.all_jobs[i])
-        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].done_count == 0 &&
-            !env.sb.all_jobs[i].no_record)
-          count++;
-      return count;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Aborts by consecutive APB writes
     // -------------------------------------------------------------------------
     // The poller is held off and the bus left idle first, because an access of
-    // its own between two abort writes would space them apart.
+    // its own between two abort writes would space them apart. The settle
+    // watch starts after the last write for the same reason.
     task abort_together(int queues[$]);
-      bit poll_was = env.poll_on;
+      bit          poll_was = env.poll_on;
+      int unsigned write_at[$];
       env.poll_on = 0;
       env.apb.bus_lock.get();
       env.apb.bus_lock.put();
       foreach (queues[i]) begin
         int unsigned cycle;
         abort_queue(queues[i], cycle);
-        abort_at[queues[i]] = cycle;
+        write_at.push_back(cycle);
       end
       env.poll_on = poll_was;
+      foreach (queues[i]) watch_settle(queues[i], write_at[i]);
       for (int i = 1; i < queues.size(); i++)
-        if (abort_at[queues[i]] != abort_at[queues[i-1]] + 2)
+        if (write_at[i] != write_at[i-1] + 2)
           tb_error($sformatf("abort of q%0d at cycle %0d, not back to back with q%0d at %0d",
-                             queues[i], abort_at[queues[i]], queues[i-1], abort_at[queues[i-1]]));
+                             queues[i], write_at[i], queues[i-1], write_at[i-1]));
       foreach (queues[i])
         tb_info($sformatf("abort of q%0d at cycle %0d with %0d jobs without a record", queues[i],
-                          abort_at[queues[i]], in_flight(queues[i])));
+                          write_at[i], pending_of(queues[i])));
     endtask
 
     // -------------------------------------------------------------------------
-    // Settle of one queue to the B response of its last record
+    // Settle of each queue
     // -------------------------------------------------------------------------
-    function int settle_of(int q, output mrn_tb_job last_job);
-      int settle = 0;
-      last_job = null;
-      if (in_flight(q) > 0) return -1;
-      foreach (env.sb.all_jobs[i]) begin
-        mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q != q || job.done_count == 0 || job.done_cycle <= abort_at[q]) continue;
-        if (job.done_cycle - abort_at[q] > settle) begin
-          settle   = job.done_cycle - abort_at[q];
-          last_job = job;
-        end
-      end
-      return settle;
-    endfunction
-
-    task wait_settled(int queues[$], int unsigned max_cycles);
-      int unsigned start = env.apb_vif.cycle;
-      bit          open;
-      do begin
-        open = 0;
-        foreach (queues[i]) if (in_flight(queues[i]) > 0) open = 1;
-        if (open) env.clocks(10);
-      end while (open && env.apb_vif.cycle < start + max_cycles);
-    endtask
-
     // Reports the settle of each queue, checks the bursts of its tag records and
-    // returns the worst settle, or -1 if any queue is still open.
-    task report_settle(int queues[$], bit limited, output int worst);
+    // returns the worst settle, or -1 if any queue did not end.
+    task report_settle(int queues[$], bit limited, string what, output int worst);
       worst = 0;
       foreach (queues[i]) begin
-        int        q = queues[i];
-        mrn_tb_job last_job;
-        int        settle = settle_of(q, last_job);
-        if (settle < 0) begin
-          tb_error($sformatf("q%0d: %0d jobs without a record after its abort", q, in_flight(q)));
+        int q = queues[i];
+        settle_seen[q] = settle_figure(q, limited, what);
+        if (settle_seen[q] < 0) begin
           worst = -1;
           continue;
         end
-        tb_info($sformatf("settle q%0d %0d cycles", q, settle));
-        check_abort_bursts(env, q, abort_at[q], abort_at[q] + settle);
-        if (last_job != null && last_job.status_seen != ST_ABORTED)
-          tb_error($sformatf("%s: last record after the abort is not ABORTED", last_job.name()));
-        if (limited && settle > SETTLE_LIMIT)
-          tb_error($sformatf("q%0d abort settled in %0d cycles, limit %0d", q, settle,
-                             SETTLE_LIMIT));
-        if (worst >= 0 && settle > worst) worst = settle;
+        check_abort_bursts(env, q, settles[q].write, settles[q].record);
+        if (worst >= 0 && settle_seen[q] > worst) worst = settle_seen[q];
       end
     endtask
 
@@ -171,6 +135,13 @@ package mrn_tests_settle_pkg;
                         from, to, most));
     endfunction
 
+    function int unsigned first_tag_read(int q);
+      foreach (env.sb.desc_reads[i])
+        if (env.sb.desc_reads[i].q == q && env.sb.desc_reads[i].cycle > settles[q].write)
+          return env.sb.desc_reads[i].cycle;
+      return 0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Generation of every record written after the abort
     // -------------------------------------------------------------------------
@@ -184,7 +155,7 @@ package mrn_tests_settle_pkg;
         mrn_tb_job job = env.sb.all_jobs[i];
         bit [31:0] addr;
         bit [31:0] word;
-        if (job.q != q || job.done_count == 0 || job.done_cycle <= abort_at[q]) continue;
+        if (job.q != q || job.done_count == 0 || job.done_cycle <= settles[q].write) continue;
         addr = env.sb.cq_base[q] + 16 * (job.idx % (1 << env.sb.ring_log2[q]));
         word = env.axi.peek32(addr + 4);
         if (word[15:0] != expected) begin
@@ -197,20 +168,12 @@ package mrn_tests_settle_pkg;
       if (wrong > 4) tb_error($sformatf("q%0d: %0d records with a wrong generation", q, wrong));
     endfunction
 
-    // A settled queue has read its whole ring and has nothing in flight, and it
-    // is paused once no engine still holds a skipped job of it.
+    // A settled queue has read its whole ring, has nothing in flight and is paused.
     task check_stopped(int q);
-      bit [31:0]   value;
-      int unsigned start = env.apb_vif.cycle;
-      do begin
-        env.apb.qread(q, Q_STATUS, value);
-        if (value[15:8] != 0)
-          tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
-        if (!value[0]) env.clocks(8);
-      end while (!value[0] && value[15:8] == 0 && env.apb_vif.cycle < start + 40000);
-      if (!value[0] || value[2])
-        tb_error($sformatf("q%0d STATUS 0x%04h 40000 cycles after its abort settled", q,
-                           value[15:0]));
+      bit [31:0] value;
+      env.apb.qread(q, Q_STATUS, value);
+      if (!value[0] || value[2] || value[15:8] != 0)
+        tb_error($sformatf("q%0d STATUS 0x%04h after its abort settled", q, value[15:0]));
       env.apb.qread(q, Q_SQ_CONS, value);
       if (value[6:0] != env.sq_prod[q][6:0])
         tb_error($sformatf("q%0d SQ_CONS %0d differs from SQ_PROD %0d after its abort", q,
@@ -228,7 +191,7 @@ package mrn_tests_settle_pkg;
       wait (feeders == 0);
       for (int q = 0; q < NUM_QUEUES; q++) if (ring_busy[q]) stop_ring(q);
       for (int q = 0; q < NUM_QUEUES; q++)
-        if (env.queue_on[q] && !env.sb.aborting[q] && in_flight(q) > 0) rest.push_back(q);
+        if (env.queue_on[q] && !env.sb.aborting[q] && pending_of(q) > 0) rest.push_back(q);
       foreach (rest[i]) begin
         int unsigned cycle;
         abort_queue(rest[i], cycle);
@@ -295,15 +258,13 @@ package mrn_tests_settle_pkg;
       held = held_of(1);
       abort_together('{0});
       tb_info($sformatf("q1 holds %0d fetched decodes without a record at the abort", held));
-      if (in_flight(0) < 60) tb_error($sformatf("only %0d jobs of q0 in flight at the abort",
-                                                in_flight(0)));
+      if (pending_of(0) < 60) tb_error($sformatf("only %0d jobs of q0 in flight at the abort",
+                                                 pending_of(0)));
       if (held < HELD)
         tb_error($sformatf("q1 held at most %0d fetched decodes, %0d wanted", held, HELD));
 
-      wait_settled('{0}, 40000);
-      report_settle('{0}, 1, worst);
-      if (worst >= 0) $display("TB: abort settle with entries held: %0d cycles (limit %0d)", worst,
-                               SETTLE_LIMIT);
+      wait_settles('{0}, 40000);
+      report_settle('{0}, 1'b1, "abort with entries held", worst);
       check_generations(0);
       wind_down();
     endtask
@@ -333,14 +294,14 @@ package mrn_tests_settle_pkg;
       foreach (queues[i]) stop_ring(queues[i]);
       abort_together(queues);
       foreach (queues[i])
-        if (in_flight(queues[i]) < 60)
-          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", in_flight(queues[i]),
+        if (pending_of(queues[i]) < 60)
+          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", pending_of(queues[i]),
                              queues[i]));
 
-      wait_settled(queues, 40000);
-      report_settle(queues, 1, worst);
-      report_reads(abort_at[queues[0]], env.apb_vif.cycle);
-      if (worst >= 0) $display("TB: abort settle of four rings: worst %0d cycles (limit %0d)",
+      wait_settles(queues, 40000);
+      report_settle(queues, 1'b1, "abort of four rings", worst);
+      report_reads(settles[queues[0]].write, env.apb_vif.cycle);
+      if (worst >= 0) $display("TB: abort of four rings: worst settle %0d cycles (limit %0d)",
                                worst, SETTLE_LIMIT);
       foreach (queues[i]) begin
         check_generations(queues[i]);
@@ -353,20 +314,44 @@ package mrn_tests_settle_pkg;
   // ===========================================================================
   // Every queue aborted at once
   // ===========================================================================
-  // The settle of each queue is reported. The specification's limit covers up
-  // to four aborts, so none is compared with it here.
+  // The aborts are written from the highest queue down, so that a share of the
+  // tag buffer given to the lowest waiting queue, rather than to the earliest
+  // abort, shows. Beyond the first four aborts each queue waits for a share,
+  // and the first tag reads of those queues must follow the order of the
+  // writes. The specification's limit covers up to four aborts, so no settle
+  // is compared with it here.
   class test_abort_all extends mrn_settle_test;
+    function void check_share_order(int queues[$]);
+      int unsigned first[$];
+      foreach (queues[i]) begin
+        int q = queues[i];
+        first.push_back(first_tag_read(q));
+        $display("TB: abort of every queue: q%0d written %0d of %0d, first tag read at %0d, settle %0d",
+                 q, i + 1, queues.size(), int'(first[i] - settles[q].write), settle_seen[q]);
+        if (first[i] == 0) tb_error($sformatf("q%0d: no tag read after its abort", q));
+      end
+      if (queues.size() <= TAG_SHARES) begin
+        $display("TB: share order not checked: %0d aborts, no more than the %0d shares",
+                 queues.size(), TAG_SHARES);
+        return;
+      end
+      for (int i = TAG_SHARES + 1; i < queues.size(); i++)
+        if (first[i] <= first[i-1])
+          tb_error($sformatf("q%0d, abort %0d, read its first tag at cycle %0d, not after q%0d, abort %0d, at %0d",
+                             queues[i], i + 1, first[i], queues[i-1], i, first[i-1]));
+    endfunction
+
     virtual task body();
       int queues[$];
       int worst;
 
       settle_bus();
-      for (int q = 0; q < NUM_QUEUES; q++) queues.push_back(q);
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) queues.push_back(q);
       foreach (queues[i]) setup_ring(queues[i], 0);
       foreach (queues[i]) start_ring(queues[i]);
       while (env.apb_vif.cycle < 80000) begin
         bit full = 1;
-        foreach (queues[i]) if (in_flight(queues[i]) < FULL_RING) full = 0;
+        foreach (queues[i]) if (pending_of(queues[i]) < FULL_RING) full = 0;
         if (full && env.sb.first_record_cycle[0] != 0) break;
         env.clocks(50);
       end
@@ -374,17 +359,16 @@ package mrn_tests_settle_pkg;
       foreach (queues[i]) stop_ring(queues[i]);
       abort_together(queues);
       foreach (queues[i])
-        if (in_flight(queues[i]) < 60)
-          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", in_flight(queues[i]),
+        if (pending_of(queues[i]) < 60)
+          tb_error($sformatf("only %0d jobs of q%0d in flight at the abort", pending_of(queues[i]),
                              queues[i]));
 
-      wait_settled(queues, 100000);
-      report_settle(queues, 0, worst);
-      report_reads(abort_at[queues[0]], env.apb_vif.cycle);
-      if (worst >= 0) begin
-        tb_info($sformatf("settle worst %0d cycles", worst));
-        $display("TB: abort settle of %0d rings at once: worst %0d cycles", NUM_QUEUES, worst);
-      end
+      wait_settles(queues, 100000);
+      report_settle(queues, 1'b0, "abort of every queue", worst);
+      check_share_order(queues);
+      report_reads(settles[queues[0]].write, env.apb_vif.cycle);
+      if (worst >= 0)
+        $display("TB: abort of %0d rings at once: worst settle %0d cycles", NUM_QUEUES, worst);
       foreach (queues[i]) begin
         check_generations(queues[i]);
         check_stopped(queues[i]);
@@ -469,11 +453,9 @@ package mrn_tests_settle_pkg;
       else tb_info($sformatf("q1 no longer ABORTING when its tag reads reached SQ_PROD (cycle %0d)",
                              env.apb.last_cycle));
 
-      wait_settled('{1, 2}, 40000);
-      report_settle('{1}, 0, worst);
-      report_settle('{2}, 1, worst);
-      if (worst >= 0) $display("TB: abort settle beside a refused doorbell: %0d cycles (limit %0d)",
-                               worst, SETTLE_LIMIT);
+      wait_settles('{1, 2}, 40000);
+      report_settle('{1}, 1'b0, "abort beside refused doorbells", worst);
+      report_settle('{2}, 1'b1, "abort beside refused doorbells", worst);
       check_generations(1);
       check_generations(2);
       check_stopped(1);
@@ -492,7 +474,8 @@ package mrn_tests_settle_pkg;
   // written, and the responses are released. The two waiting records take the
   // writer's first bursts, so that a later burst can gather the run. The
   // specification lets the block split the run, so the lengths are reported
-  // and not checked, and every record is checked by the scoreboard.
+  // and not checked, and every record is checked by the scoreboard. The held
+  // responses lengthen the settle, so it is reported without a limit.
   class test_abort_lengths extends mrn_settle_test;
     localparam int WRITES_OUT = 8;
     localparam int LEAD       = 2;
@@ -507,7 +490,6 @@ package mrn_tests_settle_pkg;
     endtask
 
     virtual task body();
-      int longest[17];
       env.setup_queue(1, 4, enc_ctx());
       for (int count = 1; count <= 16; count++) begin
         int unsigned cycle;
@@ -528,18 +510,119 @@ package mrn_tests_settle_pkg;
         env.doorbell(0);
 
         abort_queue(0, cycle);
+        watch_settle(0, cycle);
         env.clocks(400 + 40 * count);
         env.axi.hold_b[0] = 0;
-        wait_queue(0, 20000);
+        wait_settles('{0}, 20000);
         wait_queue(1, 20000);
         for (int i = first; i < env.sb.record_aws.size(); i++)
           if (env.sb.record_aws[i].q == 0)
             lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
         tb_info($sformatf("%0d tag records after %0d waiting records left in bursts of%s", count,
                           LEAD, lengths));
-        wait_abort_end(0);
+        void'(settle_figure(0, 1'b0, $sformatf("abort of %0d tag records, responses held", count)));
         env.wait_done(20000);
       end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Abort of jobs that wait in the engines behind another queue's decodes
+  // ===========================================================================
+  // Queue 1 at priority 3 gives each engine one decode at N = 1,024 and the
+  // build's largest L, and queue 0 at priority 0 with a full ring of the same
+  // decodes fills each engine's second input buffer behind it. Queue 0 is
+  // aborted once those jobs have their LLRs and time for rate recovery, so
+  // the engines owe their skips until the decodes of queue 1 end. The settle
+  // runs to the later of the last record and the end of ABORTING.
+  class test_abort_skip extends mrn_settle_test;
+    localparam int RECOVERY = 400;
+
+    virtual task body();
+      mrn_tb_job   front[$];
+      mrn_tb_job   behind[$];
+      mrn_tb_job   ring[$];
+      bit [31:0]   value;
+      bit          seen;
+      int          worst;
+      int          engines = 0;
+      int unsigned start;
+      int unsigned write;
+
+      settle_bus();
+      setup_ring(0, 0);
+      setup_ring(1, 3);
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        mrn_tb_job job = dec_job(1, OP_DEC_UCI, 117, 1024, 4.0);
+        env.queue_job(job);
+        front.push_back(job);
+      end
+      for (int n = 0; n < FULL_RING; n++) begin
+        mrn_tb_job job = ring_job(0);
+        env.queue_job(job);
+        ring.push_back(job);
+        if (n < NUM_ENGINES) behind.push_back(job);
+      end
+      env.doorbell(1);
+      env.doorbell(0);
+
+      // the LLRs of the last job behind, then rate recovery
+      start = env.apb_vif.cycle;
+      env.wait_ar(1, behind[$].in_addr & ~32'hF, behind[$].in_addr + behind[$].e_len - 1, 20000,
+                  seen);
+      if (!seen) tb_error("no LLR read of the jobs behind the decodes");
+      while (env.axi.rd_q[1].size() > 0 && env.apb_vif.cycle < start + 20000)
+        @(posedge env.apb_vif.clk);
+      env.clocks(RECOVERY);
+
+      // every engine decodes a job of queue 1, and no job has a record yet
+      env.apb.read(REG_ENG_STATUS, value);
+      for (int e = 0; e < NUM_ENGINES; e++) engines += value[e];
+      if (engines != NUM_ENGINES)
+        tb_error($sformatf("ENG_STATUS 0x%03h at the abort, every engine should decode",
+                           value[11:0]));
+      foreach (front[i])
+        if (front[i].done_count != 0) tb_error($sformatf("%s: record before the abort",
+                                                         front[i].name()));
+      abort_together('{0});
+      write = settles[0].write;
+      tb_info($sformatf("abort at cycle %0d, %0d cycles after the doorbells", write, write - start));
+
+      wait_settles('{0}, 40000);
+      report_settle('{0}, 1'b1, "abort behind other decodes", worst);
+
+      // the decodes in front ran on distinct engines, and the jobs behind them
+      // were read once and wrote nothing
+      wait_queue(1, 20000);
+      begin
+        int used = 0;
+        foreach (front[i]) begin
+          int e = env.sb.engine_of(front[i]);
+          $display("TB: abort behind other decodes: %s on engine %0d, record at %0d",
+                   front[i].name(), e, int'(front[i].done_cycle - write));
+          if (e >= 0) used |= 1 << e;
+        end
+        if (used != env.all_engines())
+          tb_error($sformatf("the decodes in front used engines 0x%0h, not every engine", used));
+      end
+      foreach (behind[i]) begin
+        int reads = llr_reads(behind[i]);
+        if (behind[i].status_seen != ST_ABORTED)
+          tb_error($sformatf("%s: status %0d behind a decode", behind[i].name(),
+                             behind[i].status_seen));
+        if (reads != 1)
+          tb_error($sformatf("%s: LLRs read %0d times", behind[i].name(), reads));
+        for (int k = 0; k < behind[i].out_bytes(); k++)
+          if (env.axi.peek(behind[i].out_addr + k) != 8'hEE) begin
+            tb_error($sformatf("%s: payload written after its abort", behind[i].name()));
+            break;
+          end
+        $display("TB: abort behind other decodes: %s record at %0d", behind[i].name(),
+                 int'(behind[i].done_cycle - write));
+      end
+      check_generations(0);
+      check_stopped(0);
+      wind_down();
     endtask
   endclass
 
@@ -553,6 +636,7 @@ package mrn_tests_settle_pkg;
       "abort_all":      begin test_abort_all      t = new(); return t; end
       "abort_doorbell": begin test_abort_doorbell t = new(); return t; end
       "abort_lengths":  begin test_abort_lengths  t = new(); return t; end
+      "abort_skip":     begin test_abort_skip     t = new(); return t; end
       default:          return null;
     endcase
   endfunction
