@@ -124,8 +124,8 @@ comb_cases       A sequence started without COMB_FIRST, a failed COMB_FIRST job,
                  SLVERR followed by more decodes
 abort            Abort of a full 64-entry ring of decodes at the build's largest L
                  on a descriptor read in steady state, with 100-cycle memory latency
-                 and backpressure; the settle time to the last record's write
-                 response is compared with 3,000 cycles
+                 and backpressure; the settle time, measured as section 4.4 gives,
+                 is compared with 3,000 cycles
 abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queues
                  running, then recovery
 eng_offline      An engine, then the other, taken offline and back online under
@@ -339,12 +339,29 @@ cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
 4.4 Abort settle tests
 ----------------------
 
-The tests below measure the abort settle time as the interface specification
-defines it (section 17.2): from the cycle in which the abort's APB write
-completes to the B handshake of the last ABORTED record of the queue. Every
-aborted queue has a full 64-entry ring of DEC_UCI at A = 117 and E = 1,024
-(N = 1,024) at the build's largest L, and the memory has 100-cycle read and
-write latency and random backpressure. Aborts of several queues are written
+The settle time of an abort is measured as the interface specification
+defines it (section 17.2), from the cycle in which the abort's APB write
+completes to the later of the B handshake of the queue's last ABORTED record
+and the cycle in which ABORTING clears. One measurement in the base test class
+serves every test that gives a settle time, ``abort`` and ``abort_contend``
+included. From the abort's write on, it reads the queue's STATUS every 32
+cycles while records of the queue are owed, which catches an early clear, and
+back to back, one read every two cycles, once the scoreboard has seen every
+record complete. The clear therefore lies after the later of the last read
+that showed ABORTING set and the last record's handshake, and no later than
+the first read that showed it clear. The figure is taken at that first read,
+so it is at most two cycles high while no other access holds the APB bus, and
+each run reports the interval. ABORTING must not clear before the last
+record's handshake, PAUSED must be clear in every read that shows ABORTING,
+and the read that shows ABORTING clear must show PAUSED and no job in flight.
+The figure is compared with 3,000 cycles in ``abort``, ``abort_contend``,
+``abort_hold``, ``abort_four``, ``abort_skip`` and for queue 2 of
+``abort_doorbell``, and it is reported without a limit in the others.
+
+Apart from ``abort_lengths``, every aborted queue of the tests below has a
+full 64-entry ring of DEC_UCI at A = 117 and E = 1,024 (N = 1,024) at the
+build's largest L, and the memory has 100-cycle read and write latency and
+random backpressure. Aborts of several queues are written
 back to back, one APB write every two cycles, with the completion poller
 held off so that no other access falls between them. Every record is
 checked by the scoreboard, and a job that completed before its abort took it
@@ -353,7 +370,7 @@ abort is compared with the queue's generation, which differs from queue to
 queue, and the record bursts of every aborted queue are checked against
 rule V2 as in ``abort_burst``.
 
-============== =========================================================
+============== ================================================================
 Test           Stimulus and check
 ============== ================================================================
 abort_hold     Case W1 of the design review: queue 1 at priority 3 keeps a
@@ -368,9 +385,15 @@ abort_four     Queues 0 to 3 with full rings in steady state, so that their
                writes. Each settles within 3,000 cycles of its own write, is
                left paused with SQ_CONS equal to SQ_PROD and nothing in flight.
 abort_all      Every queue of the build (16 large, 4 small) with a full ring,
-               aborted by consecutive writes. The settle of each queue and the
-               worst are reported and have no limit. Every job posts one
-               record.
+               aborted by consecutive writes from the highest queue down. The
+               settle of each queue, its place in the order of the writes and
+               the cycle of its first tag read are reported, and the settles
+               have no limit. Beyond the fourth abort each queue waits for a
+               share of the tag buffer, so on the large build the first tag
+               reads of the fifth to the sixteenth queue written must follow
+               the order of the writes. The small build has four queues, no
+               more than the four shares, so no queue waits for a share there
+               and the order is not checked. Every job posts one record.
 abort_doorbell Case T5 of the design review: queue 1 with 48 jobs and queue 2
                with a full ring aborted by consecutive writes, then doorbells on queue 1
                that the ring rule would accept, one just after the abort and
@@ -384,7 +407,17 @@ abort_lengths  Runs of 1 to 16 tag records: the write channel is filled with
                and the responses are released once its tag reads are in. The
                burst lengths are reported for the record burst cover points and
                not checked, because the block chooses where runs of several tag
-               reads split.
+               reads split. The held responses lengthen the settle, which is
+               reported without a limit.
+abort_skip     Case U3 of the design review: queue 1 at priority 3 gives each
+               engine one decode at N = 1,024 and the build's largest L, and
+               queue 0 at priority 0 with a full ring puts one job into each
+               engine's second input buffer behind it. Queue 0 is aborted 400
+               cycles after the last LLR read of those jobs, with every engine
+               decoding, so the engines owe their skips for most of a decode.
+               Settle at most 3,000 cycles. The decodes in front must have run
+               on every engine, and each job behind them must be ABORTED with
+               its LLRs read once and no payload written.
 ============== ================================================================
 
 4.5 Jobs in flight of an aborted queue
@@ -413,7 +446,7 @@ abort_inflight A full 64-entry ring of decodes at the build's largest L is
                are consumed the ring writes are accepted, and the resized ring
                runs four more decodes
 ============== ================================================================
-=======
+
 4.6 Abort recovery tests
 ------------------------
 
