@@ -411,8 +411,9 @@ abort_lengths  Runs of 1 to 16 tag records: the write channel is filled with
                reported without a limit.
 abort_skip     Case U3 of the design review: queue 1 at priority 3 gives each
                engine one decode at N = 1,024 and the build's largest L, and
-               queue 0 at priority 0 with a full ring puts one job into each
-               engine's second input buffer behind it. Queue 0 is aborted 400
+               queue 0 at priority 0 with a full ring puts one short decode
+               (A = 40, E = 256) into each engine's second input buffer behind
+               it. Queue 0 is aborted 300
                cycles after the last LLR read of those jobs, with every engine
                decoding, so the engines owe their skips for most of a decode.
                Settle at most 3,000 cycles. The decodes in front must have run

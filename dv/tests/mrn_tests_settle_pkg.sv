@@ -530,18 +530,18 @@ package mrn_tests_settle_pkg;
   // Abort of jobs that wait in the engines behind another queue's decodes
   // ===========================================================================
   // Queue 1 at priority 3 gives each engine one decode at N = 1,024 and the
-  // build's largest L, and queue 0 at priority 0 with a full ring of the same
-  // decodes fills each engine's second input buffer behind it. Queue 0 is
-  // aborted once those jobs have their LLRs and time for rate recovery, so
-  // the engines owe their skips until the decodes of queue 1 end. The settle
-  // runs to the later of the last record and the end of ABORTING.
+  // build's largest L, and queue 0 at priority 0 with a full ring fills each
+  // engine's second input buffer behind it. Queue 0 is aborted once those jobs
+  // have their LLRs and time for rate recovery, so the engines owe their skips
+  // until the decodes of queue 1 end. The jobs behind are short, because rate
+  // recovery serves one job at a time and a short job is ready earlier in the
+  // decode in front of it.
   class test_abort_skip extends mrn_settle_test;
-    localparam int RECOVERY = 400;
+    localparam int RECOVERY = 300;
 
     virtual task body();
       mrn_tb_job   front[$];
       mrn_tb_job   behind[$];
-      mrn_tb_job   ring[$];
       bit [31:0]   value;
       bit          seen;
       int          worst;
@@ -559,9 +559,12 @@ package mrn_tests_settle_pkg;
       end
       for (int n = 0; n < FULL_RING; n++) begin
         mrn_tb_job job = ring_job(0);
+        if (n < NUM_ENGINES) begin
+          job = dec_job(0, OP_DEC_UCI, 40, 256, 4.0);
+          job.abort_ok = 1;
+          behind.push_back(job);
+        end
         env.queue_job(job);
-        ring.push_back(job);
-        if (n < NUM_ENGINES) behind.push_back(job);
       end
       env.doorbell(1);
       env.doorbell(0);
