@@ -20,12 +20,14 @@ module mrn_sched_tag
   input  logic                rst_ni,
 
   // queue state
+  input  logic [NQ-1:0]       abort_cmd_i,
+  input  logic [NQ-1:0]       aborting_i,
   input  logic [NQ-1:0]       want_i,
   input  logic [NQ-1:0]       keep_i,
   input  logic [NQ-1:0]       stopped_i,
   output logic [NQ-1:0]       room_o,
 
-  // entry taken at the tag-read pick
+  // entry taken at the registered tag-read grant
   input  logic                alloc_i,
   input  logic [NQ-1:0]       alloc_oh_i,
   output logic [SW-1:0]       alloc_share_o,
@@ -76,16 +78,41 @@ module mrn_sched_tag
   logic [DW:0]       whole_q  [SHARES];
   logic [DW:0]       rd_q     [SHARES];
   logic [DW:0]       free_q   [SHARES];
-  logic [SHARES-1:0] room_q;
+  logic [NQ-1:0]     room_q;
+  logic [NQ-1:0]     room_two_q;
+  logic [NQ-1:0]     before_q [NQ];
   // verilog_format: on
+
+  // ===========================================================================
+  // Abort order
+  // ===========================================================================
+  // before_q[q][p] is set when the abort of queue p was written before that
+  // of queue q. A command to a queue that already aborts keeps its place.
+  logic [NQ-1:0] abort_start;
+
+  assign abort_start = abort_cmd_i & ~aborting_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NQ; q++) before_q[q] <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        for (int unsigned p = 0; p < NQ; p++) begin
+          if (abort_start[q]) before_q[q][p] <= aborting_i[p] || (abort_start[p] && p < q);
+          else if (abort_start[p]) before_q[q][p] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Share assignment
   // ===========================================================================
-  // One share a cycle goes to the lowest-numbered queue that wants one, and
-  // the lowest free share takes it.
+  // One share a cycle goes to the waiting queue whose abort was written
+  // first, and the lowest free share takes it.
   logic [NQ-1:0]     has_share;
   logic [NQ-1:0]     asking;
+  logic [NQ-1:0]     first_asking;
   logic              assign_valid;
   logic [QW-1:0]     assign_queue;
   logic [SW-1:0]     assign_share;
@@ -100,10 +127,13 @@ module mrn_sched_tag
     asking = want_i & ~has_share;
   end
 
+  // Every asking queue aborts, and the aborts are in a total order, so
+  // exactly one asking queue has no earlier one.
   always_comb begin
     assign_queue = '0;
-    for (int q = NQ - 1; q >= 0; q--) begin
-      if (asking[q]) assign_queue = QW'(q);
+    for (int unsigned q = 0; q < NQ; q++) begin
+      first_asking[q] = asking[q] && ((asking & before_q[q]) == '0);
+      assign_queue    = assign_queue | (first_asking[q] ? QW'(q) : '0);
     end
     assign_share = '0;
     assign_oh    = '0;
@@ -144,11 +174,11 @@ module mrn_sched_tag
   // record of it is being picked or a read's records are still leaving.
   // The last pick of a dropped share still hands off, and its reads in
   // flight are discarded as they arrive, so the share is free only after
-  // both.
+  // both. The grant of a read picked before the stop is still counted.
   always_comb begin
     for (int unsigned s = 0; s < SHARES; s++) begin
       drop_now[s]      = live_q[s] && !drop_q[s] && stopped_i[owner_q[s]] && !busy_i[s];
-      release_share[s] = live_q[s] && (drop_q[s] ?
+      release_share[s] = live_q[s] && !alloc_hit[s] && (drop_q[s] ?
                          ((alloc_q[s] == fill_q[s]) && !(hand_pend_q && hand_share_q == SW'(s))) :
                          ((alloc_q[s] == free_q[s]) && !keep_i[owner_q[s]]));
     end
@@ -198,36 +228,41 @@ module mrn_sched_tag
     end
   end
 
-  // Room is registered with this cycle's allocation and hand-off counted,
-  // so a queue picked in consecutive cycles never overfills its share. The
-  // room with and without an allocation is formed from registers, and the
-  // pick only selects it, to keep the arbiter off the count.
+  // Room is registered per queue with this cycle's allocation and hand-off
+  // counted, for one more entry of its share (room_q) and for two
+  // (room_two_q). The grant of the next cycle allocates one entry, so a pick
+  // in that cycle needs the room for two, and a queue picked in consecutive
+  // cycles never overfills its share. A queue's room is set only for a live
+  // share that is not dropped, which keeps drop_q and the owners out of the
+  // fetch pick.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      room_q <= '0;
+      room_q     <= '0;
+      room_two_q <= '0;
     end else begin
+      logic [NQ-1:0] room_one;
+      logic [NQ-1:0] room_two;
+      room_one = '0;
+      room_two = '0;
       for (int unsigned s = 0; s < SHARES; s++) begin
-        logic [DW:0] used;
-        logic        room_kept;
-        logic        room_taken;
-        used       = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]);
-        room_kept  = (32'(used) < SHARE_DEPTH);
-        room_taken = (32'(used) + 1 < SHARE_DEPTH);
-        room_q[s] <= assign_oh[s] ||
-                     (live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s] &&
-                      (alloc_hit[s] ? room_taken : room_kept));
+        logic [DW:0]   used;
+        logic          usable;
+        logic [QW-1:0] owner;
+        used   = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]) + (DW + 1)'(alloc_hit[s]);
+        usable = live_q[s] && !drop_q[s] && !drop_now[s] && !release_share[s];
+        owner  = assign_oh[s] ? assign_queue : owner_q[s];
+        if (assign_oh[s] || (usable && (32'(used) < SHARE_DEPTH))) room_one[owner] = 1'b1;
+        if (assign_oh[s] || (usable && (32'(used) + 1 < SHARE_DEPTH))) room_two[owner] = 1'b1;
       end
+      room_q     <= room_one;
+      room_two_q <= room_two;
     end
   end
 
-  // room_q is set only for a live share that is not dropped, so it gates
-  // room_o alone. This keeps drop_q out of the fetch pick.
-  always_comb begin
-    room_o = '0;
-    for (int unsigned s = 0; s < SHARES; s++) begin
-      if (room_q[s]) room_o[owner_q[s]] = 1'b1;
-    end
-  end
+  logic [NQ-1:0] alloc_queue;
+
+  assign alloc_queue = alloc_i ? alloc_oh_i : '0;
+  assign room_o      = (room_q & ~alloc_queue) | (room_two_q & alloc_queue);
 
   // ===========================================================================
   // Entries
@@ -237,9 +272,14 @@ module mrn_sched_tag
   entry_t            fill_entry;
   entry_t            hand_entry;
   logic [TE-1:0]     last_q;
+  logic [TE-1:0]     first_q;
   logic [TE-1:0]     clear_q;
   logic [TE-1:0]     comb_q;
   logic [CBUF_W-1:0] cbuf_q [TE];
+  logic [TE-1:0]     raised_e_q;
+  logic              comb_fill;
+  logic              first_fill;
+  logic              raised;
 
   always_comb begin
     fill_addr = '0;
@@ -273,19 +313,78 @@ module mrn_sched_tag
     .rdata_o (hand_entry)
   );
 
+  // ===========================================================================
+  // Clears already raised
+  // ===========================================================================
+  // mark_q holds, per queue, the index after the last tag record handed off
+  // in this abort, and raised_q whether the descriptor of each index below
+  // it has had its clear raised in this abort. Records leave in index order,
+  // so a descriptor read again after a failed record lies below the mark.
+  // It raises no clear when its bit is set, and its record's hand-off
+  // rewrites the bit. At most 32 records are in flight, so the indexes
+  // between the oldest tag record without a write result and the mark fit
+  // the 32 bits, taken modulo 32. Both are written from the entry read a
+  // cycle after the hand-off, and the tag hold keeps every read again until
+  // the records of the queue in flight are back, so they are current at its
+  // capture.
+  localparam int unsigned RAISE_SPAN = 32;
+  localparam int unsigned RAISE_W    = $clog2(RAISE_SPAN);
+
+  logic [RIDX_W-1:0]     mark_q       [NQ];
+  logic [NQ-1:0]         mark_valid_q;
+  logic [RAISE_SPAN-1:0] raised_q     [NQ];
+  logic                  hand_read_q;
+  logic                  hand_raised_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hand_read_q  <= 1'b0;
+      mark_valid_q <= '0;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        mark_q[q]   <= '0;
+        raised_q[q] <= '0;
+      end
+    end else begin
+      hand_read_q <= hand_i;
+      for (int unsigned q = 0; q < NQ; q++) begin
+        logic [RIDX_W-1:0] ahead;
+        ahead = hand_entry.ring_idx - mark_q[q];
+        if (abort_start[q]) begin
+          mark_valid_q[q] <= 1'b0;
+        end else if (hand_read_q && (hand_entry.qid == QW'(q))) begin
+          raised_q[q][hand_entry.ring_idx[RAISE_W-1:0]] <= hand_raised_q;
+          if (!mark_valid_q[q] || !ahead[RIDX_W-1]) begin
+            mark_valid_q[q] <= 1'b1;
+            mark_q[q]       <= hand_entry.ring_idx + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Combining fields in flip-flops, read at hand-off for the clear and for
   // COMB_VALID. A COMB_FIRST descriptor of a combining queue clears only a
   // buffer of the build, and a failed read clears nothing (the fetch already
-  // zeroes its COMB_FIRST and COMB_EN).
+  // zeroes its COMB_FIRST and COMB_EN). A descriptor read again whose clear
+  // was raised keeps it raised, even when its new read failed.
+  always_comb begin
+    logic [RIDX_W-1:0] behind;
+    behind     = fill_job_i.ring_idx - mark_q[fill_job_i.queue];
+    raised     = mark_valid_q[fill_job_i.queue] && behind[RIDX_W-1] &&
+                 raised_q[fill_job_i.queue][fill_job_i.ring_idx[RAISE_W-1:0]];
+    comb_fill  = op_is_decode(fill_job_i.op) && fill_job_i.ctx.comb_en &&
+                 (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
+    first_fill = comb_fill && fill_job_i.comb_first;
+  end
+
   always_ff @(posedge clk_i) begin
     if (fill_we) begin
-      last_q[fill_addr]  <= fill_last_i;
-      comb_q[fill_addr]  <= op_is_decode(fill_job_i.op) && fill_job_i.ctx.comb_en &&
-                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
-      clear_q[fill_addr] <= fill_job_i.comb_first && op_is_decode(fill_job_i.op) &&
-                            fill_job_i.ctx.comb_en &&
-                            (32'(fill_job_i.comb_buf) < NUM_COMB_BUFS);
-      cbuf_q[fill_addr]  <= fill_job_i.comb_buf;
+      last_q[fill_addr]     <= fill_last_i;
+      comb_q[fill_addr]     <= comb_fill;
+      first_q[fill_addr]    <= first_fill;
+      clear_q[fill_addr]    <= first_fill && !raised;
+      raised_e_q[fill_addr] <= first_fill || raised;
+      cbuf_q[fill_addr]     <= fill_job_i.comb_buf;
     end
   end
 
@@ -326,15 +425,17 @@ module mrn_sched_tag
   assign inv_valid_o = hand_i && clear_q[hand_addr_q];
   assign inv_buf_o   = cbuf_q[hand_addr_q];
 
-  // The record shows the buffer as the lock table has it at the hand-off,
-  // which is 0 after the clear of its own COMB_FIRST.
+  // The record shows the buffer as the lock table has it at the hand-off.
+  // An aborted COMB_FIRST record shows 0, also when its descriptor was read
+  // again and raised no clear.
   logic joined_q;
   logic comb_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (hand_i) begin
-      joined_q     <= !last_q[hand_addr_q];
-      comb_valid_q <= comb_q[hand_addr_q] && !clear_q[hand_addr_q] && valid_after_i;
+      joined_q      <= !last_q[hand_addr_q];
+      hand_raised_q <= raised_e_q[hand_addr_q];
+      comb_valid_q  <= comb_q[hand_addr_q] && !first_q[hand_addr_q] && valid_after_i;
     end
   end
 
