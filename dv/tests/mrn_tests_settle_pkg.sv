@@ -339,6 +339,41 @@ package mrn_tests_settle_pkg;
         if (first[i] <= first[i-1])
           tb_error($sformatf("q%0d, abort %0d, read its first tag at cycle %0d, not after q%0d, abort %0d, at %0d",
                              queues[i], i + 1, first[i], queues[i-1], i, first[i-1]));
+      check_share_holders(queues, first);
+    endfunction
+
+    function int unsigned last_tag_read(int q);
+      int unsigned last = 0;
+      foreach (env.sb.desc_reads[i])
+        if (env.sb.desc_reads[i].q == q && env.sb.desc_reads[i].cycle > settles[q].write)
+          last = env.sb.desc_reads[i].cycle;
+      return last;
+    endfunction
+
+    // A queue holds its share at least from its first tag read to its last. When
+    // a queue reads its first tag while three others provably hold shares, all
+    // four shares are taken, so a queue written before it that has not read yet
+    // was left waiting for a later abort. The first-read order above can also
+    // fail when two shares are given before either queue reads, because the
+    // order of tag reads among holders is free, and this check cannot.
+    function void check_share_holders(int queues[$], int unsigned first[$]);
+      int unsigned last[$];
+      int          proven = 0;
+      foreach (queues[i]) last.push_back(last_tag_read(queues[i]));
+      foreach (queues[b]) begin
+        int holders = 1;
+        foreach (queues[p])
+          if (p != b && first[p] != 0 && first[p] <= first[b] && last[p] >= first[b]) holders++;
+        if (holders < TAG_SHARES) continue;
+        for (int a = 0; a < b; a++)
+          if (first[a] > first[b]) begin
+            tb_error($sformatf("q%0d, abort %0d, read its first tag at cycle %0d with every share held, while q%0d, abort %0d, had not read",
+                               queues[b], b + 1, first[b], queues[a], a + 1));
+            proven++;
+          end
+      end
+      $display("TB: abort of every queue: %0d shares provably given past an earlier abort",
+               proven);
     endfunction
 
     virtual task body();
@@ -539,6 +574,23 @@ package mrn_tests_settle_pkg;
   class test_abort_skip extends mrn_settle_test;
     localparam int RECOVERY = 300;
 
+    // STATUS and then ENG_STATUS once every record of queue 0 is written, which
+    // shows whether ABORTING outlasts the records while an engine still decodes
+    task report_owed_skips(int unsigned write);
+      bit [31:0]   status;
+      bit [31:0]   engines;
+      int unsigned status_at;
+      int unsigned start = env.apb_vif.cycle;
+
+      while (env.sb.has_pending(0) && env.apb_vif.cycle < start + 20000) env.clocks(4);
+      env.apb.qread(0, Q_STATUS, status);
+      status_at = env.apb.last_cycle;
+      env.apb.read(REG_ENG_STATUS, engines);
+      $display("TB: abort behind other decodes: STATUS at %0d shows ABORTING %0d, ENG_STATUS at %0d shows engines 0x%0h decoding",
+               int'(status_at - write), status[2], int'(env.apb.last_cycle - write),
+               int'(engines) & env.all_engines());
+    endtask
+
     virtual task body();
       mrn_tb_job   front[$];
       mrn_tb_job   behind[$];
@@ -590,6 +642,7 @@ package mrn_tests_settle_pkg;
       abort_together('{0});
       write = settles[0].write;
       tb_info($sformatf("abort at cycle %0d, %0d cycles after the doorbells", write, write - start));
+      report_owed_skips(write);
 
       wait_settles('{0}, 40000);
       report_settle('{0}, 1'b1, "abort behind other decodes", worst);
