@@ -389,11 +389,19 @@ abort_all      Every queue of the build (16 large, 4 small) with a full ring,
                settle of each queue, its place in the order of the writes and
                the cycle of its first tag read are reported, and the settles
                have no limit. Beyond the fourth abort each queue waits for a
-               share of the tag buffer, so on the large build the first tag
-               reads of the fifth to the sixteenth queue written must follow
-               the order of the writes. The small build has four queues, no
-               more than the four shares, so no queue waits for a share there
-               and the order is not checked. Every job posts one record.
+               share of the tag buffer. On the large build the test passes
+               when every job posts one record, every queue is left paused
+               with SQ_CONS equal to SQ_PROD, the first tag reads of the fifth
+               to the sixteenth queue written follow the order of the writes,
+               and no queue reads its first tag while three others provably
+               hold shares and a queue written before it has not yet read. A
+               queue provably holds a share from its first tag read to its
+               last. The first of the two order checks is stricter than the
+               specification, because the order of tag reads among queues
+               that hold shares is free, so it can fail when two shares are
+               given before either queue reads. The small build has four
+               queues, no more than the four shares, so neither order is
+               checked there.
 abort_doorbell Case T5 of the design review: queue 1 with 48 jobs and queue 2
                with a full ring aborted by consecutive writes, then doorbells on queue 1
                that the ring rule would accept, one just after the abort and
@@ -418,7 +426,12 @@ abort_skip     Case U3 of the design review: queue 1 at priority 3 gives each
                decoding, so the engines owe their skips for most of a decode.
                Settle at most 3,000 cycles. The decodes in front must have run
                on every engine, and each job behind them must be ABORTED with
-               its LLRs read once and no payload written.
+               its LLRs read once and no payload written. Once the queue's
+               last record is written, STATUS and then ENG_STATUS are read and
+               reported, which shows ABORTING held while an engine still
+               decodes in front of a skipped job. That read is not checked,
+               because the ports do not show which engine holds which skipped
+               job.
 ============== ================================================================
 
 4.5 Jobs in flight of an aborted queue
