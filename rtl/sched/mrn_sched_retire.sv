@@ -226,7 +226,6 @@ module mrn_sched_retire
   logic [SH-1:0]    share_offer_fired;
   logic [SH-1:0]    share_offer_idle;
   logic [NQ-1:0]    share_sel [SH];
-  logic [SH:0]      fire_case;
   logic [NQ-1:0]    share_pick_case [SH+1];
   logic [NQ-1:0][SW-1:0] share_index_case [SH+1];
   logic [NQ-1:0]    share_pick;
@@ -242,8 +241,12 @@ module mrn_sched_retire
   logic             take_pick;
   logic [NQ-1:0]    mask_q;
   logic [NQ-1:0]    cand;
+  logic [NQ-1:0]    cand_chain;
   logic [NQ-1:0]    cand_high;
+  logic [NQ-1:0]    grant_free;
   logic [NQ-1:0]    grant;
+  logic [NQ-1:0]    share_pick_given [NQ];
+  logic [SW-1:0]    share_index_given [NQ][NQ];
   logic             take_rec;
   logic             pick;
   logic             pick_share;
@@ -331,14 +334,34 @@ module mrn_sched_retire
   // tag buffer. A new pick is made whenever the picked entry moves on or
   // there is none.
 
-  assign cand      = chain_q ? (cand_q & chain_queue_q) : cand_q;
-  assign cand_high = cand & mask_q;
-  assign grant     = (cand_high != '0) ? lowest_one(cand_high) : lowest_one(cand);
+  // A chained read's queue is the only candidate, so its grant needs no
+  // search and chain_q only selects at the end of the round robin.
+  assign cand_chain = cand_q & chain_queue_q;
+  assign cand       = chain_q ? cand_chain : cand_q;
+  assign cand_high  = cand_q & mask_q;
+  assign grant_free = (cand_high != '0) ? lowest_one(cand_high) : lowest_one(cand_q);
+  assign grant      = chain_q ? cand_chain : grant_free;
   assign take_rec  = !rec_valid_q || cpl_ready_i;
   assign hand      = pick_valid_q && take_rec;
   assign take_pick = !pick_valid_q || take_rec;
   assign pick      = take_pick && (cand != '0);
   assign fire      = grant & {NQ{take_pick}};
+
+  // Offers for each queue that can be granted. The grant fires at most one
+  // share, the one its queue offered, so the offers of every outcome are
+  // formed ahead and the grant picks one of them last.
+  always_comb begin
+    for (int unsigned g = 0; g < NQ; g++) begin
+      share_pick_given[g] = share_pick_case[SH];
+      for (int unsigned q = 0; q < NQ; q++) share_index_given[g][q] = share_index_case[SH][q];
+      for (int unsigned k = 0; k < SH; k++) begin
+        if (cand_share_q[g] && (cand_index_q[g] == SW'(k))) begin
+          share_pick_given[g] = share_pick_case[k];
+          for (int unsigned q = 0; q < NQ; q++) share_index_given[g][q] = share_index_case[k][q];
+        end
+      end
+    end
+  end
 
   // shares picked with each queue
   always_comb begin
@@ -362,14 +385,17 @@ module mrn_sched_retire
     end
 
     // late select
-    fire_case = {(fire_share == '0), fire_share};
     share_pick = '0;
     for (int unsigned q = 0; q < NQ; q++) share_index[q] = '0;
-    for (int unsigned k = 0; k <= SH; k++) begin
-      share_pick = share_pick | (share_pick_case[k] & {NQ{fire_case[k]}});
+    for (int unsigned g = 0; g < NQ; g++) begin
+      share_pick = share_pick | (share_pick_given[g] & {NQ{fire[g]}});
       for (int unsigned q = 0; q < NQ; q++) begin
-        share_index[q] = share_index[q] | (share_index_case[k][q] & {SW{fire_case[k]}});
+        share_index[q] = share_index[q] | (share_index_given[g][q] & {SW{fire[g]}});
       end
+    end
+    if (fire == '0) begin
+      share_pick = share_pick_case[SH];
+      for (int unsigned q = 0; q < NQ; q++) share_index[q] = share_index_case[SH][q];
     end
     for (int unsigned q = 0; q < NQ; q++) begin
       table_offer[q] = table_ok[q] && (table_fire[q] ? table_offer_fired[q] : table_offer_idle[q]);
