@@ -131,6 +131,9 @@ module mrn_enc_in
   logic   [   CRC_W-1:0] poly;
   logic                  crc_whole;
   logic   [  ALEN_W-1:0] crc_index_next;
+  logic   [  ALEN_W-1:0] crc_step_byte;
+  logic   [  ALEN_W-1:0] crc_step_bit;
+  logic                  crc_end;
   logic   [         7:0] crc_byte;
   logic   [   CRC_W-1:0] crc_word;
   logic   [   CRC_W-1:0] crc_byte_next;
@@ -211,7 +214,7 @@ module mrn_enc_in
 
         ST_CRC: begin
           index_q <= crc_index_next;
-          if (crc_index_next >= a_len) state_q <= ST_CRC_LAST;
+          if (crc_end) state_q <= ST_CRC_LAST;
         end
 
         ST_CRC_LAST: begin
@@ -292,8 +295,13 @@ module mrn_enc_in
   // Whole bytes are taken eight bits a cycle and the last A mod 8 bits one a
   // cycle, so that the register's feedback is one constant XOR matrix or one
   // shift, picked by registers.
-  assign crc_whole      = (index_q + ALEN_W'('d8) <= a_len);
-  assign crc_index_next = index_q + (crc_whole ? ALEN_W'('d8) : ALEN_W'('d1));
+  // Both steps and their end compares are formed side by side, so the
+  // choice of step does not come before the end compare.
+  assign crc_step_byte  = index_q + ALEN_W'('d8);
+  assign crc_step_bit   = index_q + ALEN_W'('d1);
+  assign crc_whole      = (crc_step_byte <= a_len);
+  assign crc_index_next = crc_whole ? crc_step_byte : crc_step_bit;
+  assign crc_end        = crc_whole ? (crc_step_byte >= a_len) : (crc_step_bit >= a_len);
   assign crc_byte       = pay_q[8*int'(index_q[9:3])+:8];
 
   // step, byte and bit registered a cycle ahead of the CRC step
