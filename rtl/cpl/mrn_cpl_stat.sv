@@ -234,9 +234,11 @@ module mrn_cpl_stat
     end
   end
 
+  // Read data is loaded by every statistics read before the register block
+  // takes it, so it has no reset, which keeps the reset port out of the
+  // read multiplexer.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) rdata_o <= '0;
-    else if (rd_i) rdata_o <= read_value;
+    if (rd_i) rdata_o <= read_value;
   end
 
 endmodule
