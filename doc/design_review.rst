@@ -22,7 +22,8 @@ moved from the job table into a tag buffer. The first change held in every
 case worked (a commit in the capture cycle, double errors and injection, the
 pause, commit and resume sequence, ring writes and reset), and only moved
 the capture and commit offsets of the specification by one cycle. The
-second gave the cases T1 to T5. The table gives each failing
+second gave the cases T1 to T5. The tag buffer as built was then read
+against the architecture, which gave the cases U1 to U3. The table gives each failing
 case, its severity, the fix and the test or run that covers it. A covering
 test that does not exist yet is named as missing, and a fix not yet built is
 named as open.
@@ -221,3 +222,18 @@ named as open.
      - medium
      - Built. A doorbell while the queue is ABORTING is refused and logged like any refused doorbell, so the work of each abort is fixed at its command.
      - Top-level ``abort_doorbell`` checks the refusal, DB_REFUSED and the log entry, with queue 2's settle at most 3,000 cycles.
+   * - U1
+     - Queue 2 combines and is aborted. Its COMB_FIRST descriptor for buffer 5 becomes a tag record, clears buffer 5 at hand-off, and the record's write gets SLVERR. Queue 3 then runs a whole sequence on buffer 5. Queue 2's ring is rewritten and resumed, the descriptor is read again, and its record clears buffer 5 a second time, so queue 3's next repetition combines with zeros.
+     - high
+     - Built. The clear of an aborted COMB_FIRST descriptor is raised once. A record that raised it at an earlier hand-off raises none when it is read again, and an entry dropped before its hand-off raises it at its first.
+     - Top-level ``abort_comb_reread`` makes the case above and checks queue 3's combined LLRs against the model, then drops a COMB_FIRST entry whose write-back is held and checks that a restart without COMB_FIRST sees zeros. ``test-unit-sched`` fails a second clear of one descriptor and checks that a rewound record still shows COMB_VALID 0.
+   * - U2
+     - All sixteen queues of the large build are aborted at once. Shares go to the lowest-numbered waiting queue, so queue 15 waits for fifteen others and settles at about 9,800 cycles, and a queue aborted later but numbered lower overtakes it.
+     - medium
+     - Built. A free share goes to the waiting queue whose abort was written first, from an order matrix set by the abort writes.
+     - Top-level ``abort_all`` writes its aborts from the highest queue down, checks that the shares follow the order of the writes and reports each queue's settle. ``test-unit-sched`` checks every fetch pick against a reference that gives the shares in the order of the abort writes, and ``make formal`` checks share ownership and order to a depth of 19 cycles.
+   * - U3
+     - The last ABORTED record of a queue is written, but an engine still holds a skipped job of that queue until another queue's decode ends. ABORTING stays set and firmware cannot resume, while the settle figure stopped at the record.
+     - medium
+     - The settle is measured to the later of the last record's B response and the clearing of ABORTING. The block is unchanged, so ABORTING can stay set for the rest of a decode (README, known issues).
+     - Every settle test measures both ends and checks the later against 3,000 cycles. ``abort_skip`` holds skipped jobs in the engines behind full N = 1,024, L = 8 decodes of another queue.
