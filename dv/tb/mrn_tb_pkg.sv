@@ -372,6 +372,12 @@ package mrn_tb_pkg;
     bit          hold_desc;
     int unsigned desc_release_cycle;
 
+    // descriptor reads planned ahead, counted and published at their pick
+    int unsigned desc_lead;
+    int unsigned desc_plans;
+    int unsigned desc_plan_last;
+    bit [31:0]   desc_plan_addr;
+
     // seeded draws per transaction, for replay of the same traffic
     bit          replay;
     int unsigned replay_seed;
@@ -661,12 +667,14 @@ package mrn_tb_pkg;
       bit       active = 0;
       axi_txn_t cur;
       int       beat = 0;
+      int       lead = 0;
       bit [1:0] sent[$];
       int unsigned sent_cycles[$];
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
           active = 0;
+          lead   = 0;
           sent.delete();
           sent_cycles.delete();
           vif.rvalid <= 1'b0;
@@ -711,10 +719,26 @@ package mrn_tb_pkg;
             beat   = 0;
             active = 1;
             if (cur.id == 0 && hold_desc) cur.gap_pct = 0;
+
+            // With desc_lead set, a descriptor read keeps the channel idle for
+            // desc_lead cycles and then sends its beats back to back, so its last
+            // beat falls in the published cycle unless RREADY is low.
+            if (cur.id == 0 && desc_lead > 0) begin
+              cur.gap_pct    = 0;
+              lead           = desc_lead;
+              desc_plan_addr = cur.addr;
+              desc_plan_last = vif.cycle + desc_lead + cur.beats;
+              desc_plans++;
+            end
           end
         end
-        if (active && (replay ? int'(next_draw(cur.draw_state) % 100) : $urandom_range(99, 0)) >=
-                      cur.gap_pct) begin
+        if (active && lead > 0) begin
+          lead--;
+          vif.rvalid <= 1'b0;
+          vif.rlast  <= 1'b0;
+        end else if (active &&
+                     (replay ? int'(next_draw(cur.draw_state) % 100) : $urandom_range(99, 0)) >=
+                     cur.gap_pct) begin
           bit [31:0] base = {cur.addr[31:4], 4'h0} + 16 * beat;
           bit [127:0] data;
           for (int i = 0; i < 16; i++) data[8*i +: 8] = peek(base + i);

@@ -469,32 +469,30 @@ package mrn_tests_list_pkg;
       return enc_ctx($urandom_range(3, 0), $urandom_range(IRQ_GROUPS - 1, 0));
     endfunction
 
-    // A commit is aimed at a descriptor read about to return, one cycle before
-    // the capture boundary, at it or one cycle after it. The offset reached is
-    // measured from the real last beat and counted. The shadow context is
-    // written ahead, so the commit is a single access.
+    // A commit is aimed at a planned descriptor read one cycle before its capture
+    // boundary, at it or one cycle after it, and the offset reached is measured
+    // from the real last beat. The shadow context is written ahead, so the commit
+    // is a single access.
     task committer();
       while (!stop) begin
         int          q;
-        int unsigned ready;
+        int unsigned last_beat;
+        int unsigned commit_cycle;
+        int          done;
+        int          offset;
+        bit          placed;
         @(posedge env.apb_vif.clk);
-        if (!desc_due(-1, q, ready)) continue;
+        if (!desc_planned(-1, q, last_beat)) continue;
         if ($urandom_range(3, 0) == 0) continue;
+        done = monitor.done_count[q];
+        commit_aimed(q, last_beat, COMMIT_BOUNDARY + $urandom_range(2, 0) - 1, placed);
+        if (!placed) continue;
         aimed++;
-        fork
-          begin
-            automatic int          queue = q;
-            automatic int unsigned due   = ready;
-            automatic int          done  = monitor.done_count[q];
-            automatic int          aim   = COMMIT_BOUNDARY + $urandom_range(2, 0) - 1;
-            int                    offset;
-            commit_aimed(queue, due, aim);
-            while (monitor.done_count[queue] == done) @(posedge env.apb_vif.clk);
-            offset = int'(env.apb.last_cycle) - int'(monitor.last_beat[queue]);
-            offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
-            env.apb.qwrite(queue, Q_SHADOW_CTX, next_ctx(queue));
-          end
-        join_none
+        commit_cycle = env.apb.last_cycle;
+        env.apb.qwrite(q, Q_SHADOW_CTX, next_ctx(q));
+        while (monitor.done_count[q] == done) @(posedge env.apb_vif.clk);
+        offset = int'(commit_cycle) - int'(monitor.last_beat[q]);
+        offsets[offset] = hits(offset) + 1;
       end
     endtask
 
@@ -503,6 +501,7 @@ package mrn_tests_list_pkg;
       int count = 160;
       monitor = new(env);
       env.axi.set_backpressure(4, 30);
+      env.axi.desc_lead = 4;
 
       // A slow poller keeps the APB free for the commits.
       env.poll_gap = 400;
@@ -535,6 +534,10 @@ package mrn_tests_list_pkg;
                aimed, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY), hits(COMMIT_BOUNDARY + 1),
                aimed - hits(COMMIT_BOUNDARY - 1) - hits(COMMIT_BOUNDARY) -
                hits(COMMIT_BOUNDARY + 1));
+      foreach (offsets[offset])
+        if (offset < COMMIT_BOUNDARY - 1 || offset > COMMIT_BOUNDARY + 1)
+          tb_info($sformatf("%0d commits landed %0d cycles from the last beat", offsets[offset],
+                            offset));
       if (hits(COMMIT_BOUNDARY) < count / 8)
         tb_error($sformatf("only %0d commits landed on the boundary", hits(COMMIT_BOUNDARY)));
       for (int side = -1; side <= 1; side += 2)

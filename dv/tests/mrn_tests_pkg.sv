@@ -138,33 +138,37 @@ package mrn_tests_pkg;
     // -------------------------------------------------------------------------
     // Commits placed around a capture
     // -------------------------------------------------------------------------
-    // The memory model returns a read from the cycle it is ready, so a
-    // descriptor read at the head of ID 0 that is ready in cycle r has its
-    // last beat in r + 2 when no other burst or gap delays it. A read is
-    // offered once, and only while r lies ahead. The queue is -1 for any.
-    bit [31:0]   due_addr;
-    int unsigned due_ready;
+    // With desc_lead set, the memory model publishes the planned last R beat t
+    // of each descriptor read when it picks the read. A plan is offered once,
+    // and the queue is -1 for any.
+    int unsigned plans_seen;
 
-    function bit desc_due(int q, output int queue, output int unsigned ready);
-      axi_txn_t head;
-      queue = -1;
-      ready = 0;
-      if (env.axi.rd_q[0].size() == 0) return 0;
-      head = env.axi.rd_q[0][0];
-      if (head.ready_cycle <= env.apb_vif.cycle + 1) return 0;
-      if (head.addr == due_addr && head.ready_cycle == due_ready) return 0;
-      queue = env.sb.queue_of_sq(head.addr);
-      if (queue < 0 || (q >= 0 && queue != q)) return 0;
-      due_addr  = head.addr;
-      due_ready = head.ready_cycle;
-      ready     = head.ready_cycle;
-      return 1;
+    function bit desc_planned(int q, output int queue, output int unsigned last_beat);
+      queue     = -1;
+      last_beat = 0;
+      if (env.axi.desc_plans == plans_seen) return 0;
+      plans_seen = env.axi.desc_plans;
+      queue      = env.sb.queue_of_sq(env.axi.desc_plan_addr);
+      last_beat  = env.axi.desc_plan_last;
+      return queue >= 0 && (q < 0 || queue == q);
     endfunction
 
-    // The access started at the edge of cycle c completes in cycle c + 2.
-    task commit_aimed(int q, int unsigned ready, int offset);
-      while (int'(env.apb_vif.cycle) < int'(ready) + offset) @(posedge env.apb_vif.clk);
+    // The bus is taken at once and handed to the commit at the edge of cycle
+    // t + offset - 2, because an access started at the edge of cycle c completes
+    // in cycle c + 2. A plan whose edge has passed once the bus is free gets no
+    // commit.
+    task commit_aimed(int q, int unsigned last_beat, int offset, output bit placed);
+      int start = int'(last_beat) + offset - 2;
+      placed = 0;
+      env.apb.bus_lock.get();
+      if (int'(env.apb_vif.cycle) > start) begin
+        env.apb.bus_lock.put();
+        return;
+      end
+      while (int'(env.apb_vif.cycle) < start) @(posedge env.apb_vif.clk);
+      env.apb.bus_lock.put();
       env.apb.qwrite(q, Q_CMD, CMD_COMMIT);
+      placed = 1;
     endtask
 
     // The job's descriptor read is held in the memory model, its last R beat is
@@ -1608,9 +1612,10 @@ package mrn_tests_pkg;
       return offsets.exists(offset) ? offsets[offset] : 0;
     endfunction
 
-    // A commit every 20 cycles, except that a descriptor read of the queue
-    // about to return gets a commit aimed one cycle before its capture
-    // boundary, at it or one cycle after it, the hardest first.
+    // A commit every 20 cycles, except that a planned descriptor read of the
+    // queue gets a commit aimed one cycle before its capture boundary, at it or
+    // one cycle after it, the hardest first. The offset reached is measured from
+    // the real last beat.
     task committer();
       int aims = 0;
       int aim_order[] = '{-1, 0, -1, 1};
@@ -1618,22 +1623,29 @@ package mrn_tests_pkg;
       env.apb.qwrite(COMMIT_Q, Q_SHADOW_CTX, neutral_ctx());
       while (!stop_commits) begin
         int unsigned wait_start = env.apb_vif.cycle;
-        int unsigned ready;
+        int unsigned last_beat;
         int          queue;
-        bit          due = 0;
+        bit          due    = 0;
+        bit          placed = 0;
         while (env.apb_vif.cycle < wait_start + 20 && !due) begin
           @(posedge env.apb_vif.clk);
-          due = desc_due(COMMIT_Q, queue, ready);
+          due = desc_planned(COMMIT_Q, queue, last_beat);
         end
         if (due) begin
-          int done   = monitor.done_count[COMMIT_Q];
-          int offset = COMMIT_BOUNDARY + aim_order[aims % aim_order.size()];
-          aims++;
-          commit_aimed(COMMIT_Q, ready, offset);
-          while (monitor.done_count[COMMIT_Q] == done && !stop_commits) @(posedge env.apb_vif.clk);
-          offset = int'(env.apb.last_cycle) - int'(monitor.last_beat[COMMIT_Q]);
-          offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
-        end else env.apb.qwrite(COMMIT_Q, Q_CMD, CMD_COMMIT);
+          int          done   = monitor.done_count[COMMIT_Q];
+          int          offset = COMMIT_BOUNDARY + aim_order[aims % aim_order.size()];
+          int unsigned commit_cycle;
+          commit_aimed(COMMIT_Q, last_beat, offset, placed);
+          if (placed) begin
+            aims++;
+            commit_cycle = env.apb.last_cycle;
+            while (monitor.done_count[COMMIT_Q] == done && !stop_commits)
+              @(posedge env.apb_vif.clk);
+            offset = int'(commit_cycle) - int'(monitor.last_beat[COMMIT_Q]);
+            offsets[offset] = hits(offset) + 1;
+          end
+        end
+        if (!placed) env.apb.qwrite(COMMIT_Q, Q_CMD, CMD_COMMIT);
         commit_count++;
         env.apb.qwrite(COMMIT_Q, Q_SHADOW_CTX, neutral_ctx());
       end
@@ -1674,6 +1686,7 @@ package mrn_tests_pkg;
       env.axi.latency   = 40;
       env.axi.b_latency = 20;
       env.axi.set_backpressure(4, 30);
+      env.axi.desc_lead = 6;
       monitor = new(env);
       fork
         monitor.run();
