@@ -77,8 +77,10 @@ package mrn_tb_env_pkg;
       cp_queue: coverpoint queue {
         bins q[] = {[0:15]};
       }
+      // The coverage file names the bins of an array by their index, so the
+      // array starts at 0 (no rule) to make rule[n] the bin of rule n.
       cp_bad: coverpoint bad_rule {
-        bins rule[] = {[1:8]};
+        bins rule[] = {[0:8]};
       }
       cp_err: coverpoint err_kind {
         bins desc_read = {1};
