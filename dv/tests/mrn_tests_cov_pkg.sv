@@ -185,8 +185,62 @@ package mrn_tests_cov_pkg;
   // Record bursts of every length
   // ===========================================================================
   // Record write responses are held while a run of encodes finishes, so the
-  // records collect and leave in bursts when the responses are let go.
-  class test_cov_bursts extends mrn_test;
+  // records collect and leave in bursts when the responses are let go. Records
+  // of the job table leave in short bursts, so the long ones come from tag records.
+  class test_cov_bursts extends mrn_recfg_test;
+    localparam int WRITES_OUT = 8;
+    localparam int LEAD       = 2;
+    localparam int TAG_RUN    = 16;
+
+    // Eight single-record bursts of queue 1 with held responses fill the write channel.
+    task fill_write_channel();
+      bit seen;
+      for (int i = 0; i < WRITES_OUT; i++) begin
+        env.submit(enc_job(1, OP_ENC_DCI, 40, 108));
+        env.wait_aw(0, env.sb.cq_base[1], env.sb.cq_base[1] + 16 * 16 - 1, 5000, seen);
+        if (!seen) tb_error($sformatf("record write %0d of q1 not seen", i));
+      end
+    endtask
+
+    // A run of tag records is cut where slot n of the completion ring opens a
+    // 4 KB page. Queue 0 gets two encodes whose records wait behind the held
+    // writes, and it is then paused with 16 more accepted descriptors and
+    // aborted. The waiting records may join the run, so n is swept past both.
+    task split_run(int cut);
+      bit [31:0]   cq = CQ_REGION + 32'h1000 - 16 * cut;
+      int unsigned cycle;
+      int          mark;
+      string       lengths = "";
+      env.setup_queue(0, 6, enc_ctx());
+      env.apb.qwrite(0, Q_CQ_BASE, cq);
+      env.sb.cq_base[0] = cq;
+      env.axi.allow_write(cq, 16 * 64);
+      env.axi.fill(cq, 16 * 64, 8'h00);
+
+      env.axi.hold_b[0] = 1;
+      fill_write_channel();
+      mark = env.sb.record_aws.size();
+      repeat (LEAD) begin
+        env.submit(enc_job(0, OP_ENC_DCI, 40, 108));
+        env.clocks(400);
+      end
+      env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+      for (int i = 0; i < TAG_RUN; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+      env.doorbell(0);
+      abort_queue(0, cycle);
+      env.clocks(400 + 40 * TAG_RUN);
+      env.axi.hold_b[0] = 0;
+      wait_queue(0, 20000);
+      wait_queue(1, 20000);
+
+      for (int i = mark; i < env.sb.record_aws.size(); i++)
+        if (env.sb.record_aws[i].q == 0)
+          lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
+      tb_info($sformatf("records with slot %0d opening a page left in bursts of%s", cut, lengths));
+      resume_after_abort(0);
+      env.wait_done(20000);
+    endtask
+
     virtual task body();
       env.setup_queue(0, 6, enc_ctx());
       for (int count = 1; count <= 20; count++) begin
@@ -216,6 +270,12 @@ package mrn_tests_cov_pkg;
         env.clocks(20);
         env.axi.hold_b[0] = 0;
         env.wait_done(100000);
+      end
+
+      // tag record runs cut by a page
+      if (NUM_QUEUES > 1) begin
+        env.setup_queue(1, 4, enc_ctx());
+        for (int cut = LEAD + 7; cut <= LEAD + TAG_RUN - 1; cut++) split_run(cut);
       end
     endtask
   endclass
