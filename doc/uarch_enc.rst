@@ -57,11 +57,17 @@ the job on. A job with ``code.bad`` uses no half.
 
 The payload read asks for ceil(A/8) bytes at ``job.in_addr``. The beats are
 stored in a 1,024-bit register. The CRC register is kept left-aligned in 24
-bits, so that CRC6, CRC11 and CRC24C share one shift path, and eight payload
-bits are processed a cycle. The byte and its valid bits are registered one
-cycle ahead of the CRC step, so the CRC takes ceil(A/8) + 1 cycles. DCI starts
-from the register value after 24 ones and XORs the RNTI into the last 16 CRC
-bits. The payload and CRC are then assembled into c, with the CRC placed at
+bits, so that CRC6, CRC11 and CRC24C share one register. The whole bytes of
+the payload are processed eight bits a cycle and the last A mod 8 bits one a
+cycle. The byte step adds the byte into the top eight bits of the register
+and applies a constant XOR matrix of the job's polynomial, which is eight
+shifts of the register folded into one level of XOR trees. The bit step is
+one shift. The register's feedback therefore holds one matrix or one shift
+and a multiplexer whose selects (the step kind and the polynomial) are
+registers. The byte, the bit and the step kind are registered one cycle
+ahead of the step, so the CRC takes floor(A/8) + (A mod 8) + 1 cycles. DCI
+starts from the register value after 24 ones and XORs the RNTI into the
+last 16 CRC bits. The payload and CRC are then assembled into c, with the CRC placed at
 bit A by one shifter. For DCI and BCH, four bits a cycle of c' = c(ilv(k)) are
 gathered through the table. The table read is registered ahead of the gather,
 which therefore takes ceil(K/4) + 1 cycles. The u vector is built eight
@@ -134,14 +140,14 @@ failed job, whose report follows its start most closely.
 6. Performance
 ==============
 
-The job interval was measured by ``make test-unit-cons`` with back-to-back
-ENC_DCI and ENC_BCH jobs at N = 512 and E = 864, a 100-cycle read and
-write-response latency and no backpressure.
+The job interval was measured by the encoder test of ``make test-unit-cons``
+(seed 1) with back-to-back ENC_DCI and ENC_BCH jobs at N = 512 and E = 864, a
+100-cycle read and write-response latency and no backpressure.
 
 =================================== =========
 Measurement                         Cycles
 =================================== =========
-Average report interval, 39 jobs    196
+Average report interval, 39 jobs    197
 =================================== =========
 
 7. Verification
@@ -152,8 +158,11 @@ model of programmable latency, random backpressure and random SLVERR on
 reads and write responses. Every codeword is compared byte for byte with
 ``mrn_model_encode`` of the bit-true model, the strobes must cover exactly
 ceil(E/8) bytes, and every report is checked for order, job id and status.
-Every cycle count must be at least 1 and at most the cycles from the job's
-entry into ``mrn_enc`` to its report. A BAD_DESC job and a job with a read
-error each reach an idle encoder 300 cycles after the previous job started,
-so a count taken from the previous job's start fails the check.
+A directed sweep encodes every payload length modulo 8 with each CRC (DCI
+at A = 16 to 23 and 133 to 140, UCI at A = 12 to 19, 20 to 27 and 1,005 to
+1,012), so that each tail length of the CRC's bit step is taken with every
+polynomial. Every cycle count must be at least 1 and at most the cycles from
+the job's entry into ``mrn_enc`` to its report. A BAD_DESC job and a job with
+a read error each reach an idle encoder 300 cycles after the previous job
+started, so a count taken from the previous job's start fails the check.
 Abort is not exercised because the unit does not act on it.
