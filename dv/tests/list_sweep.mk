@@ -13,6 +13,7 @@ LIST_SWEEP_JOBS  ?= 600
 # ------------------------------------------------------------------------------
 # Every build, simulator, seed and test; LIST_JOBS raises the random job counts
 # ------------------------------------------------------------------------------
+# A Verilator run passes as in test-top, with no assertion message in its log.
 list-sweep: $(if $(filter vlt,$(TB_SIMS)),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/$(b)/vlt/Vtb_top))
 	@mkdir -p $(LIST_SWEEP_DIR); failed=0; \
 	for build in $(TB_BUILDS); do for seed in $(LIST_SWEEP_SEEDS); do for test in $(LIST_SWEEP_TESTS); do \
@@ -26,8 +27,9 @@ list-sweep: $(if $(filter vlt,$(TB_SIMS)),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/$
 	  fi; \
 	  if echo " $(TB_SIMS) " | grep -q " vlt "; then \
 	    if timeout $(TB_TIMEOUT) $(TB_BUILD)/$$build/vlt/Vtb_top +SEED=$$seed +TEST=$$test \
-	         +LIST_JOBS=$(LIST_SWEEP_JOBS) +verilator+seed+$$seed > $$log.vlt.log 2>&1 && \
-	       grep -q "TEST $$test PASS" $$log.vlt.log; \
+	         +LIST_JOBS=$(LIST_SWEEP_JOBS) +verilator+seed+$$seed +verilator+error+limit+1000 \
+	         +verilator+coverage+file+$$log.dat > $$log.vlt.log 2>&1 && \
+	       grep -q "TEST $$test PASS" $$log.vlt.log && ! grep -q "%Error" $$log.vlt.log; \
 	    then echo "$$build vlt $$test seed $$seed: PASS"; \
 	    else echo "$$build vlt $$test seed $$seed: FAIL"; failed=$$((failed + 1)); fi; \
 	  fi; \
