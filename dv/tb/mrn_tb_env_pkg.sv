@@ -198,6 +198,7 @@ package mrn_tb_env_pkg;
     int unsigned records_by_status[8];
     int unsigned decodes_ok;
     int unsigned encodes_ok;
+    int unsigned gens_checked[16];
     int unsigned first_record_cycle[16];
 
     function new(mrn_tb_axi_mem memory);
@@ -653,6 +654,7 @@ package mrn_tb_env_pkg;
         tb_error($sformatf("%s: queue field %0d", job.name(), word[0][23:20]));
       if (word[0][30:24] != job.idx[6:0])
         tb_error($sformatf("%s: index field %0d", job.name(), word[0][30:24]));
+      if (status == exp_status && job.fetched) gens_checked[job.q]++;
       if (status == exp_status && job.fetched && word[1][15:0] != job.cap_gen)
         tb_error($sformatf("%s: generation expected %0d seen %0d (capture cycle %0d)",
                            job.name(), job.cap_gen, word[1][15:0], job.capture_cycle));

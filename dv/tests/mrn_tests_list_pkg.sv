@@ -457,6 +457,12 @@ package mrn_tests_list_pkg;
       return offsets.exists(offset) ? offsets[offset] : 0;
     endfunction
 
+    function int gens_checked(int nq);
+      int total = 0;
+      for (int q = 0; q < nq; q++) total += env.sb.gens_checked[q];
+      return total;
+    endfunction
+
     function bit [15:0] next_ctx(int q);
       bit decode = (q != 2);
       // An occasional commit of the other class makes a capture visible as BAD_DESC.
@@ -534,6 +540,7 @@ package mrn_tests_list_pkg;
                aimed, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY), hits(COMMIT_BOUNDARY + 1),
                aimed - hits(COMMIT_BOUNDARY - 1) - hits(COMMIT_BOUNDARY) -
                hits(COMMIT_BOUNDARY + 1));
+      tb_info($sformatf("%0d captured generations checked", gens_checked(nq)));
       foreach (offsets[offset])
         if (offset < COMMIT_BOUNDARY - 1 || offset > COMMIT_BOUNDARY + 1)
           tb_info($sformatf("%0d commits landed %0d cycles from the last beat", offsets[offset],

@@ -1574,6 +1574,7 @@ package mrn_tests_pkg;
     int unsigned     replay_seed;
     mrn_desc_monitor monitor;
     int              offsets[int];
+    int              aims;
 
     function bit [15:0] ctx_of(int q);
       case (q)
@@ -1617,8 +1618,8 @@ package mrn_tests_pkg;
     // one cycle after it, the hardest first. The offset reached is measured from
     // the real last beat.
     task committer();
-      int aims = 0;
       int aim_order[] = '{-1, 0, -1, 1};
+      aims         = 0;
       commits_done = 0;
       env.apb.qwrite(COMMIT_Q, Q_SHADOW_CTX, neutral_ctx());
       while (!stop_commits) begin
@@ -1682,6 +1683,7 @@ package mrn_tests_pkg;
       int          worst = -1000000;
       int          best  = 1000000;
       int          compared = 0;
+      int unsigned gens_before;
       replay_seed = $urandom;
       env.axi.latency   = 40;
       env.axi.b_latency = 20;
@@ -1693,6 +1695,7 @@ package mrn_tests_pkg;
       join_none
       make_plan();
       replay(1'b0, quiet, quiet_start);
+      gens_before = env.sb.gens_checked[COMMIT_Q];
       replay(1'b1, busy, busy_start);
       foreach (quiet[i]) begin
         int delta;
@@ -1711,9 +1714,11 @@ package mrn_tests_pkg;
       end
       tb_info($sformatf("%0d commits on q%0d, %0d jobs of other queues compared, delta %0d to %0d",
                         commit_count, COMMIT_Q, compared, best, worst));
-      tb_info($sformatf("commits on q%0d at the boundary - 1, at it and + 1: %0d, %0d, %0d",
-                        COMMIT_Q, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY),
+      tb_info($sformatf("%0d commits aimed on q%0d, at the boundary - 1, at it and + 1: %0d, %0d, %0d",
+                        aims, COMMIT_Q, hits(COMMIT_BOUNDARY - 1), hits(COMMIT_BOUNDARY),
                         hits(COMMIT_BOUNDARY + 1)));
+      tb_info($sformatf("%0d captured generations of q%0d checked with commits",
+                        env.sb.gens_checked[COMMIT_Q] - gens_before, COMMIT_Q));
       for (int side = -1; side <= 1; side++)
         if (hits(COMMIT_BOUNDARY + side) == 0)
           tb_error($sformatf("no commit landed at boundary %0d of a q%0d capture", side, COMMIT_Q));
