@@ -368,6 +368,9 @@ package mrn_tb_pkg;
     // write responses held back per ID
     bit          hold_b[16];
 
+    // write addresses held back per ID
+    bit          hold_aw[16];
+
     // descriptor hold for capture timing tests
     bit          hold_desc;
     int unsigned desc_release_cycle;
@@ -760,6 +763,7 @@ package mrn_tb_pkg;
     task aw_proc();
       int stall = 0;
       forever begin
+        bit taken = 0;
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
           vif.awready <= 1'b0;
@@ -777,6 +781,7 @@ package mrn_tb_pkg;
                                       {vif.awaddr[31:4], 4'h0} + 16 * txn.beats - 1);
           txn.draw_state  = 0;
           txn.rank        = 0;
+          taken           = 1;
           if (replay) begin
             txn.draw_state = txn_state(1, txn.id, txn.addr);
             txn.rank       = next_draw(txn.draw_state);
@@ -796,7 +801,12 @@ package mrn_tb_pkg;
         end else if (stall > 0) begin
           stall--;
         end
-        vif.awready <= (stall == 0);
+
+        // With an ID held, AWREADY rises only for a waiting address of another
+        // ID, and never right after a handshake, whose AWID is no longer current.
+        if (hold_aw.or() != 0)
+          vif.awready <= (stall == 0) && !taken && vif.awvalid === 1'b1 && !hold_aw[vif.awid];
+        else vif.awready <= (stall == 0);
         pair_writes();
       end
     endtask

@@ -191,6 +191,7 @@ package mrn_tests_cov_pkg;
     localparam int WRITES_OUT = 8;
     localparam int LEAD       = 2;
     localparam int TAG_RUN    = 16;
+    localparam int HELD_RUN   = 24;
 
     // Eight single-record bursts of queue 1 with held responses fill the write channel.
     task fill_write_channel();
@@ -241,6 +242,39 @@ package mrn_tests_cov_pkg;
       env.wait_done(20000);
     endtask
 
+    // The same cut with the record write addresses held instead, so that the
+    // tag records gather behind the first burst of the abort while it waits
+    // for its request and no record slot is taken by another queue.
+    task held_run(int cut);
+      bit [31:0]   cq = CQ_REGION + 32'h1000 - 16 * cut;
+      int unsigned cycle;
+      int          mark;
+      string       lengths = "";
+      env.setup_queue(0, 6, enc_ctx());
+      env.apb.qwrite(0, Q_CQ_BASE, cq);
+      env.sb.cq_base[0] = cq;
+      env.axi.allow_write(cq, 16 * 64);
+      env.axi.fill(cq, 16 * 64, 8'h00);
+
+      mark = env.sb.record_aws.size();
+      env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+      for (int i = 0; i < HELD_RUN; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+      env.doorbell(0);
+      env.axi.hold_aw[0] = 1;
+      abort_queue(0, cycle);
+      env.clocks(400 + 40 * HELD_RUN);
+      env.axi.hold_aw[0] = 0;
+      wait_queue(0, 20000);
+
+      for (int i = mark; i < env.sb.record_aws.size(); i++)
+        if (env.sb.record_aws[i].q == 0)
+          lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
+      tb_info($sformatf("held records with slot %0d opening a page left in bursts of%s", cut,
+                        lengths));
+      resume_after_abort(0);
+      env.wait_done(20000);
+    endtask
+
     virtual task body();
       env.setup_queue(0, 6, enc_ctx());
       for (int count = 1; count <= 20; count++) begin
@@ -277,6 +311,7 @@ package mrn_tests_cov_pkg;
         env.setup_queue(1, 4, enc_ctx());
         for (int cut = LEAD + 7; cut <= LEAD + TAG_RUN - 1; cut++) split_run(cut);
       end
+      for (int cut = 5; cut <= HELD_RUN - 1; cut++) held_run(cut);
     endtask
   endclass
 
