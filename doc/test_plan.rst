@@ -109,10 +109,11 @@ occupancy        Decode occupancy at N = 1,024 and K = 128
 ecc_inject       Single and double errors injected into context words, with jobs
                  running
 commit_isolation Seeded traffic replayed with and without timing-neutral commits on
-                 one queue, every other job's completion compared; commits on
-                 that queue are aimed from the ready cycle of its descriptor
-                 reads at one cycle before, on and one cycle after the capture
-                 boundary, and each of the three must be reached
+                 one queue, every other job's completion compared. Commits on
+                 that queue are aimed at the planned last R beat of its
+                 descriptor reads (section 4.7) one cycle before, on and one
+                 cycle after the capture boundary, and each of the three must
+                 be reached at least once
 irq              Group and error interrupts, enables, W1C, the error log and its
                  overflow
 doorbell_s64     The doorbell and CQ_CONS rules at 64 entries
@@ -333,7 +334,13 @@ cov_irq_groups   Threshold 1, threshold 4 and the timer on every interrupt group
 cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
                  of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
                  record and codeword write responses held and the codeword
-                 responses released first
+                 responses released first. Then, nine times, a queue whose
+                 completion ring has a 4 KB page opening at slot 9 to 17 gets
+                 two encodes and 16 accepted descriptors behind eight held
+                 record writes of another queue and is aborted, so that its run
+                 of tag records is cut at the page. Last, a queue with 24
+                 accepted descriptors is aborted while the record write
+                 addresses are held, with a page opening at slot 5 to 23
 ================ ==================================================================
 
 4.4 Abort settle tests
@@ -478,6 +485,73 @@ section 5 saw the abort meet the job in rate recovery in 7 runs and in its
 input buffer in 2, and saw the recall itself in 10, so the sweep reaches
 from before the input buffer is complete to after the recall.
 
+4.7 Commits at the capture boundary
+-----------------------------------
+
+``commit_isolation`` and ``list_commit_fetch`` place commits around the
+capture of jobs that run in random traffic. A commit access starts two cycles
+before it completes, so the testbench cannot wait until it sees the last R
+beat. The memory model therefore plans that beat. With a descriptor lead set,
+a descriptor read that takes the R channel keeps it idle for the lead and then
+sends its two beats back to back, and the memory model publishes the cycle t
+of the last beat when it takes the channel. The test takes the APB at once
+and starts a CMD commit at the edge that completes it in cycle t, t + 1 or
+t + 2, which is one cycle before the capture boundary, on it or one cycle
+after it. A commit still misses its cycle when RREADY is low at a beat or
+another access takes the APB first, so the offset counted is measured from
+the last beat seen at the port, and a plan whose start edge has passed before
+the APB is free gets no commit. The lead is 4 cycles in
+``list_commit_fetch`` and 6 in ``commit_isolation``, whose committer also
+writes a commit every 20 cycles. Both runs of ``commit_isolation`` use the
+lead, so the replayed traffic sees the same memory timing.
+
+Each test has floors of its own, which are never lowered. ``list_commit_fetch``
+needs 20 commits on the boundary and 8 on each side of it, and
+``commit_isolation`` one at each of the three offsets. Seeds 1 to 5 of both
+tests are run outside CI on both builds and both simulators with ``make
+list-sweep LIST_SWEEP_SEEDS="1 2 3 4 5" LIST_SWEEP_TESTS="list_commit_fetch
+commit_isolation"``. Neither test reads LIST_JOBS, so every run has the
+test's own job count. The table below gives, for each run, the commits
+placed, those that landed one cycle before the boundary (-1), on it (0) and
+one cycle after it (+1), the records whose captured generation the
+scoreboard compared with the model, and the errors. ``list_commit_fetch``
+compares every one of its 160 records. ``commit_isolation`` counts the 14
+jobs of the committed queue in its run with commits.
+
+===== ========= ================= ============ ====== == == == =========== ======
+Build Simulator Test              Seed         Placed -1 0  +1 Generations Errors
+===== ========= ================= ============ ====== == == == =========== ======
+large simulator list_commit_fetch 1            122    37 43 32 160         0
+large simulator list_commit_fetch 2            112    36 32 40 160         0
+large simulator list_commit_fetch 3            123    35 38 44 160         0
+large simulator list_commit_fetch 4            124    34 36 45 160         0
+large simulator list_commit_fetch 5            106    31 31 40 160         0
+large simulator commit_isolation  1 to 5, each 14     7  4  3  14          0
+large Verilator list_commit_fetch 1            113    27 43 39 160         0
+large Verilator list_commit_fetch 2            120    31 49 35 160         0
+large Verilator list_commit_fetch 3            118    41 35 36 160         0
+large Verilator list_commit_fetch 4            112    30 43 33 160         0
+large Verilator list_commit_fetch 5            119    34 39 41 160         0
+large Verilator commit_isolation  1 to 5, each 14     7  4  3  14          0
+small simulator list_commit_fetch 1            107    36 36 28 160         0
+small simulator list_commit_fetch 2            133    47 42 38 160         0
+small simulator list_commit_fetch 3            122    44 31 41 160         0
+small simulator list_commit_fetch 4            117    35 45 32 160         0
+small simulator list_commit_fetch 5            108    33 32 38 160         0
+small simulator commit_isolation  1 to 5, each 14     7  4  3  14          0
+small Verilator list_commit_fetch 1            118    43 33 39 160         0
+small Verilator list_commit_fetch 2            127    20 52 52 160         0
+small Verilator list_commit_fetch 3            120    31 42 39 160         0
+small Verilator list_commit_fetch 4            124    42 37 41 160         0
+small Verilator list_commit_fetch 5            111    28 38 37 160         0
+small Verilator commit_isolation  1 to 5, each 14     7  4  3  14          0
+===== ========= ================= ============ ====== == == == =========== ======
+
+Every run meets its floors. The fewest commits on the boundary in a run of
+``list_commit_fetch`` were 31 and the fewest on one side 20, against floors
+of 20 and 8. Every commit of ``commit_isolation`` landed at the offset it was
+aimed at.
+
 5. Cover points
 ===============
 
@@ -486,6 +560,37 @@ points are the operation, the status, the rate-matching mode, the list size,
 the queue, the BAD_DESC rule and the error kind, with the crosses of operation
 and rate-matching mode and of operation and status. The error kind of a job
 whose record write had an error response is the record write.
+
+The coverage file names the bins of an array by their index, not their
+value, so the BAD_DESC rule point has bins 0 to 8, and bin n counts rule n
+(bin 0 counts jobs that break no rule). Two of its bins cannot be reached on
+the large build and are excluded. Rule 5 needs a list size above the build's
+maximum, and the context's two LIST_LOG2 bits give at most L = 8, the large
+build's maximum. Rule 6 needs a COMB_BUF of NB or above, and the six bits of
+COMB_BUF name at most buffer 63, below the large build's 64 buffers. Rule 4
+is hit by the misaligned outputs of ``bad_desc``, twice in its
+Verilator run on the large build (``test-top``, seed 1).
+
+The record burst points (``mrn_cov_burst_c``) count the bursts of each length
+from 1 to 16. Records from the job table were seen only in bursts of one to
+three, so the longer bursts are runs of tag records, which the block may
+split between tag reads (interface specification, section 17.2).
+``cov_bursts`` cuts such a run at a 4 KB page of the completion ring to reach
+each length, first with eight record writes of another queue waiting for
+their responses, then with the record write addresses held (AWREADY low for
+write ID 0). Behind the held responses the large build puts up to 16 tag
+records into one burst and the small build up to 8. Behind the held
+addresses no burst of either build held more than 8 records. The Verilator
+run of ``cov_bursts`` on the large build (``test-top``, seed 1) hits each
+length from 9 to 16, and those of 13, 14 and 15 records once each. Bursts of 9
+and of 12 to 15 records are therefore not hit on the small build by
+``cov_bursts``. ``abort_contend``, which aborts a queue with 64 jobs in flight
+while the other queues keep their rings full, gave one burst of 12 records on
+the small build in its Verilator run and one of 13 under the simulator, both
+at seed 1, so longer bursts do form there, but no test steers their length.
+The specification allows bursts of 9 and of 13 to 15 records, so their bins
+are not excluded. They are listed as known misses in
+``dv/coverage/known_misses.txt``.
 
 The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
 case with its group. Its bins are listed below.
@@ -790,11 +895,13 @@ list_rep_sat      E = 8,192 at the smallest N the construction allows (256 for U
                   saturate the shifted input and the 6-bit sum, at LLR shifts 0 and
                   7, with and without combining sequences
 list_commit_fetch Random decode and encode traffic on four queues, where a commit
-                  is aimed from the ready cycle of a descriptor read at one cycle
-                  before, on or one cycle after that job's capture boundary. The
-                  offsets reached are measured from the last R beat and each of
-                  the three must be hit; some commits change the operation class,
-                  which makes a capture visible as BAD_DESC
+                  is aimed at the planned last R beat of a descriptor read
+                  (section 4.7) one cycle before, on or one cycle after that
+                  job's capture boundary. The offsets reached are measured from
+                  the last R beat at the port, and at least 20 of the 160 jobs
+                  must get a commit on the boundary and 8 on each side of it.
+                  Some commits change the operation class, which makes a
+                  capture visible as BAD_DESC
 ================= =================================================================
 
 E = 8,192 cannot run at N = 32 or 64, because section 10.1 of the interface
