@@ -129,10 +129,11 @@ package mrn_tb_env_pkg;
   } fetch_t;
 
   typedef struct {
-    int q;
-    int first;
-    int beats;
-    bit stale;
+    int          q;
+    int          first;
+    int          beats;
+    bit          stale;
+    int unsigned cycle;
   } record_burst_t;
 
   typedef struct {
@@ -191,6 +192,28 @@ package mrn_tb_env_pkg;
     int unsigned abort_cycle[16];
     int unsigned split_err_reads;
 
+    // record write attempts and descriptor reads of each job, by ring position
+    int          record_queue[$];
+    bit [127:0]  record_data[$][$];
+    int          tries[int];
+    int unsigned first_try_cycle[int];
+    bit [127:0]  first_try[int];
+    bit [31:0]   record_addr[int];
+    int          reads[int];
+    int unsigned first_read[int];
+    int unsigned last_read[int];
+    bit          read_merged[int];
+    bit          clear_raised[int];
+
+    // completion streams stopped by a failed record burst
+    bit          stopped[16];
+    int unsigned stop_cycle[16];
+    int          stop_index[16];
+    bit          reread_check[16];
+    int unsigned resume_cycle[16];
+    int          rewinds[16];
+    int          late_bursts[16];
+
     // counters
     int unsigned records;
     int unsigned records_by_status[8];
@@ -222,8 +245,22 @@ package mrn_tb_env_pkg;
         shadow[q]    = '0;
         aborting[q]  = 0;
         commits[q].delete();
+        stopped[q]   = 0;
+        reread_check[q] = 0;
+        resume_cycle[q] = 0;
       end
       desc_fifo.delete();
+      record_queue.delete();
+      record_data.delete();
+      tries.delete();
+      first_try_cycle.delete();
+      first_try.delete();
+      record_addr.delete();
+      reads.delete();
+      first_read.delete();
+      last_read.delete();
+      read_merged.delete();
+      clear_raised.delete();
       reads_at.delete();
       payload_engine.delete();
       comb_base = '0;
@@ -238,11 +275,65 @@ package mrn_tb_env_pkg;
       cpl_next[q]   = 0;
       aw_next[q]    = 0;
       bursts[q].delete();
+      stopped[q]      = 0;
+      reread_check[q] = 0;
     endfunction
 
     function void add_job(mrn_tb_job job);
+      int key = key_of(job.q, job.idx);
       jobs[job.q][job.idx] = job;
       all_jobs.push_back(job);
+      tries.delete(key);
+      first_try_cycle.delete(key);
+      first_try.delete(key);
+      record_addr.delete(key);
+      reads.delete(key);
+      first_read.delete(key);
+      last_read.delete(key);
+      read_merged.delete(key);
+      clear_raised.delete(key);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reads and record writes of one job
+    // -------------------------------------------------------------------------
+    function int key_of(int q, int idx);
+      return 128 * q + idx;
+    endfunction
+
+    function bit owns_key(mrn_tb_job job);
+      return jobs[job.q].exists(job.idx) && jobs[job.q][job.idx] == job;
+    endfunction
+
+    function int read_count(mrn_tb_job job);
+      int key = key_of(job.q, job.idx);
+      return (owns_key(job) && reads.exists(key)) ? reads[key] : 0;
+    endfunction
+
+    function int unsigned first_read_cycle(mrn_tb_job job);
+      int key = key_of(job.q, job.idx);
+      return (owns_key(job) && first_read.exists(key)) ? first_read[key] : 0;
+    endfunction
+
+    function int write_tries(mrn_tb_job job);
+      int key = key_of(job.q, job.idx);
+      return (owns_key(job) && tries.exists(key)) ? tries[key] : 0;
+    endfunction
+
+    // Data of the first burst that carried the job's record, whatever its response
+    function bit first_write(mrn_tb_job job, output bit [127:0] data);
+      int key = key_of(job.q, job.idx);
+      data = '0;
+      if (!owns_key(job) || !first_try.exists(key)) return 0;
+      data = first_try[key];
+      return 1;
+    endfunction
+
+    // Word w of the job's completed record
+    function bit [31:0] record_word(mrn_tb_job job, int w);
+      int key = key_of(job.q, job.idx);
+      if (!owns_key(job) || !record_addr.exists(key)) return '0;
+      return memory.peek32(record_addr[key] + 4 * w);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -258,6 +349,8 @@ package mrn_tb_env_pkg;
       offset = (addr - QREG_BASE) % QREG_STRIDE;
       if (q >= NUM_QUEUES) return;
       if (offset == Q_SHADOW_CTX) shadow[q] = data[15:0];
+      if (offset == Q_CQ_BASE && !err) cq_base[q] = {data[31:4], 4'h0};
+      if (offset == Q_CMD && data[2]) resume_cycle[q] = cycle;
       if (offset == Q_CMD && data[3]) begin
         aborting[q]    = 1;
         abort_cycle[q] = cycle;
@@ -332,6 +425,19 @@ package mrn_tb_env_pkg;
       if (slot + count > (1 << ring_log2[fetch.q]))
         tb_error($sformatf("q%0d descriptor read of %0d from slot %0d passes the ring end",
                            fetch.q, count, slot));
+
+      // first read after the resume of a stream stopped during an abort
+      if (reread_check[fetch.q] && resume_cycle[fetch.q] > stop_cycle[fetch.q] &&
+          cycle > resume_cycle[fetch.q]) begin
+        int target;
+        reread_check[fetch.q] = 0;
+        if (reread_from(fetch.q, slot, target)) begin
+          if (target != fetch_next[fetch.q]) rewinds[fetch.q]++;
+          fetch_next[fetch.q] = target;
+        end else
+          tb_error($sformatf("q%0d read slot %0d after its resume, expected the first tag job from index %0d without a completed record",
+                             fetch.q, slot, stop_index[fetch.q]));
+      end
       if (slot != fetch_next[fetch.q] % (1 << ring_log2[fetch.q]))
         tb_error($sformatf("q%0d fetched slot %0d, expected index %0d", fetch.q, slot,
                            fetch_next[fetch.q]));
@@ -345,13 +451,55 @@ package mrn_tb_env_pkg;
         desc_reads.push_back(read);
       end
       for (int k = 0; k < count; k++) begin
+        int key;
         fetch.idx = fetch_next[fetch.q];
+        key       = key_of(fetch.q, fetch.idx);
         if (!jobs[fetch.q].exists(fetch.idx))
           tb_error($sformatf("q%0d fetched index %0d that was never submitted", fetch.q,
                              fetch.idx));
+        reads[key] = reads.exists(key) ? reads[key] + 1 : 1;
+        if (!first_read.exists(key)) first_read[key] = cycle;
+        last_read[key]   = cycle;
+        read_merged[key] = (count > 1);
         fetch_next[fetch.q] = (fetch_next[fetch.q] + 1) % 128;
         desc_fifo.push_back(fetch);
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Tag reads set back after a failed record write
+    // -------------------------------------------------------------------------
+    // A descriptor read after the abort's APB write is a tag read. A fetch that
+    // was already on its way can still reach the bus after the write, so a
+    // single-descriptor read within FETCH_LAG cycles of it may be either.
+    localparam int FETCH_LAG = 32;
+    localparam int READ_TABLE  = 0;
+    localparam int READ_EITHER = 1;
+    localparam int READ_TAG    = 2;
+
+    function int read_kind(int q, int idx);
+      int key = key_of(q, idx);
+      if (!last_read.exists(key) || last_read[key] <= abort_cycle[q]) return READ_TABLE;
+      if (read_merged[key] || last_read[key] > abort_cycle[q] + FETCH_LAG) return READ_TAG;
+      return READ_EITHER;
+    endfunction
+
+    // After the resume the reads start again at the first tag job whose record
+    // did not complete, or go on where they stopped when no tag job is owed.
+    function bit reread_from(int q, int slot, output int target);
+      int size = 1 << ring_log2[q];
+      int span = (fetch_next[q] - stop_index[q] + 128) % 128;
+      for (int d = 0; d < span; d++) begin
+        int idx  = (stop_index[q] + d) % 128;
+        int kind = read_kind(q, idx);
+        if (kind != READ_TABLE && idx % size == slot) begin
+          target = idx;
+          return 1;
+        end
+        if (kind == READ_TAG) return 0;
+      end
+      target = fetch_next[q];
+      return slot == fetch_next[q] % size;
     endfunction
 
     // Each job of a merged tag read captures at the second beat of its own
@@ -419,6 +567,7 @@ package mrn_tb_env_pkg;
       if (id >= 3) payload_engine[addr] = id - 3;
       if (id != 0) return;
       q = queue_of_cq(addr);
+      record_queue.push_back(q);
       if (q < 0) begin
         tb_error($sformatf("record write at 0x%08h is in no completion ring", addr));
         return;
@@ -433,7 +582,24 @@ package mrn_tb_env_pkg;
       end
       size = 1 << ring_log2[q];
       slot = (addr - cq_base[q]) / 16;
-      if (slot != aw_next[q] % size) begin
+
+      // A stopped stream may still issue bursts that follow the failed one, and
+      // its rewrite starts at the failed record once the queue is resumed.
+      if (stopped[q] && !(slot == aw_next[q] % size &&
+                          (aw_next[q] - cpl_next[q] + 128) % 128 < size)) begin
+        if (slot != cpl_next[q] % size) begin
+          tb_error($sformatf("q%0d record burst at slot %0d while stopped, expected index %0d or the rewrite from %0d",
+                             q, slot, aw_next[q], cpl_next[q]));
+          return;
+        end
+        if (resume_cycle[q] <= stop_cycle[q] || cycle <= resume_cycle[q])
+          tb_error($sformatf("q%0d rewrites index %0d before a resume", q, cpl_next[q]));
+        if (aborting[q] && bursts[q].size() > 0)
+          tb_error($sformatf("q%0d rewrites index %0d with %0d record bursts still unanswered", q,
+                             cpl_next[q], bursts[q].size()));
+        stopped[q] = 0;
+        aw_next[q] = cpl_next[q];
+      end else if (slot != aw_next[q] % size) begin
         tb_error($sformatf("q%0d record burst starts at slot %0d, expected index %0d", q, slot,
                            aw_next[q]));
         return;
@@ -444,16 +610,20 @@ package mrn_tb_env_pkg;
       burst.q     = q;
       burst.first = aw_next[q];
       burst.beats = beats;
-      burst.stale = 0;
+      burst.stale = stopped[q];
+      burst.cycle = cycle;
       bursts[q].push_back(burst);
+      if (stopped[q]) late_bursts[q]++;
       for (int k = 0; k < beats; k++) begin
         int        idx = (aw_next[q] + k) % 128;
+        int        key = key_of(q, idx);
         mrn_tb_job job;
         if (!jobs[q].exists(idx)) begin
           tb_error($sformatf("q%0d record burst covers index %0d that was never submitted", q,
                              idx));
           continue;
         end
+        tries[key] = tries.exists(key) ? tries[key] + 1 : 1;
         job = jobs[q][idx];
         foreach (memory.wr_open[i]) begin
           bit [31:0] lo = memory.wr_open[i].addr;
@@ -470,34 +640,101 @@ package mrn_tb_env_pkg;
     // -------------------------------------------------------------------------
     // Record check at the burst's write response
     // -------------------------------------------------------------------------
-    // A failed burst stops the queue's stream at its first record, so bursts of
-    // that queue already issued behind it count for nothing, and the next burst
-    // starts again at the failed record.
+    // A failed burst stops the queue's stream at its first record. Bursts of
+    // that queue issued behind it complete nothing, whatever their response,
+    // and the records are written again from the failed one after the resume.
+    // The queue of each response comes from its AW in order, because CQ_BASE
+    // may have moved since the burst was issued.
     virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
                                int unsigned cycle);
       int            q;
       record_burst_t burst;
+      bit [127:0]    data[$];
       if (id != 0) return;
-      q = queue_of_cq(addr);
+      if (record_queue.size() == 0) begin
+        tb_error("record write response without its address");
+        return;
+      end
+      q = record_queue.pop_front();
+      if (record_data.size() > 0) data = record_data.pop_front();
+      else tb_error($sformatf("record write response at 0x%08h before its data", addr));
       if (q < 0) return;
       if (bursts[q].size() == 0) begin
         tb_error($sformatf("q%0d record write response without a burst", q));
         return;
       end
       burst = bursts[q].pop_front();
-      if (burst.stale) return;
-      if (resp != RESP_OKAY) begin
+      note_first_tries(q, burst, data);
+
+      if (!burst.stale && resp != RESP_OKAY) begin
         cov.record_write_failed(q, cpl_next[q]);
         for (int i = 0; i < bursts[q].size(); i++) bursts[q][i].stale = 1;
-        aw_next[q] = cpl_next[q];
+        stopped[q]      = 1;
+        stop_cycle[q]   = cycle;
+        stop_index[q]   = cpl_next[q];
+        reread_check[q] = aborting[q];
+      end
+      if (burst.stale || resp != RESP_OKAY) begin
+        raise_clears(q, burst, data);
         return;
       end
+
+      if (burst.first != cpl_next[q])
+        tb_error($sformatf("q%0d record burst from index %0d completes with index %0d owed", q,
+                           burst.first, cpl_next[q]));
       for (int k = 0; k < burst.beats; k++) begin
         if (!jobs[q].exists(cpl_next[q])) break;
-        check_record(jobs[q][cpl_next[q]], addr + 16 * k);
+        check_record(jobs[q][cpl_next[q]], addr + 16 * k, burst.cycle);
         cpl_next[q] = (cpl_next[q] + 1) % 128;
         cpl_b_cycle[q].push_back(cycle);
       end
+    endfunction
+
+    function void note_first_tries(int q, record_burst_t burst, bit [127:0] data[$]);
+      for (int k = 0; k < burst.beats && k < data.size(); k++) begin
+        int key = key_of(q, (burst.first + k) % 128);
+        if (first_try.exists(key)) continue;
+        first_try[key]       = data[k];
+        first_try_cycle[key] = burst.cycle;
+      end
+    endfunction
+
+    // The record of an aborted COMB_FIRST job raises its buffer's clear at its
+    // first hand-off, also when that write fails. A job of the queue ahead of
+    // it that is still owed may own the buffer, and its release applies the
+    // clear when its own record completes.
+    function void raise_clears(int q, record_burst_t burst, bit [127:0] data[$]);
+      for (int k = 0; k < burst.beats && k < data.size(); k++) begin
+        int        idx = (burst.first + k) % 128;
+        int        key = key_of(q, idx);
+        mrn_tb_job job;
+        bit [31:0] word0 = data[k][31:0];
+        if (!jobs[q].exists(idx) || clear_raised.exists(key)) continue;
+        job = jobs[q][idx];
+        if (word0[18:16] != ST_ABORTED || !abort_clears(job)) continue;
+        clear_raised[key] = 1;
+        if (!owner_ahead(job)) comb[job.comb_buf].valid = 0;
+      end
+    endfunction
+
+    function bit abort_clears(mrn_tb_job job);
+      bit [15:0] ctx;
+      bit [15:0] gen;
+      if (!op_decode(job.op) || !job.fetched || job.desc_err || !job.comb_first ||
+          job.comb_buf >= NUM_COMB_BUFS)
+        return 0;
+      captured(job.q, job.capture_cycle, ctx, gen);
+      return ctx[6];
+    endfunction
+
+    function bit owner_ahead(mrn_tb_job job);
+      for (int d = 0; d < (job.idx - cpl_next[job.q] + 128) % 128; d++) begin
+        int idx = (cpl_next[job.q] + d) % 128;
+        if (jobs[job.q].exists(idx) && jobs[job.q][idx].done_count == 0 &&
+            op_decode(jobs[job.q][idx].op) && jobs[job.q][idx].comb_buf == job.comb_buf)
+          return 1;
+      end
+      return 0;
     endfunction
 
     function bit [15:0] list_ok(bit [15:0] ctx);
@@ -528,7 +765,8 @@ package mrn_tb_env_pkg;
         if (!jobs[job.q].exists(idx)) continue;
         later = jobs[job.q][idx];
         if (later != job && later.done_count == 0 && !later.no_record && later.comb_first &&
-            later.comb_buf == job.comb_buf && (later.must_abort || later.abort_ok))
+            later.comb_buf == job.comb_buf && (later.must_abort || later.abort_ok) &&
+            !clear_raised.exists(key_of(later.q, later.idx)))
           return 1;
       end
       return 0;
@@ -549,7 +787,12 @@ package mrn_tb_env_pkg;
       if (bad > 4) tb_error($sformatf("%s: %s has %0d wrong bytes", job.name(), what, bad));
     endfunction
 
-    function void check_record(mrn_tb_job job, bit [31:0] addr);
+    function void check_record(mrn_tb_job job, bit [31:0] addr, int unsigned aw_cycle);
+      int           key = key_of(job.q, job.idx);
+      bit           kept;
+      bit [127:0]   first;
+      bit           abort_seen;
+      bit           exp_valid;
       bit [31:0]    word[4];
       int           status;
       int           exp_status;
@@ -577,16 +820,30 @@ package mrn_tb_env_pkg;
       records_by_status[status]++;
       if (first_record_cycle[job.q] == 0) first_record_cycle[job.q] = memory.vif.cycle;
 
+      record_addr[key] = addr;
       if (job.done_count > 1) tb_error($sformatf("%s: second record", job.name()));
       if (job.no_record) tb_error($sformatf("%s: record for a job dropped by reset", job.name()));
       if (!job.fetched && !(status == ST_ABORTED))
         tb_error($sformatf("%s: record without a descriptor fetch", job.name()));
 
+      // A record written again keeps the fields of its first hand-off, unless
+      // its descriptor was read again for its tag after that write.
+      kept = first_try.exists(key) && first_try_cycle[key] != aw_cycle &&
+             !(last_read.exists(key) && last_read[key] > first_try_cycle[key]);
+      first = kept ? first_try[key] : '0;
+      if (kept && (word[0][19:16] != first[19:16] || word[1] != first[63:32] ||
+                   word[2] != first[95:64]))
+        tb_error($sformatf("%s: rewritten record 0x%08h_%08h_%08h differs from its first hand-off 0x%08h_%08h_%08h",
+                           job.name(), word[2], word[1], word[0], first[95:64], first[63:32],
+                           first[31:0]));
+
       // expected status
-      list_log2 = job.cap_ctx[2:1];
-      rule      = job.desc_err ? 0 : bad_rule(job);
+      list_log2  = job.cap_ctx[2:1];
+      rule       = job.desc_err ? 0 : bad_rule(job);
+      abort_seen = job.must_abort || (job.abort_ok && status == ST_ABORTED);
+      if (kept && first[18:16] != ST_ABORTED) abort_seen = 0;
       if (job.desc_err) exp_tag = '0;
-      if (job.must_abort || (job.abort_ok && status == ST_ABORTED)) exp_status = ST_ABORTED;
+      if (abort_seen) exp_status = ST_ABORTED;
       else if (job.desc_err) begin
         exp_status = ST_AXI_ERR;
         exp_tag    = '0;
@@ -628,18 +885,25 @@ package mrn_tb_env_pkg;
         comb[job.comb_buf].a_len = job.a_len;
         comb[job.comb_buf].e_len = job.e_len;
         comb[job.comb_buf].data  = comb_out;
-      end else if (comb_job && job.comb_first && exp_status inside {ST_ABORTED, ST_AXI_ERR}) begin
+      end else if (comb_job && job.comb_first && exp_status == ST_AXI_ERR) begin
         comb[job.comb_buf].valid = 0;
+      end else if (comb_job && job.comb_first && exp_status == ST_ABORTED) begin
+        if (!clear_raised.exists(key)) comb[job.comb_buf].valid = 0;
+        clear_raised[key] = 1;
       end
       if (comb_job && exp_status == ST_ABORTED && aborted_first_behind(job))
         comb[job.comb_buf].valid = 0;
 
-      // COMB_VALID is the buffer's contents-valid bit after the job. A BAD_DESC job other
-      // than rule 8 is left out, because it may never have looked at its buffer.
+      // COMB_VALID is the buffer's contents-valid bit after the job, and 0 for an
+      // aborted COMB_FIRST job, whose clear may have been raised at an earlier
+      // hand-off. A BAD_DESC job other than rule 8 is left out, because it may
+      // never have looked at its buffer.
+      exp_valid = comb_job ? comb[job.comb_buf].valid : 1'b0;
+      if (comb_job && job.comb_first && exp_status == ST_ABORTED) exp_valid = 0;
       if (comb_job && status == exp_status &&
-          (exp_status != ST_BAD_DESC || rule == 8) && word[0][19] != comb[job.comb_buf].valid)
+          (exp_status != ST_BAD_DESC || rule == 8) && word[0][19] != exp_valid)
         tb_error($sformatf("%s: COMB_VALID %0d, buffer %0d contents-valid is %0d", job.name(),
-                           word[0][19], job.comb_buf, comb[job.comb_buf].valid));
+                           word[0][19], job.comb_buf, exp_valid));
 
       // fields
       if (status != exp_status)
@@ -704,6 +968,44 @@ package mrn_tb_env_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Record data from the W channel
+    // -------------------------------------------------------------------------
+    // The memory keeps nothing of a write with an error response, so the data of
+    // every record burst is taken from the W channel, paired with AW in order.
+    // A reset drops the bursts of both sides, as it drops them on the bus.
+    task watch_record_data();
+      int         aw_ids[$];
+      bit [127:0] beats[$];
+      bit [127:0] written[$][$];
+      forever begin
+        @(posedge memory.vif.clk);
+        if (memory.vif.rst_n !== 1'b1) begin
+          aw_ids.delete();
+          beats.delete();
+          written.delete();
+          record_queue.delete();
+          record_data.delete();
+          continue;
+        end
+        if (memory.vif.awvalid === 1'b1 && memory.vif.awready === 1'b1)
+          aw_ids.push_back(memory.vif.awid);
+        if (memory.vif.wvalid === 1'b1 && memory.vif.wready === 1'b1) begin
+          beats.push_back(memory.vif.wdata);
+          if (memory.vif.wlast === 1'b1) begin
+            written.push_back(beats);
+            beats.delete();
+          end
+        end
+        while (aw_ids.size() > 0 && written.size() > 0) begin
+          int         id = aw_ids.pop_front();
+          bit [127:0] data[$];
+          data = written.pop_front();
+          if (id == 0) record_data.push_back(data);
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
     // End of test
     // -------------------------------------------------------------------------
     function int pending();
@@ -763,6 +1065,7 @@ package mrn_tb_env_pkg;
       axi.run();
       fork
         poller();
+        sb.watch_record_data();
       join_none
     endtask
 
