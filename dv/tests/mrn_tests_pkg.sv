@@ -135,6 +135,26 @@ package mrn_tests_pkg;
       for (int q = 0; q < NUM_QUEUES; q++) if (env.queue_on[q]) env.doorbell(q);
     endtask
 
+    // Polls STATUS of queue q until the bits in mask read as value, and gives
+    // the cycle of the read that saw them, or 0 after max_cycles.
+    task poll_status(int q, bit [31:0] mask, bit [31:0] value, int unsigned max_cycles,
+                     string what, output int unsigned seen_cycle);
+      bit [31:0]   status;
+      int unsigned start = env.apb_vif.cycle;
+      seen_cycle = 0;
+      forever begin
+        env.apb.qread(q, Q_STATUS, status);
+        if ((status & mask) == value) begin
+          seen_cycle = env.apb.last_cycle;
+          return;
+        end
+        if (env.apb_vif.cycle >= start + max_cycles) break;
+        env.clocks(8);
+      end
+      tb_error($sformatf("q%0d: %s, STATUS 0x%04h after %0d cycles", q, what, status[15:0],
+                         max_cycles));
+    endtask
+
     // -------------------------------------------------------------------------
     // Commits placed around a capture
     // -------------------------------------------------------------------------
