@@ -31,7 +31,7 @@ TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov
                   cov_bursts
 TB_TESTS_INFLIGHT := abort_inflight
 TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths
-TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb
+TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb abort_comb_reread
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
                  $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER)
 

@@ -11,186 +11,20 @@ package mrn_tests_recover_pkg;
   import mrn_tests_recfg_pkg::*;
 
   // ===========================================================================
-  // Scoreboard front end
-  // ===========================================================================
-  // Counts descriptor reads and record write attempts of every job, keeps the
-  // generation of every record written, and lets the scoreboard follow a tag
-  // read position that a failed tag record moved back.
-  class mrn_recover_watch extends mrn_tb_listener;
-    mrn_tb_sb    sb;
-    int          reads[int];
-    int unsigned first_read[int];
-    int          attempts[int];
-    bit [15:0]   gen_seen[int];
-    int          rewinds[16];
-    int          late_bursts[16];
-    bit          stopped[16];
-
-    function new(mrn_tb_sb sb);
-      this.sb = sb;
-    endfunction
-
-    virtual function void on_apb_write(bit [11:0] addr, bit [31:0] data, bit err,
-                                       int unsigned cycle);
-      sb.on_apb_write(addr, data, err, cycle);
-    endfunction
-
-    virtual function void on_apb_read(bit [11:0] addr, bit [31:0] data, int unsigned cycle);
-      sb.on_apb_read(addr, data, cycle);
-    endfunction
-
-    virtual function void on_r_last(int id, bit [31:0] addr, int beats, bit [1:0] resp,
-                                    int unsigned cycle);
-      sb.on_r_last(id, addr, beats, resp, cycle);
-    endfunction
-
-    // A read of an aborting queue behind the scoreboard's fetch position, at a
-    // descriptor whose record is still owed, is the second pass of the tag reads.
-    virtual function void on_ar(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      int q = (id == 0) ? sb.queue_of_sq(addr) : -1;
-      if (q >= 0) begin
-        int size = 1 << sb.ring_log2[q];
-        int slot = (addr - sb.sq_base[q]) / 32;
-        int span = (sb.fetch_next[q] - sb.cpl_next[q] + 128) % 128;
-        if (sb.aborting[q] && slot != sb.fetch_next[q] % size) begin
-          for (int d = 0; d < span; d++) begin
-            int idx = (sb.cpl_next[q] + d) % 128;
-            if (idx % size == slot) begin
-              sb.fetch_next[q] = idx;
-              rewinds[q]++;
-              break;
-            end
-          end
-        end
-        for (int k = 0; k < (beats + 1) / 2; k++) begin
-          int idx = (sb.fetch_next[q] + k) % 128;
-          int tag;
-          if (!sb.jobs[q].exists(idx)) continue;
-          tag = sb.jobs[q][idx].tag;
-          reads[tag] = reads.exists(tag) ? reads[tag] + 1 : 1;
-          if (!first_read.exists(tag)) first_read[tag] = cycle;
-        end
-      end
-      sb.on_ar(id, addr, beats, cycle);
-    endfunction
-
-    // Bursts that a queue issues after the response of its failed burst come
-    // from records behind it, which are written again after the resume, so
-    // they are kept as stale bursts until the rewrite starts at the failed one.
-    virtual function void on_aw(int id, bit [31:0] addr, int beats, int unsigned cycle);
-      int q = (id == 0) ? sb.queue_of_cq(addr) : -1;
-      int size;
-      int slot;
-      int first;
-      if (q < 0) begin
-        sb.on_aw(id, addr, beats, cycle);
-        return;
-      end
-      size  = 1 << sb.ring_log2[q];
-      slot  = (addr - sb.cq_base[q]) / 16;
-      first = sb.aw_next[q];
-      if (stopped[q] && slot != first % size) begin
-        record_burst_t burst;
-        for (int d = 0; d < 128; d++) begin
-          first = (sb.cpl_next[q] + d) % 128;
-          if (first % size == slot) break;
-        end
-        burst.q     = q;
-        burst.first = first;
-        burst.beats = beats;
-        burst.stale = 1;
-        sb.bursts[q].push_back(burst);
-        late_bursts[q]++;
-      end else begin
-        stopped[q] = 0;
-        sb.on_aw(id, addr, beats, cycle);
-      end
-      for (int k = 0; k < beats; k++) begin
-        int idx = (first + k) % 128;
-        int tag;
-        if (!sb.jobs[q].exists(idx)) continue;
-        tag = sb.jobs[q][idx].tag;
-        attempts[tag] = attempts.exists(tag) ? attempts[tag] + 1 : 1;
-      end
-    endfunction
-
-    virtual function void on_b(int id, bit [31:0] addr, int beats, bit [1:0] resp,
-                               int unsigned cycle);
-      int q     = (id == 0) ? sb.queue_of_cq(addr) : -1;
-      int first = (q >= 0) ? sb.cpl_next[q] : 0;
-      int done;
-      if (q >= 0 && resp != RESP_OKAY && sb.bursts[q].size() > 0 && !sb.bursts[q][0].stale)
-        stopped[q] = 1;
-      sb.on_b(id, addr, beats, resp, cycle);
-      if (q < 0) return;
-      done = (sb.cpl_next[q] - first + 128) % 128;
-      for (int k = 0; k < done; k++) begin
-        bit [31:0] word = sb.memory.peek32(addr + 16 * k + 4);
-        int        idx  = (first + k) % 128;
-        if (sb.jobs[q].exists(idx)) gen_seen[sb.jobs[q][idx].tag] = word[15:0];
-      end
-    endfunction
-  endclass
-
-  // ===========================================================================
   // Shared steps
   // ===========================================================================
   class mrn_recover_test extends mrn_recfg_test;
-    localparam int LIMIT = 3000;
-
-    mrn_recover_watch watch;
-    bit [127:0]       first_record[bit [31:0]];
-
-    task attach();
-      watch = new(env.sb);
-      env.apb.listener = watch;
-      env.axi.listener = watch;
-      fork
-        tap_records();
-      join_none
-    endtask
-
-    // The memory keeps nothing of a write that fails, so the first data of every
-    // record address is taken from the W channel, paired with AW in order.
-    task tap_records();
-      int         aw_id[$];
-      bit [31:0]  aw_addr[$];
-      bit [127:0] beats[$];
-      bit [127:0] bursts[$][$];
-      forever begin
-        @(posedge env.axi_vif.clk);
-        if (env.axi_vif.rst_n !== 1'b1) begin
-          aw_id.delete();
-          aw_addr.delete();
-          beats.delete();
-          bursts.delete();
-          continue;
-        end
-        if (env.axi_vif.awvalid === 1'b1 && env.axi_vif.awready === 1'b1) begin
-          aw_id.push_back(env.axi_vif.awid);
-          aw_addr.push_back(env.axi_vif.awaddr);
-        end
-        if (env.axi_vif.wvalid === 1'b1 && env.axi_vif.wready === 1'b1) begin
-          beats.push_back(env.axi_vif.wdata);
-          if (env.axi_vif.wlast === 1'b1) begin
-            bursts.push_back(beats);
-            beats.delete();
-          end
-        end
-        while (aw_addr.size() > 0 && bursts.size() > 0) begin
-          int         id   = aw_id.pop_front();
-          bit [31:0]  addr = aw_addr.pop_front();
-          bit [127:0] data[$];
-          data = bursts.pop_front();
-          if (id != 0) continue;
-          foreach (data[k])
-            if (!first_record.exists(addr + 16 * k)) first_record[addr + 16 * k] = data[k];
-        end
-      end
-    endtask
+    localparam int        LIMIT       = 3000;
+    localparam bit [31:0] PAUSED      = 32'h1;
+    localparam bit [31:0] ABORTING    = 32'h4;
+    localparam bit [31:0] CPL_STOPPED = 32'h8;
 
     function mrn_tb_job decode(int q);
       return dec_job(q, OP_DEC_UCI, 117, 1024, 4.0);
+    endfunction
+
+    function mrn_tb_job sequence_job(int q, int buffer, bit first, bit last);
+      return comb_job(q, buffer, 117, 1024, first, last, 1.0);
     endfunction
 
     task fill_ring(int q);
@@ -207,23 +41,14 @@ package mrn_tests_recover_pkg;
     endtask
 
     task wait_stopped(int q, int unsigned max_cycles);
-      bit [31:0]   value;
-      int unsigned start = env.apb_vif.cycle;
-      do begin
-        env.clocks(20);
-        env.apb.qread(q, Q_STATUS, value);
-      end while (!value[3] && env.apb_vif.cycle < start + max_cycles);
-      if (!value[3]) tb_error($sformatf("q%0d: CPL_STOPPED not set after a failed record write", q));
+      int unsigned seen;
+      poll_status(q, CPL_STOPPED, CPL_STOPPED, max_cycles,
+                  "CPL_STOPPED not set after a failed record write", seen);
     endtask
 
     task wait_paused(int q, int unsigned max_cycles);
-      bit [31:0]   value;
-      int unsigned start = env.apb_vif.cycle;
-      do begin
-        env.clocks(20);
-        env.apb.qread(q, Q_STATUS, value);
-      end while (!value[0] && env.apb_vif.cycle < start + max_cycles);
-      if (!value[0]) tb_error($sformatf("q%0d not paused", q));
+      int unsigned seen;
+      poll_status(q, PAUSED, PAUSED, max_cycles, "not paused", seen);
     endtask
 
     task move_cq_base(int q);
@@ -232,52 +57,86 @@ package mrn_tests_recover_pkg;
       env.axi.allow_write(base, bytes);
       env.axi.fill(base, bytes, 8'h00);
       env.apb.qwrite(q, Q_CQ_BASE, base);
-      env.sb.cq_base[q] = base;
     endtask
 
-    // A job whose record write was issued had its record handed off, so the
-    // abort leaves its status as it was.
-    function void keep_handed_off(int q);
-      foreach (env.sb.all_jobs[i]) begin
-        mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q != q || job.done_count != 0 || !watch.attempts.exists(job.tag)) continue;
-        job.abort_ok   = 0;
-        job.must_abort = 0;
-      end
+    task recover(int q);
+      move_cq_base(q);
+      env.axi.err_ranges.delete();
+      env.apb.qwrite(q, Q_CMD, CMD_RESUME);
+    endtask
+
+    function bit read_for_tag(mrn_tb_job job, int unsigned abort_cycle);
+      return env.sb.read_count(job) > 0 && env.sb.first_read_cycle(job) > abort_cycle;
     endfunction
 
-    // Settle time from the abort's APB write to the response of the queue's last record
+    task expect_sq_cons(int q, int idx, string what);
+      bit [31:0] value;
+      env.apb.qread(q, Q_SQ_CONS, value);
+      if (value[6:0] != idx[6:0])
+        tb_error($sformatf("q%0d %s: SQ_CONS %0d, expected %0d", q, what, value[6:0], idx));
+    endtask
+
+    // The settle runs to the later of the last record's response and the end of
+    // ABORTING. That end is taken from the first STATUS read that shows it,
+    // which can be up to 11 cycles late.
     task check_settle(int q, int unsigned start, string what);
       int unsigned settle = 0;
+      int unsigned last_record = 0;
+      int unsigned abort_end;
       wait_queue(q, 40000);
-      foreach (env.sb.all_jobs[i]) begin
-        mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q == q && job.done_count > 0 && job.done_cycle > start &&
-            job.done_cycle - start > settle)
-          settle = job.done_cycle - start;
-      end
       if (pending_of(q) > 0) begin
         $display("TB: %s settle: above 40000 cycles, %0d records missing (limit %0d)", what,
                  pending_of(q), LIMIT);
         return;
       end
-      $display("TB: %s settle: %0d cycles (limit %0d)", what, settle, LIMIT);
+      foreach (env.sb.all_jobs[i]) begin
+        mrn_tb_job job = env.sb.all_jobs[i];
+        if (job.q == q && job.done_count > 0 && job.done_cycle > start &&
+            job.done_cycle - start > last_record)
+          last_record = job.done_cycle - start;
+      end
+      poll_status(q, ABORTING, 0, 20000, "ABORTING still set after the last record", abort_end);
+      if (abort_end == 0) return;
+      settle = last_record;
+      if (abort_end - start > settle) settle = abort_end - start;
+      $display("TB: %s settle: %0d cycles, last record %0d, ABORTING seen clear %0d (limit %0d)",
+               what, settle, last_record, abort_end - start, LIMIT);
       if (settle > LIMIT)
         tb_error($sformatf("q%0d: %s settled in %0d cycles, limit %0d", q, what, settle, LIMIT));
     endtask
 
-    // Every ABORTED record carries the generation its job captured at its last read.
-    function void check_aborted_gens(int q);
-      foreach (env.sb.all_jobs[i]) begin
-        mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q != q || job.done_count != 1 || job.status_seen != ST_ABORTED || !job.fetched ||
-            !watch.gen_seen.exists(job.tag))
-          continue;
-        if (watch.gen_seen[job.tag] != job.cap_gen)
-          tb_error($sformatf("%s: ABORTED record with generation %0d, its last read captured %0d",
-                             job.name(), watch.gen_seen[job.tag], job.cap_gen));
-      end
-    endfunction
+    // A sequence without COMB_FIRST on a cleared buffer starts from zeros, so its
+    // first decode is the model's decode of its own LLRs with no combining.
+    task restart_from_zeros(int q, int buffer, string what);
+      mrn_tb_job    first  = sequence_job(q, buffer, 1'b0, 1'b0);
+      mrn_tb_job    second = sequence_job(q, buffer, 1'b0, 1'b1);
+      byte          none[0:1023];
+      byte          sums[0:1023];
+      byte unsigned payload[0:1023];
+      int           metric;
+      int           status;
+      if (env.sb.comb[buffer].valid)
+        tb_error($sformatf("%s: buffer %0d still valid in the scoreboard", what, buffer));
+      env.submit(first);
+      env.submit(second);
+      wait_queue(q, 60000);
+      if (first.done_count != 1) return;
+      foreach (none[i]) none[i] = 0;
+      status = mrn_model_decode(first.op, first.a_len, first.e_len, first.rnti, first.cap_ctx[2:1],
+                                PE_PER_PATH, first.cap_ctx[5:3], first.llr, 0, none, sums, metric,
+                                payload);
+      if (first.status_seen != status || first.metric_seen != metric)
+        tb_error($sformatf("%s: %s status %0d metric %0d, alone it decodes to %0d metric %0d",
+                           first.name(), what, first.status_seen, first.metric_seen, status, metric));
+      for (int i = 0; i < first.out_bytes(); i++)
+        if (env.axi.peek(first.out_addr + i) != payload[i]) begin
+          tb_error($sformatf("%s: %s payload byte %0d differs from its decode alone", first.name(),
+                             what, i));
+          break;
+        end
+      if (!record_comb_valid(first))
+        tb_error($sformatf("%s: %s has COMB_VALID 0", first.name(), what));
+    endtask
   endclass
 
   // ===========================================================================
@@ -295,6 +154,7 @@ package mrn_tests_recover_pkg;
       bit [31:0]   fail_addr;
       bit [31:0]   value;
       bit [15:0]   gen_after;
+      mrn_tb_job   failed;
       int          rewritten = 0;
 
       env.setup_queue(qa, 6, dec_ctx(MAX_LIST_LOG2, 0));
@@ -307,6 +167,7 @@ package mrn_tests_recover_pkg;
 
       fail_idx  = (env.sb.fetch_next[qa] + FAIL_AHEAD) % 128;
       fail_addr = env.sb.cq_base[qa] + 16 * (fail_idx % env.ring_size(qa));
+      failed    = env.sb.jobs[qa][fail_idx];
       env.axi.add_err_range(fail_addr, fail_addr + 15, RESP_SLVERR, 1'b0, 1'b1);
       abort_queue(qa, start_a);
       abort_queue(qb, start_b);
@@ -321,11 +182,9 @@ package mrn_tests_recover_pkg;
       if (value[6:0] != env.sb.cpl_next[qa][6:0])
         tb_error($sformatf("q%0d CQ_PROD %0d, first owed record %0d", qa, value[6:0],
                            env.sb.cpl_next[qa]));
-      if (env.sb.jobs[qa][fail_idx].done_count != 0)
+      if (failed.done_count != 0)
         tb_error($sformatf("q%0d index %0d completed with its record write failed", qa, fail_idx));
-      if (!watch.attempts.exists(env.sb.jobs[qa][fail_idx].tag) ||
-          !watch.first_read.exists(env.sb.jobs[qa][fail_idx].tag) ||
-          watch.first_read[env.sb.jobs[qa][fail_idx].tag] <= start_a)
+      if (env.sb.write_tries(failed) == 0 || !read_for_tag(failed, start_a))
         tb_error($sformatf("q%0d index %0d: its record was not a tag record written before the stop",
                            qa, fail_idx));
       env.expect_log(LOG_CPL_WRITE, "tag record write SLVERR");
@@ -333,46 +192,38 @@ package mrn_tests_recover_pkg;
       // SQ_CONS back at the first tag job without a completed record
       for (int d = 0; d < 64; d++) begin
         int idx = (env.sb.cpl_next[qa] + d) % 128;
-        int tag;
         if (!env.sb.jobs[qa].exists(idx)) break;
-        tag = env.sb.jobs[qa][idx].tag;
-        if (!watch.first_read.exists(tag) || watch.first_read[tag] <= start_a) continue;
-        env.apb.qread(qa, Q_SQ_CONS, value);
-        tb_info($sformatf("q%0d stopped: CQ_PROD %0d, SQ_CONS %0d, first tag job owed %0d", qa,
-                          env.sb.cpl_next[qa], value[6:0], idx));
-        if (value[6:0] != idx[6:0])
-          tb_error($sformatf("q%0d SQ_CONS %0d after the failed tag record, expected %0d", qa,
-                             value[6:0], idx));
+        if (!read_for_tag(env.sb.jobs[qa][idx], start_a)) continue;
+        tb_info($sformatf("q%0d stopped: CQ_PROD %0d, first tag job owed %0d", qa,
+                          env.sb.cpl_next[qa], idx));
+        expect_sq_cons(qa, idx, "after the failed tag record");
         break;
       end
 
       // new generation and ring base, then resume
       env.commit(qa, dec_ctx(MAX_LIST_LOG2, 0));
       gen_after = env.sb.current_gen(qa);
-      move_cq_base(qa);
-      env.axi.err_ranges.delete();
-      env.apb.qwrite(qa, Q_CMD, CMD_RESUME);
+      recover(qa);
       wait_queue(qa, 40000);
 
       // records written twice that came from tag reads were read again
       foreach (env.sb.all_jobs[i]) begin
         mrn_tb_job job = env.sb.all_jobs[i];
-        if (job.q != qa || job.done_count != 1 || !watch.first_read.exists(job.tag) ||
-            watch.first_read[job.tag] <= start_a || !watch.attempts.exists(job.tag) ||
-            watch.attempts[job.tag] < 2)
+        bit [31:0] word1;
+        if (job.q != qa || job.done_count != 1 || !read_for_tag(job, start_a) ||
+            env.sb.write_tries(job) < 2)
           continue;
         rewritten++;
-        if (watch.reads[job.tag] < 2)
+        word1 = env.sb.record_word(job, 1);
+        if (env.sb.read_count(job) < 2)
           tb_error($sformatf("%s: tag record rewritten without a second read", job.name()));
-        if (watch.gen_seen[job.tag] != gen_after)
+        if (word1[15:0] != gen_after)
           tb_error($sformatf("%s: rewritten tag record has generation %0d, the second read's is %0d",
-                             job.name(), watch.gen_seen[job.tag], gen_after));
+                             job.name(), word1[15:0], gen_after));
       end
       tb_info($sformatf("q%0d: %0d tag records rewritten, tag reads moved back %0d times, %0d bursts issued after the failed response",
-                        qa, rewritten, watch.rewinds[qa], watch.late_bursts[qa]));
+                        qa, rewritten, env.sb.rewinds[qa], env.sb.late_bursts[qa]));
       if (rewritten == 0) tb_error($sformatf("q%0d: no tag record was written twice", qa));
-      check_aborted_gens(qa);
-      check_aborted_gens(qb);
       resume_after_abort(qa);
       resume_after_abort(qb);
     endtask
@@ -396,7 +247,6 @@ package mrn_tests_recover_pkg;
 
       abort_queue(qc, start_c);
       abort_queue(qd, start_d);
-      keep_handed_off(qc);
       tb_info($sformatf("q%0d aborted at cycle %0d with its stream stopped, q%0d at %0d", qc,
                         start_c, qd, start_d));
       check_settle(qd, start_d, "abort behind a stopped queue");
@@ -404,18 +254,13 @@ package mrn_tests_recover_pkg;
       if (!value[2] || !value[3])
         tb_error($sformatf("q%0d STATUS 0x%04h while stopped and aborting", qc, value[15:0]));
 
-      move_cq_base(qc);
-      env.axi.err_ranges.delete();
-      env.apb.qwrite(qc, Q_CMD, CMD_RESUME);
+      recover(qc);
       wait_queue(qc, 40000);
-      check_aborted_gens(qc);
-      check_aborted_gens(qd);
       resume_after_abort(qc);
       resume_after_abort(qd);
     endtask
 
     virtual task body();
-      attach();
       env.axi.latency   = 100;
       env.axi.b_latency = 100;
       env.axi.set_backpressure(3, 20);
@@ -435,11 +280,9 @@ package mrn_tests_recover_pkg;
   class test_abort_comb_tag extends mrn_recover_test;
     localparam int BUFFER   = 9;
     localparam int BLOCKERS = 6;
-    localparam int A_LEN    = 117;
-    localparam int E_LEN    = 1024;
 
     function mrn_tb_job repetition(bit first, bit last);
-      return comb_job(0, BUFFER, A_LEN, E_LEN, first, last, 1.0);
+      return sequence_job(0, BUFFER, first, last);
     endfunction
 
     // Two repetitions without COMB_LAST leave the buffer valid.
@@ -453,48 +296,16 @@ package mrn_tests_recover_pkg;
       foreach (chain[i]) begin
         mrn_tb_job job = chain[i];
         expect_status(job, ST_ABORTED, what);
-        if (!watch.first_read.exists(job.tag) || watch.first_read[job.tag] <= abort_cycle)
+        if (!read_for_tag(job, abort_cycle))
           tb_error($sformatf("%s: %s was read before the abort", job.name(), what));
         if (job.done_count == 1 && record_comb_valid(job))
           tb_error($sformatf("%s: %s has COMB_VALID 1", job.name(), what));
       end
     endtask
 
-    // A new sequence without COMB_FIRST starts from zeros, so its first decode is
-    // the model's decode of its own LLRs with no combining.
-    task restart(string what);
-      mrn_tb_job    first  = repetition(1'b0, 1'b0);
-      mrn_tb_job    second = repetition(1'b0, 1'b1);
-      byte          none[0:1023];
-      byte          sums[0:1023];
-      byte unsigned payload[0:1023];
-      int           metric;
-      int           status;
-      if (env.sb.comb[BUFFER].valid) tb_error($sformatf("%s: buffer still valid in the model", what));
-      env.submit(first);
-      env.submit(second);
-      env.wait_done(60000);
-      if (first.done_count != 1) return;
-      foreach (none[i]) none[i] = 0;
-      status = mrn_model_decode(first.op, first.a_len, first.e_len, first.rnti, first.cap_ctx[2:1],
-                                PE_PER_PATH, first.cap_ctx[5:3], first.llr, 0, none, sums, metric,
-                                payload);
-      if (first.status_seen != status || first.metric_seen != metric)
-        tb_error($sformatf("%s: %s status %0d metric %0d, alone it decodes to %0d metric %0d",
-                           first.name(), what, first.status_seen, first.metric_seen, status, metric));
-      for (int i = 0; i < first.out_bytes(); i++)
-        if (env.axi.peek(first.out_addr + i) != payload[i]) begin
-          tb_error($sformatf("%s: %s payload byte %0d differs from its decode alone", first.name(),
-                             what, i));
-          break;
-        end
-      if (!record_comb_valid(first)) tb_error($sformatf("%s: %s has COMB_VALID 0", first.name(), what));
-    endtask
-
     virtual task body();
       int unsigned abort_cycle;
       mrn_tb_job   chain[$];
-      attach();
       env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
 
       // paused queue, every descriptor read by the abort
@@ -511,13 +322,13 @@ package mrn_tests_recover_pkg;
       wait_queue(0, 20000);
       check_tags(chain, abort_cycle, "sequence on a paused queue");
       resume_after_abort(0);
-      restart("restart after the paused queue's abort");
+      restart_from_zeros(0, BUFFER, "restart after the paused queue's abort");
 
       // running queue, the sequence behind decodes of other buffers
       abandoned();
       chain.delete();
       for (int i = 0; i < BLOCKERS; i++)
-        env.queue_job(comb_job(0, BUFFER + 1 + i, A_LEN, E_LEN, 1'b1, 1'b1, 3.0));
+        env.queue_job(comb_job(0, BUFFER + 1 + i, 117, 1024, 1'b1, 1'b1, 3.0));
       for (int i = 0; i < 3; i++) begin
         chain.push_back(repetition(i == 0, 1'b0));
         env.queue_job(chain[i]);
@@ -528,7 +339,7 @@ package mrn_tests_recover_pkg;
       wait_queue(0, 20000);
       check_tags(chain, abort_cycle, "sequence behind decodes");
       resume_after_abort(0);
-      restart("restart after the running queue's abort");
+      restart_from_zeros(0, BUFFER, "restart after the running queue's abort");
     endtask
   endclass
 
@@ -571,7 +382,6 @@ package mrn_tests_recover_pkg;
       bit [31:0]   value;
       mrn_tb_job   job;
 
-      attach();
       env.axi.set_backpressure(0, 0);
       env.setup_queue(0, 4, dec_ctx(1, 0, 1'b1));
       env.submit(repetition(1'b1, 1'b0));
@@ -644,53 +454,42 @@ package mrn_tests_recover_pkg;
     localparam int BUFFER = 5;
     localparam int OTHERS = 4;
 
-    function mrn_tb_job repetition(int buffer, bit first, bit last);
-      return comb_job(0, buffer, 117, 1024, first, last, 1.0);
-    endfunction
-
     virtual task body();
       int unsigned abort_cycle;
       mrn_tb_job   held;
       bit [31:0]   fail_addr;
-      bit [31:0]   new_addr;
       bit [127:0]  failed;
       bit [31:0]   word[4];
 
-      attach();
       env.setup_queue(0, 4, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
       env.clear_log();
-      env.submit(repetition(BUFFER, 1'b1, 1'b0));
+      env.submit(sequence_job(0, BUFFER, 1'b1, 1'b0));
       env.wait_done(40000);
 
       // the second repetition's record write fails, with jobs behind it
-      held = repetition(BUFFER, 1'b0, 1'b0);
+      held = sequence_job(0, BUFFER, 1'b0, 1'b0);
       env.queue_job(held);
       fail_addr = env.sb.cq_base[0] + 16 * (held.idx % env.ring_size(0));
       env.axi.add_err_range(fail_addr, fail_addr + 15, RESP_SLVERR, 1'b0, 1'b1);
-      env.queue_job(repetition(BUFFER, 1'b0, 1'b0));
-      for (int i = 0; i < OTHERS; i++) env.queue_job(repetition(BUFFER + 1 + i, 1'b1, 1'b1));
+      env.queue_job(sequence_job(0, BUFFER, 1'b0, 1'b0));
+      for (int i = 0; i < OTHERS; i++) env.queue_job(sequence_job(0, BUFFER + 1 + i, 1'b1, 1'b1));
       env.doorbell(0);
       wait_stopped(0, 40000);
       env.clocks(300);
-      if (!first_record.exists(fail_addr)) tb_error("the combining job's record was never written");
+      if (env.sb.write_tries(held) == 0) tb_error("the combining job's record was never written");
 
       abort_queue(0, abort_cycle);
-      keep_handed_off(0);
       env.expect_log(LOG_CPL_WRITE, "record write SLVERR");
       env.clocks(500);
-      move_cq_base(0);
-      env.axi.err_ranges.delete();
-      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      recover(0);
       wait_queue(0, 40000);
       resume_after_abort(0);
 
       // the rewritten record keeps the first hand-off's fields
       if (held.done_count != 1)
         tb_error($sformatf("%s: %0d records after recovery", held.name(), held.done_count));
-      if (held.done_count == 1 && first_record.exists(fail_addr)) begin
-        failed   = first_record[fail_addr];
-        new_addr = env.sb.cq_base[0] + 16 * (held.idx % env.ring_size(0));
-        for (int w = 0; w < 4; w++) word[w] = env.axi.peek32(new_addr + 4 * w);
+      if (held.done_count == 1 && env.sb.first_write(held, failed)) begin
+        for (int w = 0; w < 4; w++) word[w] = env.sb.record_word(held, w);
         tb_info($sformatf("%s: first write 0x%032h, rewritten 0x%08h_%08h_%08h_%08h", held.name(),
                           failed, word[3], word[2], word[1], word[0]));
         if (held.status_seen == ST_ABORTED)
@@ -707,7 +506,181 @@ package mrn_tests_recover_pkg;
       end
 
       // slot and contents-valid follow the kept status
-      env.submit(repetition(BUFFER, 1'b0, 1'b1));
+      env.submit(sequence_job(0, BUFFER, 1'b0, 1'b1));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // One contents-valid clear for each aborted COMB_FIRST descriptor
+  // ===========================================================================
+  class test_abort_comb_reread extends mrn_recover_test;
+    localparam int QA        = 2;
+    localparam int QB        = 3;
+    localparam int QC        = 0;
+    localparam int BUFFER    = 5;
+    localparam int DROPPED   = 6;
+    localparam int X_BUFFER  = 7;
+    localparam int W_BUFFER  = 8;
+
+    task wait_fetched(mrn_tb_job job, int unsigned max_cycles);
+      int unsigned start = env.apb_vif.cycle;
+      while (!job.fetched && env.apb_vif.cycle < start + max_cycles) env.clocks(10);
+      if (!job.fetched) tb_error($sformatf("%s: descriptor not read in %0d cycles", job.name(),
+                                           max_cycles));
+    endtask
+
+    task wait_write(int id, int unsigned count, int unsigned max_cycles, string what);
+      int unsigned start = env.apb_vif.cycle;
+      while (env.sb.aw_count[id] == count && env.apb_vif.cycle < start + max_cycles) env.clocks(5);
+      if (env.sb.aw_count[id] == count) tb_error($sformatf("no %s in %0d cycles", what, max_cycles));
+    endtask
+
+    // The COMB_FIRST tag record of one queue clears the buffer at its first
+    // hand-off, whose write fails. Another queue then runs a sequence on the
+    // buffer, and the record written again after the resume must leave it.
+    task cleared_once();
+      int unsigned abort_cycle;
+      mrn_tb_job   first_tag;
+      mrn_tb_job   second_tag;
+      mrn_tb_job   later;
+      bit [31:0]   fail_addr;
+      bit [127:0]  data;
+
+      env.setup_queue(QA, 4, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+      env.setup_queue(QB, 4, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+      for (int rep = 0; rep < 2; rep++) env.submit(sequence_job(QA, BUFFER, rep == 0, 1'b0));
+      wait_queue(QA, 60000);
+
+      // paused queue, its COMB_FIRST descriptor read by the abort
+      env.apb.qwrite(QA, Q_CMD, CMD_PAUSE);
+      wait_paused(QA, 20000);
+      first_tag  = sequence_job(QA, BUFFER, 1'b1, 1'b0);
+      second_tag = sequence_job(QA, BUFFER, 1'b0, 1'b0);
+      env.queue_job(first_tag);
+      env.queue_job(second_tag);
+      fail_addr = env.sb.cq_base[QA] + 16 * (first_tag.idx % env.ring_size(QA));
+      env.axi.add_err_range(fail_addr, fail_addr + 15, RESP_SLVERR, 1'b0, 1'b1);
+      env.doorbell(QA);
+      env.clocks(100);
+      abort_queue(QA, abort_cycle);
+      wait_stopped(QA, 20000);
+      env.clocks(300);
+      if (!env.sb.first_write(first_tag, data))
+        tb_error($sformatf("%s: COMB_FIRST tag record never written", first_tag.name()));
+      else if (int'(data[18:16]) != ST_ABORTED || data[19])
+        tb_error($sformatf("%s: failed tag record status %0d COMB_VALID %0d", first_tag.name(),
+                           data[18:16], data[19]));
+      if (first_tag.done_count != 0)
+        tb_error($sformatf("%s: completed with its record write failed", first_tag.name()));
+      expect_sq_cons(QA, first_tag.idx, "after the failed COMB_FIRST tag record");
+      env.expect_log(LOG_CPL_WRITE, "COMB_FIRST tag record SLVERR");
+
+      // a whole sequence of the other queue on the buffer
+      for (int rep = 0; rep < 2; rep++) env.submit(sequence_job(QB, BUFFER, rep == 0, 1'b0));
+      wait_queue(QB, 60000);
+      if (!env.sb.comb[BUFFER].valid)
+        tb_error($sformatf("q%0d sequence left buffer %0d invalid", QB, BUFFER));
+
+      // the first queue's records written again after its descriptors are read again
+      recover(QA);
+      wait_queue(QA, 40000);
+      resume_after_abort(QA);
+      expect_status(first_tag, ST_ABORTED, "COMB_FIRST tag record written again");
+      expect_status(second_tag, ST_ABORTED, "repetition tag record written again");
+      if (env.sb.read_count(first_tag) < 2)
+        tb_error($sformatf("%s: descriptor read %0d times", first_tag.name(),
+                           env.sb.read_count(first_tag)));
+      tb_info($sformatf("q%0d: COMB_FIRST descriptor read %0d times, its record written %0d times, buffer %0d valid %0d in the scoreboard",
+                        QA, env.sb.read_count(first_tag), env.sb.write_tries(first_tag), BUFFER,
+                        env.sb.comb[BUFFER].valid));
+
+      // the next repetition combines with the other queue's sums
+      later = sequence_job(QB, BUFFER, 1'b0, 1'b0);
+      env.submit(later);
+      env.submit(sequence_job(QB, BUFFER, 1'b0, 1'b1));
+      wait_queue(QB, 60000);
+      if (later.done_count == 1 && !record_comb_valid(later))
+        tb_error($sformatf("%s: COMB_VALID 0 after combining with a valid buffer", later.name()));
+    endtask
+
+    // A job-table record of the queue fails while its tag entries wait behind a
+    // job whose write-back response is held, so the COMB_FIRST entry is dropped
+    // before its hand-off. Its first hand-off after the resume must clear.
+    task dropped_entry();
+      int unsigned abort_cycle;
+      int unsigned records;
+      int unsigned writebacks;
+      mrn_tb_job   x;
+      mrn_tb_job   w;
+      mrn_tb_job   y;
+      mrn_tb_job   z;
+      bit [31:0]   fail_addr;
+      bit [127:0]  data;
+
+      env.setup_queue(QC, 4, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
+      for (int rep = 0; rep < 2; rep++) env.submit(sequence_job(QC, DROPPED, rep == 0, 1'b0));
+      wait_queue(QC, 60000);
+      if (!env.sb.comb[DROPPED].valid) tb_error("abandoned sequence left its buffer invalid");
+
+      // X completes with its record response held, W waits for its write-back
+      x = sequence_job(QC, X_BUFFER, 1'b1, 1'b1);
+      w = sequence_job(QC, W_BUFFER, 1'b1, 1'b0);
+      env.queue_job(x);
+      env.queue_job(w);
+      fail_addr = env.sb.cq_base[QC] + 16 * (x.idx % env.ring_size(QC));
+      env.axi.add_err_range(fail_addr, fail_addr + 15, RESP_SLVERR, 1'b0, 1'b1);
+      env.axi.hold_b[0] = 1;
+      env.axi.hold_b[1] = 1;
+      records    = env.sb.aw_count[0];
+      writebacks = env.sb.aw_count[1];
+      env.doorbell(QC);
+      wait_fetched(x, 20000);
+      wait_fetched(w, 20000);
+      env.apb.qwrite(QC, Q_CMD, CMD_PAUSE);
+      y = sequence_job(QC, DROPPED, 1'b1, 1'b0);
+      z = sequence_job(QC, DROPPED, 1'b0, 1'b0);
+      env.queue_job(y);
+      env.queue_job(z);
+      env.doorbell(QC);
+      wait_write(1, writebacks, 40000, "write-back of W");
+      wait_write(0, records, 40000, "record write of X");
+
+      // Y and Z read for their tags, then X's failed response stops the stream
+      abort_queue(QC, abort_cycle);
+      wait_fetched(y, 20000);
+      wait_fetched(z, 20000);
+      env.clocks(200);
+      env.axi.hold_b[0] = 0;
+      wait_stopped(QC, 20000);
+      if (env.sb.write_tries(y) != 0)
+        tb_error($sformatf("%s: handed off before the stop, so no entry was dropped", y.name()));
+      expect_sq_cons(QC, y.idx, "after the failed job-table record");
+      env.axi.hold_b[1] = 0;
+      env.expect_log(LOG_CPL_WRITE, "job-table record SLVERR");
+      env.clocks(500);
+
+      recover(QC);
+      wait_queue(QC, 40000);
+      resume_after_abort(QC);
+      if (x.status_seen == ST_ABORTED)
+        tb_error($sformatf("%s: handed off before the abort, yet ABORTED", x.name()));
+      expect_status(w, ST_ABORTED, "job waiting for its write-back");
+      expect_status(y, ST_ABORTED, "dropped COMB_FIRST entry");
+      expect_status(z, ST_ABORTED, "dropped repetition entry");
+      tb_info($sformatf("q%0d: dropped COMB_FIRST entry read %0d times, its record written %0d times, tag reads moved back %0d times",
+                        QC, env.sb.read_count(y), env.sb.write_tries(y), env.sb.rewinds[QC]));
+      if (env.sb.read_count(y) < 2)
+        tb_error($sformatf("%s: dropped entry read %0d times", y.name(), env.sb.read_count(y)));
+      if (env.sb.first_write(y, data) && data[19])
+        tb_error($sformatf("%s: COMB_FIRST tag record with COMB_VALID 1", y.name()));
+      restart_from_zeros(QC, DROPPED, "restart after a dropped COMB_FIRST entry");
+    endtask
+
+    virtual task body();
+      env.clear_log();
+      cleared_once();
+      env.clear_log();
+      dropped_entry();
     endtask
   endclass
 
@@ -716,11 +689,12 @@ package mrn_tests_recover_pkg;
   // ===========================================================================
   function automatic mrn_test mrn_recover_test_select(string name);
     case (name)
-      "abort_tag_slverr": begin test_abort_tag_slverr t = new(); return t; end
-      "abort_comb_tag":   begin test_abort_comb_tag   t = new(); return t; end
-      "abort_recall":     begin test_abort_recall     t = new(); return t; end
-      "abort_cpl_comb":   begin test_abort_cpl_comb   t = new(); return t; end
-      default:            return null;
+      "abort_tag_slverr":  begin test_abort_tag_slverr  t = new(); return t; end
+      "abort_comb_tag":    begin test_abort_comb_tag    t = new(); return t; end
+      "abort_recall":      begin test_abort_recall      t = new(); return t; end
+      "abort_cpl_comb":    begin test_abort_cpl_comb    t = new(); return t; end
+      "abort_comb_reread": begin test_abort_comb_reread t = new(); return t; end
+      default:             return null;
     endcase
   endfunction
 
