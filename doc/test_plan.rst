@@ -413,60 +413,98 @@ abort_inflight A full 64-entry ring of decodes at the build's largest L is
                are consumed the ring writes are accepted, and the resized ring
                runs four more decodes
 ============== ================================================================
-=======
 4.6 Abort recovery tests
 ------------------------
 
 The tests below check the abort after a failed record write, the abort of
-combining sequences and an abort that meets a recall. A front end of the
-scoreboard counts the descriptor reads and record write attempts of each job,
-keeps the generation of each record written, and lets the scoreboard follow
-the tag reads back when a failed tag record sets SQ_CONS back. The memory
-model keeps nothing of a write with an error response, so the first data
-written to each record address is taken from the W channel. A queue may
-issue record bursts after the response of its failed burst, and the front end
-keeps them as bursts that do not complete, because their records are written
-again after the resume (interface specification, section 12.3).
+combining sequences and an abort that meets a recall. They run on the main
+scoreboard, which follows a stopped completion stream as the interface
+specification gives it (sections 12.3, 15.2 and 17.2):
 
-================ ==================================================================
-Test             Stimulus and check
-================ ==================================================================
-abort_tag_slverr Queues 0 and 1 hold full 64-entry rings of decodes at the build's
-                 largest L with 100-cycle memory latency and are aborted by
-                 consecutive APB writes once both have completed records. The
-                 record of the eighth descriptor that queue 0 has not yet read
-                 gets SLVERR, so a burst of its tag records fails. Queue 1 must
-                 settle within 3,000 cycles. Queue 0 must stop with CQ_PROD at its
-                 first owed record and SQ_CONS at its first tag job without a
-                 completed record. A commit, a new CQ_BASE and a resume follow, and
-                 every tag record written twice must come from a second read of its
-                 descriptor and carry the new generation. Then queue 2 is stopped
-                 by SLVERR on its third record and aborted, queue 3 is aborted by
-                 the next APB write and must settle within 3,000 cycles, and queue
-                 2 is recovered. Every ABORTED record carries the generation of its
-                 job's last descriptor read.
-abort_comb_tag   Buffer 9 holds an abandoned sequence of two repetitions. A
-                 COMB_FIRST descriptor and two more repetitions of the sequence
-                 are read by the abort, once on a paused queue and once behind six
-                 decodes of other buffers. Their records are ABORTED with
-                 COMB_VALID 0. A new sequence without COMB_FIRST follows, and its
-                 first decode must equal the model's decode of its own LLRs with
-                 no combining.
-abort_recall     A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
-                 taken offline just after its first LLR read. The abort's APB write
-                 completes at every cycle from 10 before to 6 after the decode start
-                 that the same job shows in ENG_STATUS with the engines online. With
-                 the engines back online each job must end once with ABORTED, its
-                 LLRs read once, no payload and COMB_VALID 1, and a last repetition
-                 must combine with the sums of the first.
-abort_cpl_comb   The second repetition of a sequence on buffer 5 gets SLVERR on its
-                 record write, with a third repetition and four decodes of other
-                 buffers behind it. The queue is aborted while its stream is
-                 stopped, then given a new CQ_BASE and resumed. The rewritten
-                 record must hold the status, COMB_VALID, metric, generation and
-                 cycle count of the failed write, and a last repetition must
-                 combine with the sums that the kept status leaves.
-================ ==================================================================
+* A record burst completes only when its response is OKAY and its first
+  record is the one at CQ_PROD. After a burst fails, the queue may still
+  issue bursts that continue behind it, before or after the resume, and none
+  of them completes. The rewrite must start at the failed record after a
+  resume and, for an aborting queue, after every earlier burst of the queue
+  has its response.
+* After the resume of a queue whose stream stopped during its abort, the
+  first descriptor read must be at the first tag job without a completed
+  record. A read after the abort's APB write counts as a tag read. A
+  single-descriptor read within 32 cycles of that write may also be a fetch
+  that was already on its way, so it is accepted as either.
+* The memory model keeps nothing of a write with an error response, so the
+  scoreboard takes the data of every record burst from the W channel. A
+  record written again must keep the status, COMB_VALID, metric, generation
+  and cycle count of its first hand-off, unless its descriptor was read
+  again for its tag. A job whose first hand-off was not ABORTED must not be
+  reported ABORTED by a later abort.
+* An aborted COMB_FIRST job clears contents-valid of its buffer at its first
+  hand-off, also when that write fails, and its record has COMB_VALID 0. A
+  record written again raises no second clear.
+
+The scoreboard also checks the generation of every record, so every ABORTED
+record must carry the generation of its job's last descriptor read. A settle
+in these tests runs from the abort's APB write to the later of the last
+record's B handshake and the first STATUS read that shows ABORTING clear,
+which can be up to 11 cycles late.
+
+================= ==================================================================
+Test              Stimulus and check
+================= ==================================================================
+abort_tag_slverr  Queues 0 and 1 hold full 64-entry rings of decodes at the build's
+                  largest L with 100-cycle memory latency and are aborted by
+                  consecutive APB writes once both have completed records. The
+                  record of the eighth descriptor that queue 0 has not yet read
+                  gets SLVERR, so a burst of its tag records fails. Queue 1 must
+                  settle within 3,000 cycles. Queue 0 must stop with CQ_PROD at its
+                  first owed record and SQ_CONS at its first tag job without a
+                  completed record. A commit, a new CQ_BASE and a resume follow, and
+                  every tag record written twice must come from a second read of its
+                  descriptor and carry the new generation. Then queue 2 is stopped
+                  by SLVERR on its third record and aborted, queue 3 is aborted by
+                  the next APB write and must settle within 3,000 cycles, and queue
+                  2 is recovered.
+abort_comb_tag    Buffer 9 holds an abandoned sequence of two repetitions. A
+                  COMB_FIRST descriptor and two more repetitions of the sequence
+                  are read by the abort, once on a paused queue and once behind six
+                  decodes of other buffers. Their records are ABORTED with
+                  COMB_VALID 0. A new sequence without COMB_FIRST follows, and its
+                  first decode must equal the model's decode of its own LLRs with
+                  no combining.
+abort_recall      A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
+                  taken offline just after its first LLR read. The abort's APB write
+                  completes at every cycle from 10 before to 6 after the decode start
+                  that the same job shows in ENG_STATUS with the engines online. With
+                  the engines back online each job must end once with ABORTED, its
+                  LLRs read once, no payload and COMB_VALID 1, and a last repetition
+                  must combine with the sums of the first.
+abort_cpl_comb    The second repetition of a sequence on buffer 5 gets SLVERR on its
+                  record write, with a third repetition and four decodes of other
+                  buffers behind it. The queue is aborted while its stream is
+                  stopped, then given a new CQ_BASE and resumed. The rewritten
+                  record must hold the status, COMB_VALID, metric, generation and
+                  cycle count of the failed write, and a last repetition must
+                  combine with the sums that the kept status leaves.
+abort_comb_reread Two cases on combining queues. In the first, queue 2 is paused
+                  with a COMB_FIRST descriptor and a repetition for buffer 5, and
+                  aborted. The write of their tag records gets SLVERR, which must
+                  stop the queue with SQ_CONS at the COMB_FIRST job. Queue 3 then
+                  runs a sequence of two repetitions on buffer 5, and queue 2 is
+                  given a new CQ_BASE and resumed. Its descriptors must be read
+                  again and their records must not clear buffer 5, so queue 3's
+                  next repetition must combine with its own sums (payload, metric
+                  and write-back against the model). In the second, queue 0 holds
+                  an abandoned sequence on buffer 6. A decode whose record response
+                  is held and later gets SLVERR, and a decode whose write-back
+                  response is held, run first. The queue is paused, given a
+                  COMB_FIRST descriptor and a repetition for buffer 6, and aborted.
+                  Once both are read for their tags, the held record fails, so the
+                  two entries are dropped before their hand-off, and SQ_CONS must
+                  stand at the COMB_FIRST job. After a new CQ_BASE and the resume,
+                  the COMB_FIRST record's first hand-off must clear buffer 6, and a
+                  new sequence without COMB_FIRST must decode as the model does
+                  from zeros.
+================= ==================================================================
 
 The recall of a job on an offline engine is not seen at the ports, because
 it happens when the job's input buffer is complete. No cover point of the
