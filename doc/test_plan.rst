@@ -259,7 +259,7 @@ reg_version          VERSION after reset, after writes of ones and zeros, and in
 ==================== ==============================================================
 
 The rules below come from the cases V1 to V8 of the design review and apply
-to the tests above. ``abort_recall`` (section 4.4) sweeps an abort across
+to the tests above. ``abort_recall`` (section 4.6) sweeps an abort across
 the recall of a job (rule V7).
 
 ===== ==========================================================================
@@ -411,8 +411,9 @@ abort_inflight A full 64-entry ring of decodes at the build's largest L is
                that handshake STATUS must show ABORTING clear, PAUSED set and 0
                jobs, and PAUSED is never set with ABORTING. Once the records
                are consumed the ring writes are accepted, and the resized ring
-               runs four more decodes
+               runs four more decodes.
 ============== ================================================================
+
 4.6 Abort recovery tests
 ------------------------
 
@@ -448,62 +449,91 @@ in these tests runs from the abort's APB write to the later of the last
 record's B handshake and the first STATUS read that shows ABORTING clear,
 which can be up to 11 cycles late.
 
+The stimulus of each test is given below.
+
 ================= ==================================================================
-Test              Stimulus and check
+Test              Stimulus
 ================= ==================================================================
 abort_tag_slverr  Queues 0 and 1 hold full 64-entry rings of decodes at the build's
-                  largest L with 100-cycle memory latency and are aborted by
-                  consecutive APB writes once both have completed records. The
-                  record of the eighth descriptor that queue 0 has not yet read
-                  gets SLVERR, so a burst of its tag records fails. Queue 1 must
-                  settle within 3,000 cycles. Queue 0 must stop with CQ_PROD at its
-                  first owed record and SQ_CONS at its first tag job without a
-                  completed record. A commit, a new CQ_BASE and a resume follow, and
-                  every tag record written twice must come from a second read of its
-                  descriptor and carry the new generation. Then queue 2 is stopped
-                  by SLVERR on its third record and aborted, queue 3 is aborted by
-                  the next APB write and must settle within 3,000 cycles, and queue
-                  2 is recovered.
+                  largest L, with 100-cycle memory latency and backpressure, and
+                  are aborted by consecutive APB writes once both have completed
+                  records. The record of the eighth descriptor that queue 0 has
+                  not yet read gets SLVERR, so a burst of its tag records fails.
+                  Queue 0 then gets a commit, a new CQ_BASE and a resume. In a
+                  second part queue 2 is stopped by SLVERR on its third record,
+                  queues 2 and 3 are aborted by consecutive APB writes, and queue
+                  2 gets a new CQ_BASE and a resume.
 abort_comb_tag    Buffer 9 holds an abandoned sequence of two repetitions. A
                   COMB_FIRST descriptor and two more repetitions of the sequence
                   are read by the abort, once on a paused queue and once behind six
-                  decodes of other buffers. Their records are ABORTED with
-                  COMB_VALID 0. A new sequence without COMB_FIRST follows, and its
-                  first decode must equal the model's decode of its own LLRs with
-                  no combining.
+                  decodes of other buffers. Each time a new sequence without
+                  COMB_FIRST follows on buffer 9.
 abort_recall      A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
                   taken offline just after its first LLR read. The abort's APB write
                   completes at every cycle from 10 before to 6 after the decode start
-                  that the same job shows in ENG_STATUS with the engines online. With
-                  the engines back online each job must end once with ABORTED, its
-                  LLRs read once, no payload and COMB_VALID 1, and a last repetition
-                  must combine with the sums of the first.
+                  that the same job shows in ENG_STATUS with the engines online,
+                  and the engines are brought back online 400 cycles later. A last
+                  repetition ends the sequence.
 abort_cpl_comb    The second repetition of a sequence on buffer 5 gets SLVERR on its
                   record write, with a third repetition and four decodes of other
                   buffers behind it. The queue is aborted while its stream is
-                  stopped, then given a new CQ_BASE and resumed. The rewritten
-                  record must hold the status, COMB_VALID, metric, generation and
-                  cycle count of the failed write, and a last repetition must
-                  combine with the sums that the kept status leaves.
+                  stopped, then given a new CQ_BASE and resumed, and a last
+                  repetition ends the sequence.
 abort_comb_reread Two cases on combining queues. In the first, queue 2 is paused
-                  with a COMB_FIRST descriptor and a repetition for buffer 5, and
-                  aborted. The write of their tag records gets SLVERR, which must
-                  stop the queue with SQ_CONS at the COMB_FIRST job. Queue 3 then
-                  runs a sequence of two repetitions on buffer 5, and queue 2 is
-                  given a new CQ_BASE and resumed. Its descriptors must be read
-                  again and their records must not clear buffer 5, so queue 3's
-                  next repetition must combine with its own sums (payload, metric
-                  and write-back against the model). In the second, queue 0 holds
-                  an abandoned sequence on buffer 6. A decode whose record response
-                  is held and later gets SLVERR, and a decode whose write-back
-                  response is held, run first. The queue is paused, given a
-                  COMB_FIRST descriptor and a repetition for buffer 6, and aborted.
-                  Once both are read for their tags, the held record fails, so the
-                  two entries are dropped before their hand-off, and SQ_CONS must
-                  stand at the COMB_FIRST job. After a new CQ_BASE and the resume,
-                  the COMB_FIRST record's first hand-off must clear buffer 6, and a
-                  new sequence without COMB_FIRST must decode as the model does
-                  from zeros.
+                  with a COMB_FIRST descriptor and a repetition for buffer 5 and
+                  aborted, and the burst of their tag records gets SLVERR. Queue 3
+                  then runs two repetitions on buffer 5 with COMB_FIRST on the
+                  first, queue 2 is given a new CQ_BASE and resumed, and queue 3
+                  ends its sequence with two more repetitions. In the second,
+                  queue 0 holds an abandoned sequence on buffer 6. A decode whose
+                  record response is held and later gets SLVERR, and a decode
+                  whose write-back response is held, run first. The queue is
+                  paused, given a COMB_FIRST descriptor and a repetition for
+                  buffer 6, and aborted. The held record fails once both are read
+                  for their tags. After a new CQ_BASE and the resume, a sequence
+                  without COMB_FIRST follows on buffer 6.
+================= ==================================================================
+
+A test passes when its log ends with its PASS line, the scoreboard and the
+test report no error, and, under Verilator, no assertion fails. The checks of
+each test are given below.
+
+================= ==================================================================
+Test              Pass criterion
+================= ==================================================================
+abort_tag_slverr  Queues 1 and 3 settle within 3,000 cycles. Queue 0 sets
+                  CPL_STOPPED, logs a CPL_WRITE entry, completes no record of the
+                  job whose record write failed, and stops with CQ_PROD at its
+                  first owed record and SQ_CONS at its first tag job without a
+                  completed record. After the resume at least one tag record is written
+                  twice, and each such record follows a second read of its
+                  descriptor and carries the generation of the new commit. Queue 2
+                  shows ABORTING and CPL_STOPPED together before its resume.
+abort_comb_tag    Every job of the sequence read by the abort is read after the
+                  abort's APB write and ends once with ABORTED and COMB_VALID 0.
+                  The first decode of each new sequence equals the model's decode
+                  of its own LLRs with no combining (status, metric and payload),
+                  with COMB_VALID 1.
+abort_recall      In each of the 17 runs the job ends once with ABORTED and
+                  COMB_VALID 1, its LLRs are read once and no payload is written.
+                  The last repetition combines with the sums of the first, as the
+                  model gives.
+abort_cpl_comb    The record of the second repetition completes once after the
+                  resume, not as ABORTED, with the status, COMB_VALID, metric,
+                  generation and cycle count of its failed write. The last
+                  repetition combines with the sums that the kept status leaves,
+                  as the model gives.
+abort_comb_reread In the first case queue 2 stops with SQ_CONS at its COMB_FIRST
+                  job, whose failed record is ABORTED with COMB_VALID 0. After the
+                  resume the COMB_FIRST descriptor is read again, both records
+                  are ABORTED, and queue 3's next repetition combines with its own
+                  sums (payload, metric and write-back against the model) with
+                  COMB_VALID 1. In the second case no record of the COMB_FIRST
+                  job is written before the stop and SQ_CONS stands at that job.
+                  After the resume the decode whose record failed is not
+                  ABORTED, the other three jobs are, the COMB_FIRST descriptor is
+                  read again with COMB_VALID 0 in its record, and the first
+                  decode on buffer 6 equals the model's decode from zeros.
 ================= ==================================================================
 
 The recall of a job on an offline engine is not seen at the ports, because
@@ -511,10 +541,11 @@ it happens when the job's input buffer is complete. No cover point of the
 testbench therefore counts the runs of ``abort_recall`` in which the abort's
 APB write and the recall fall in one cycle. The decode start of the same job
 on an online engine stands for the recall, and the 17 runs sweep the window
-around it. On both builds under the simulator, seed 1, the cover points of
-section 5 saw the abort meet the job in rate recovery in 7 runs and in its
-input buffer in 2, and saw the recall itself in 10, so the sweep reaches
-from before the input buffer is complete to after the recall.
+around it. On both builds under the simulator, seed 1
+(``make build/tb/<build>/sim/abort_recall.res``), the cover points of section
+5 saw the abort meet the job in rate recovery in 8 runs and in its input
+buffer in 2, and saw the recall itself in 9, so the sweep reaches from
+before the input buffer is complete to after the recall.
 
 5. Cover points
 ===============
