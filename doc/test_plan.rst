@@ -353,7 +353,7 @@ abort is compared with the queue's generation, which differs from queue to
 queue, and the record bursts of every aborted queue are checked against
 rule V2 as in ``abort_burst``.
 
-============== =========================================================
+============== ================================================================
 Test           Stimulus and check
 ============== ================================================================
 abort_hold     Case W1 of the design review: queue 1 at priority 3 keeps a
@@ -372,8 +372,8 @@ abort_all      Every queue of the build (16 large, 4 small) with a full ring,
                worst are reported and have no limit. Every job posts one
                record.
 abort_doorbell Case T5 of the design review: queue 1 with 48 jobs and queue 2
-               with a full ring aborted by consecutive writes, then doorbells on queue 1
-               that the ring rule would accept, one just after the abort and
+               with a full ring aborted by consecutive writes, then doorbells
+               on queue 1 that the ring rule would accept, one just after the abort and
                one once SQ_CONS has reached SQ_PROD while ABORTING is still
                set. Each must be refused with SQ_PROD unchanged, DB_REFUSED
                set, a DOORBELL log entry holding the written value and no
