@@ -39,10 +39,10 @@ TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_
 TB_TESTS_large := comb_wb_recall
 TB_TESTS_small := abort_comb_range
 
+TB_VLT_JOBS   ?= 2
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \
                  -CFLAGS "-std=c++17 -O1" -j $(TB_VLT_JOBS)
-TB_VLT_JOBS   ?= 2
 
 # Verilator runs always collect line, branch and cover-point data, so the test
 # runs are also the coverage runs and no test is run twice.
