@@ -268,7 +268,7 @@ reg_version          VERSION after reset, after writes of ones and zeros, and in
 ==================== ==============================================================
 
 The rules below come from the cases V1 to V8 of the design review and apply
-to the tests above. ``abort_recall`` (section 4.4) sweeps an abort across
+to the tests above. ``abort_recall`` (section 4.6) sweeps an abort across
 the recall of a job (rule V7).
 
 ===== ==========================================================================
@@ -418,8 +418,8 @@ abort_all      Every queue of the build (16 large, 4 small) with a full ring,
                queues, no more than the four shares, so neither order is
                checked there.
 abort_doorbell Case T5 of the design review: queue 1 with 48 jobs and queue 2
-               with a full ring aborted by consecutive writes, then doorbells on queue 1
-               that the ring rule would accept, one just after the abort and
+               with a full ring aborted by consecutive writes, then doorbells
+               on queue 1 that the ring rule would accept, one just after the abort and
                one once SQ_CONS has reached SQ_PROD while ABORTING is still
                set. Each must be refused with SQ_PROD unchanged, DB_REFUSED
                set, a DOORBELL log entry holding the written value and no
@@ -473,72 +473,141 @@ abort_inflight A full 64-entry ring of decodes at the build's largest L is
                that handshake STATUS must show ABORTING clear, PAUSED set and 0
                jobs, and PAUSED is never set with ABORTING. Once the records
                are consumed the ring writes are accepted, and the resized ring
-               runs four more decodes
+               runs four more decodes.
 ============== ================================================================
 
 4.6 Abort recovery tests
 ------------------------
 
 The tests below check the abort after a failed record write, the abort of
-combining sequences and an abort that meets a recall. A front end of the
-scoreboard counts the descriptor reads and record write attempts of each job,
-keeps the generation of each record written, and lets the scoreboard follow
-the tag reads back when a failed tag record sets SQ_CONS back. The memory
-model keeps nothing of a write with an error response, so the first data
-written to each record address is taken from the W channel. A queue may
-issue record bursts after the response of its failed burst, and the front end
-keeps them as bursts that do not complete, because their records are written
-again after the resume (interface specification, section 12.3).
+combining sequences and an abort that meets a recall. They run on the main
+scoreboard, which follows a stopped completion stream as the interface
+specification gives it (sections 12.3, 15.2 and 17.2):
 
-================ ==================================================================
-Test             Stimulus and check
-================ ==================================================================
-abort_tag_slverr Queues 0 and 1 hold full 64-entry rings of decodes at the build's
-                 largest L with 100-cycle memory latency and are aborted by
-                 consecutive APB writes once both have completed records. The
-                 record of the eighth descriptor that queue 0 has not yet read
-                 gets SLVERR, so a burst of its tag records fails. Queue 1 must
-                 settle within 3,000 cycles. Queue 0 must stop with CQ_PROD at its
-                 first owed record and SQ_CONS at its first tag job without a
-                 completed record. A commit, a new CQ_BASE and a resume follow, and
-                 every tag record written twice must come from a second read of its
-                 descriptor and carry the new generation. Then queue 2 is stopped
-                 by SLVERR on its third record and aborted, queue 3 is aborted by
-                 the next APB write and must settle within 3,000 cycles, and queue
-                 2 is recovered. Every ABORTED record carries the generation of its
-                 job's last descriptor read.
-abort_comb_tag   Buffer 9 holds an abandoned sequence of two repetitions. A
-                 COMB_FIRST descriptor and two more repetitions of the sequence
-                 are read by the abort, once on a paused queue and once behind six
-                 decodes of other buffers. Their records are ABORTED with
-                 COMB_VALID 0. A new sequence without COMB_FIRST follows, and its
-                 first decode must equal the model's decode of its own LLRs with
-                 no combining.
-abort_recall     A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
-                 taken offline just after its first LLR read. The abort's APB write
-                 completes at every cycle from 10 before to 6 after the decode start
-                 that the same job shows in ENG_STATUS with the engines online. With
-                 the engines back online each job must end once with ABORTED, its
-                 LLRs read once, no payload and COMB_VALID 1, and a last repetition
-                 must combine with the sums of the first.
-abort_cpl_comb   The second repetition of a sequence on buffer 5 gets SLVERR on its
-                 record write, with a third repetition and four decodes of other
-                 buffers behind it. The queue is aborted while its stream is
-                 stopped, then given a new CQ_BASE and resumed. The rewritten
-                 record must hold the status, COMB_VALID, metric, generation and
-                 cycle count of the failed write, and a last repetition must
-                 combine with the sums that the kept status leaves.
-================ ==================================================================
+* A record burst completes only when its response is OKAY and its first
+  record is the one at CQ_PROD. After a burst fails, the queue may still
+  issue bursts that continue behind it, before or after the resume, and none
+  of them completes. The rewrite must start at the failed record after a
+  resume and, for an aborting queue, after every earlier burst of the queue
+  has its response.
+* After the resume of a queue whose stream stopped during its abort, the
+  first descriptor read must be at the first tag job without a completed
+  record. A read after the abort's APB write counts as a tag read. A
+  single-descriptor read within 32 cycles of that write may also be a fetch
+  that was already on its way, so it is accepted as either.
+* The memory model keeps nothing of a write with an error response, so the
+  scoreboard takes the data of every record burst from the W channel. A
+  record written again must keep the status, COMB_VALID, metric, generation
+  and cycle count of its first hand-off, unless its descriptor was read
+  again for its tag. A job whose first hand-off was not ABORTED must not be
+  reported ABORTED by a later abort.
+* An aborted COMB_FIRST job clears contents-valid of its buffer at its first
+  hand-off, also when that write fails, and its record has COMB_VALID 0. A
+  record written again raises no second clear.
+
+The scoreboard also checks the generation of every record, so every ABORTED
+record must carry the generation of its job's last descriptor read. A settle
+in these tests runs from the abort's APB write to the later of the last
+record's B handshake and the first STATUS read that shows ABORTING clear,
+which can be up to 11 cycles late.
+
+The stimulus of each test is given below.
+
+================= ==================================================================
+Test              Stimulus
+================= ==================================================================
+abort_tag_slverr  Queues 0 and 1 hold full 64-entry rings of decodes at the build's
+                  largest L, with 100-cycle memory latency and backpressure, and
+                  are aborted by consecutive APB writes once both have completed
+                  records. The record of the eighth descriptor that queue 0 has
+                  not yet read gets SLVERR, so a burst of its tag records fails.
+                  Queue 0 then gets a commit, a new CQ_BASE and a resume. In a
+                  second part queue 2 is stopped by SLVERR on its third record,
+                  queues 2 and 3 are aborted by consecutive APB writes, and queue
+                  2 gets a new CQ_BASE and a resume.
+abort_comb_tag    Buffer 9 holds an abandoned sequence of two repetitions. A
+                  COMB_FIRST descriptor and two more repetitions of the sequence
+                  are read by the abort, once on a paused queue and once behind six
+                  decodes of other buffers. Each time a new sequence without
+                  COMB_FIRST follows on buffer 9.
+abort_recall      A repetition on buffer 3 (A = 40, E = 256, L = 2) with every engine
+                  taken offline just after its first LLR read. The abort's APB write
+                  completes at every cycle from 10 before to 6 after the decode start
+                  that the same job shows in ENG_STATUS with the engines online,
+                  and the engines are brought back online 400 cycles later. A last
+                  repetition ends the sequence.
+abort_cpl_comb    The second repetition of a sequence on buffer 5 gets SLVERR on its
+                  record write, with a third repetition and four decodes of other
+                  buffers behind it. The queue is aborted while its stream is
+                  stopped, then given a new CQ_BASE and resumed, and a last
+                  repetition ends the sequence.
+abort_comb_reread Two cases on combining queues. In the first, queue 2 is paused
+                  with a COMB_FIRST descriptor and a repetition for buffer 5 and
+                  aborted, and the burst of their tag records gets SLVERR. Queue 3
+                  then runs two repetitions on buffer 5 with COMB_FIRST on the
+                  first, queue 2 is given a new CQ_BASE and resumed, and queue 3
+                  ends its sequence with two more repetitions. In the second,
+                  queue 0 holds an abandoned sequence on buffer 6. A decode whose
+                  record response is held and later gets SLVERR, and a decode
+                  whose write-back response is held, run first. The queue is
+                  paused, given a COMB_FIRST descriptor and a repetition for
+                  buffer 6, and aborted. The held record fails once both are read
+                  for their tags. After a new CQ_BASE and the resume, a sequence
+                  without COMB_FIRST follows on buffer 6.
+================= ==================================================================
+
+A test passes when its log ends with its PASS line, the scoreboard and the
+test report no error, and, under Verilator, no assertion fails. The checks of
+each test are given below.
+
+================= ==================================================================
+Test              Pass criterion
+================= ==================================================================
+abort_tag_slverr  Queues 1 and 3 settle within 3,000 cycles. Queue 0 sets
+                  CPL_STOPPED, logs a CPL_WRITE entry, completes no record of the
+                  job whose record write failed, and stops with CQ_PROD at its
+                  first owed record and SQ_CONS at its first tag job without a
+                  completed record. After the resume at least one tag record is written
+                  twice, and each such record follows a second read of its
+                  descriptor and carries the generation of the new commit. Queue 2
+                  shows ABORTING and CPL_STOPPED together before its resume.
+abort_comb_tag    Every job of the sequence read by the abort is read after the
+                  abort's APB write and ends once with ABORTED and COMB_VALID 0.
+                  The first decode of each new sequence equals the model's decode
+                  of its own LLRs with no combining (status, metric and payload),
+                  with COMB_VALID 1.
+abort_recall      In each of the 17 runs the job ends once with ABORTED and
+                  COMB_VALID 1, its LLRs are read once and no payload is written.
+                  The last repetition combines with the sums of the first, as the
+                  model gives.
+abort_cpl_comb    The record of the second repetition completes once after the
+                  resume, not as ABORTED, with the status, COMB_VALID, metric,
+                  generation and cycle count of its failed write. The last
+                  repetition combines with the sums that the kept status leaves,
+                  as the model gives.
+abort_comb_reread In the first case queue 2 stops with SQ_CONS at its COMB_FIRST
+                  job, whose failed record is ABORTED with COMB_VALID 0. After the
+                  resume the COMB_FIRST descriptor is read again, both records
+                  are ABORTED, and queue 3's next repetition combines with its own
+                  sums (payload, metric and write-back against the model) with
+                  COMB_VALID 1. In the second case no record of the COMB_FIRST
+                  job is written before the stop and SQ_CONS stands at that job.
+                  After the resume the decode whose record failed is not
+                  ABORTED, the other three jobs are, the COMB_FIRST descriptor is
+                  read again with COMB_VALID 0 in its record, and the first
+                  decode on buffer 6 equals the model's decode from zeros.
+================= ==================================================================
 
 The recall of a job on an offline engine is not seen at the ports, because
 it happens when the job's input buffer is complete. No cover point of the
 testbench therefore counts the runs of ``abort_recall`` in which the abort's
 APB write and the recall fall in one cycle. The decode start of the same job
 on an online engine stands for the recall, and the 17 runs sweep the window
-around it. On both builds under the simulator, seed 1, the cover points of
-section 5 saw the abort meet the job in rate recovery in 7 runs and in its
-input buffer in 2, and saw the recall itself in 10, so the sweep reaches
-from before the input buffer is complete to after the recall.
+around it. On both builds under the simulator, seed 1
+(``make build/tb/<build>/sim/abort_recall.res``), the cover points of section
+5 saw the abort meet the job in rate recovery in 8 runs and in its input
+buffer in 2, and saw the recall itself in 9, so the sweep reaches from
+before the input buffer is complete to after the recall.
 
 4.7 Commits at the capture boundary
 -----------------------------------
