@@ -54,7 +54,11 @@ test-unit-csr      mrn_csr and mrn_cpl: register map, ring rules, SECDED injecti
 test-unit-sched    mrn_sched: every fetch pick against an arbitration reference with
                    age promotion and tag reads, capture, dispatch, waiting limits,
                    record order, share order of several aborts and one
-                   contents-valid clear per aborted COMB_FIRST descriptor
+                   contents-valid clear per aborted COMB_FIRST descriptor.
+                   A last phase writes six to eight aborts on the large
+                   build (three on the small) in random queue order while
+                   the first one's tag reads run, so that several queues
+                   wait for a share at once
 test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
                    RAM wrappers
 test-unit-cons     mrn_cons tables against the model and the construction vectors,
@@ -950,6 +954,26 @@ gained the STATUS check of section 3, and ``scripts/mutants.py run`` of rows
 1, 3, 121 and 153 to 156 then killed all seven, row 153 on the STATUS reads
 with the queue only aborting or only with its completion stream stopped.
 The other rows of that group were not rerun after the new check.
+
+The scheduler unit test later gained a phase of overlapping aborts, and
+``mut-sched`` now passes on the unpatched tree. ``scripts/mutants.py run``
+of rows 40, 77 and 161 to 170 then killed 10, proved row 165 and left row
+170 alive. Row 167 makes a new abort mark every queue already aborting as
+later than itself, so two waiting queues each see the other as earlier and
+neither gets a share. The earlier phase wrote five aborts on seed 1, so at
+most one queue ever waited, and the new phase kills the row when a share
+goes to a queue out of abort order. Rows 57, 66, 67, 72 to 74 and 76 were
+not rerun.
+
+Row 170 gives ``hand_read_q`` a reset value of 1, so the first cycle after
+reset writes a mark and a raised flag from an unwritten entry. The mark is
+cleared by the queue's next abort before any capture reads it, and a raised
+flag is read only for an index that the same abort has handed off, so the
+row is taken to be equivalent. It is not proved. At the tag buffer alone the
+row differs, because a capture for a queue that never aborted would see the
+mark, and the raised flag is written from ``hand_raised_q``, which has no
+reset. The row is not in ``dv/mutants/survivors.txt``, which already holds
+the two waivers allowed.
 
 Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
 their reasons:

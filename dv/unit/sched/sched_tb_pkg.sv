@@ -230,6 +230,8 @@ package sched_tb_pkg;
     bit          tag_want_m   [NQ];
     int          share_grants;
     int          share_waits;
+    int          share_contend;
+    int          tag_reads    [NQ];
 
     // queues in an abort, and the abort of several queues at once
     bit          in_abort     [NQ];
@@ -245,6 +247,10 @@ package sched_tb_pkg;
     int          many_write_at;
     int          many_settle  [NQ];
     int          many_records;
+    bit          many_overlap;
+    int          many_after   [$];
+    int          many_grants;
+    string       many_lines   [$];
 
     // record hand-off order
     bit          cpl_stop    [NQ];
@@ -677,6 +683,7 @@ package sched_tb_pkg;
         int q;
         int slot;
         q = addr_queue(s_req_addr);
+        if (q >= 0 && s_aborting[q]) tag_reads[q]++;
         if (q < 0) begin
           fail($sformatf("read of unknown address %h", s_req_addr));
         end else begin
@@ -861,13 +868,18 @@ package sched_tb_pkg;
     // and one is free, one a cycle, by the queue whose abort was written
     // first. It is given up when empty with nothing left to read, and
     // dropped at a stop, free again once the queue's reads have returned.
+    // A share given up is taken again in the next cycle at the earliest, by
+    // the queues waiting then, which may include one whose tag hold just
+    // ended.
     // Entries are taken at a tag pick and free again at hand-off, the cycle
     // before the record shows at the port.
     localparam int DRAIN_DELAY = 3;
 
     function void tag_model();
       bit want [NQ];
+      bit freed [TAG_SHARES];
       int first;
+      int waiting;
 
       // hand-off of a tag record
       if (s_cpl_valid && (!prev_cpl_valid || prev_cpl_hs) && ((s_cpl_job_id >> JOB_ID_W) & 1)) begin
@@ -892,6 +904,7 @@ package sched_tb_pkg;
       for (int sh = 0; sh < TAG_SHARES; sh++) begin
         int q;
         q = share_owner[sh];
+        freed[sh] = 1'b0;
         if (q < 0) continue;
         if (share_drain[sh]) begin
           if (reads_in_flight(q)) share_free_at[sh] = cycle + DRAIN_DELAY;
@@ -904,6 +917,7 @@ package sched_tb_pkg;
           share_owner[sh] = -1;
           share_of[q]     = -1;
         end
+        freed[sh] = (share_owner[sh] < 0);
       end
       first = -1;
       for (int q = 0; q < NQ; q++) begin
@@ -913,7 +927,7 @@ package sched_tb_pkg;
       if (first >= 0) begin
         share_waits++;
         for (int sh = 0; sh < TAG_SHARES; sh++) begin
-          if (share_owner[sh] < 0) begin
+          if (share_owner[sh] < 0 && !freed[sh]) begin
             share_owner[sh] = first;
             share_drain[sh] = 1'b0;
             share_used[sh]  = 0;
@@ -923,6 +937,11 @@ package sched_tb_pkg;
           end
         end
       end
+
+      // queues left waiting together
+      waiting = 0;
+      for (int q = 0; q < NQ; q++) waiting += (want[q] && share_of[q] < 0);
+      if (waiting > 1) share_contend++;
     endfunction
 
     // A record of a dropped share may still be handed off.
@@ -2009,12 +2028,34 @@ package sched_tb_pkg;
     // cycles apart in descending queue order. The shares of the tag buffer
     // then go to the queues in that order, and the tag reads of each queue
     // come ahead of every other fetch.
-    function void start_many();
+    //
+    // The overlapping kind writes the aborts in random queue order. The
+    // first queue starts its tag reads alone, and each later write waits
+    // for a chosen number of them. The large build aborts six to eight
+    // queues, so at least two wait for a share together, and an abort is
+    // written while others already wait.
+    localparam int OVERLAP_WAIT = 300;
+
+    function void start_many(bit overlap);
       int count;
-      count = (NQ > 4) ? urand(5, 8) : NQ - 1;
+      many_q.delete();
+      many_after.delete();
+      many_overlap = overlap;
+      many_next    = -1;
+      many_ended   = 1'b0;
+      many_records = 0;
+      many_grants  = share_grants;
+      if (NQ > 4) count = overlap ? urand(6, 8) : urand(5, 8);
+      else count = NQ - 1;
       for (int q = NQ - 1; q >= 0; q--) begin
         if (urand(0, q) < count - many_q.size()) many_q.push_back(q);
       end
+      if (overlap) many_q.shuffle();
+
+      // tag reads of the first queue before each later write
+      many_after.push_back(0);
+      for (int k = 1; k < many_q.size(); k++) many_after.push_back(many_after[k - 1] + urand(k == 1, 3));
+
       foreach (many_q[k]) begin
         int q;
         q = many_q[k];
@@ -2025,6 +2066,7 @@ package sched_tb_pkg;
         many_ctx[q].prio      = 2'd0;
         abort_target[q]       = 1'b1;
         many_settle[q]        = -1;
+        tag_reads[q]          = 0;
       end
       many_on    = 1'b1;
       abort_load = 1'b1;
@@ -2070,10 +2112,24 @@ package sched_tb_pkg;
           many_next     = 0;
           many_write_at = cycle;
         end
-      end else if (many_next < many_q.size() && cycle >= many_write_at) begin
+      end else if (many_next < many_q.size() && cycle >= many_write_at &&
+                   (!many_overlap || tag_reads[many_q[0]] >= many_after[many_next] ||
+                    cycle >= many_write_at + OVERLAP_WAIT)) begin
         abort_cmd[many_q[many_next]] = 1'b1;
         many_next++;
         many_write_at = cycle + 2;
+      end
+    endfunction
+
+    function void many_report();
+      many_lines.push_back($sformatf("%0d queues aborted by writes in %s order, %0d records, %0d shares taken",
+                                     many_q.size(), many_overlap ? "random" : "descending", many_records,
+                                     share_grants - many_grants));
+      foreach (many_q[k]) begin
+        many_lines.push_back($sformatf("  queue %0d written %0d, %0d cycles after the first, settled after %0d cycles%s",
+                                       many_q[k], k, abort_write[many_q[k]] - abort_write[many_q[0]],
+                                       many_settle[many_q[k]],
+                                       abort_failed[many_q[k]] ? ", with a failed record" : ""));
       end
     endfunction
 

@@ -393,11 +393,20 @@ module tb;
     if (!env.drained()) env.fail("traffic did not drain after the abort");
 
     // several queues aborted at once, then drain again
-    env.start_many();
+    env.start_many(1'b0);
     while (!env.many_ended && env.cycle < RUN_CYCLES + 5 * DRAIN_CYCLES) @(posedge clk);
     if (!env.many_ended) env.fail("aborts of several queues did not end");
     while (!env.drained() && env.cycle < RUN_CYCLES + 6 * DRAIN_CYCLES) @(posedge clk);
     if (!env.drained()) env.fail("traffic did not drain after the aborts of several queues");
+    env.many_report();
+
+    // overlapping aborts written during the first one's tag reads
+    env.start_many(1'b1);
+    while (!env.many_ended && env.cycle < RUN_CYCLES + 8 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.many_ended) env.fail("overlapping aborts did not end");
+    while (!env.drained() && env.cycle < RUN_CYCLES + 9 * DRAIN_CYCLES) @(posedge clk);
+    if (!env.drained()) env.fail("traffic did not drain after the overlapping aborts");
+    env.many_report();
     repeat (20) @(posedge clk);
     if (env.errors == 0) env.check_idle();
 
@@ -439,12 +448,8 @@ module tb;
     end
     $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
              env.group_one_err, env.inv_outside);
-    $display("sched unit: %0d queues aborted by writes in descending order, %0d records, %0d shares taken",
-             env.many_q.size(), env.many_records, env.share_grants);
-    foreach (env.many_q[k]) begin
-      $display("sched unit:   queue %0d written %0d, settled after %0d cycles%s", env.many_q[k], k,
-               env.many_settle[env.many_q[k]], env.abort_failed[env.many_q[k]] ? ", with a failed record" : "");
-    end
+    foreach (env.many_lines[k]) $display("sched unit: %s", env.many_lines[k]);
+    $display("sched unit: %0d cycles with several aborting queues waiting for a share", env.share_contend);
     if (pick_stats[1] + pick_stats[2] != pick_stats[0]) begin
       $error("%0d fetch picks left unchecked", pick_stats[0] - pick_stats[1] - pick_stats[2]);
       total_errors++;
@@ -452,6 +457,10 @@ module tb;
     if (pick_stats[1] == 0 || pick_stats[3] == 0 || pick_stats[4] == 0 || pick_stats[5] == 0 ||
         pick_stats[6] == 0) begin
       $error("a kind of fetch pick was never checked");
+      total_errors++;
+    end
+    if (NUM_QUEUES > 4 && env.share_contend == 0) begin
+      $error("no two aborting queues waited for a share together");
       total_errors++;
     end
     if (env.hold_checks == 0) begin
