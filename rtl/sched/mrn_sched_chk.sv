@@ -511,6 +511,12 @@ module mrn_sched_chk
             abort_recall[done_entry] <= 1'b0;
           end
           retire_next[done_queue] <= retire_next[done_queue] + 1'b1;
+
+          // Once the last dispatched job has retired, its index says nothing
+          // about the next dispatch, and after a lap of tag records it
+          // would look current again.
+          if ((done_idx == disp_last[done_queue]) && !(job_fire && (job.queue == done_queue)))
+            disp_seen[done_queue] <= 1'b0;
         end
       end
     end
