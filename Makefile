@@ -322,7 +322,7 @@ netsim-csr: $(call NETSIM_GATE,mrn_csr) $(call NETSIM_GATE,mrn_cpl)
 	$(call netsim_run,csr,dv/netlist/csr_tb.f,,$^,tb_csrcpl,$(SIM_SEED) 2,csr tb: done)
 
 netsim-sched: $(call NETSIM_GATE,mrn_sched)
-	$(call netsim_run,sched,dv/netlist/sched_tb.f,,$^,tb,$(SIM_SEED) 1 +seed=1,^1 passed$(NETSIM_COMMA) 0 failed)
+	$(call netsim_run,sched,dv/netlist/sched_tb.f,+define+MRN_NETLIST,$^,tb,$(SIM_SEED) 1 +seed=1,^1 passed$(NETSIM_COMMA) 0 failed)
 
 netsim-dma: $(call NETSIM_GATE,mrn_dma)
 	$(call netsim_run,dma,dv/netlist/dma_tb.f,,$^,tb,$(SIM_SEED) 2,dma tb: done)

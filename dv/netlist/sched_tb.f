@@ -15,5 +15,6 @@ rtl/if/mrn_eng_if.sv
 rtl/if/mrn_ctl_if.sv
 rtl/if/mrn_lock_if.sv
 dv/netlist/mrn_sched_table_view.sv
+dv/unit/sched/sched_arb_pkg.sv
 dv/unit/sched/sched_tb_pkg.sv
 dv/unit/sched/tb.sv

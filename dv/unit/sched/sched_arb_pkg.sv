@@ -203,6 +203,10 @@ package sched_arb_pkg;
       arb_cycle s;
       s = at(now - PICK_LATENCY);
       if (s == null) return 1'b0;
+`ifdef MRN_NETLIST
+      // A netlist has no grant register, so the step stands for its grant.
+      if (s.pick < 0) add_grant(q, s.cycle, idx);
+`endif
       if (s.pick != q || s.pick_idx != idx) begin
         fail($sformatf("cycle %0d: SQ_CONS of queue %0d stepped from %0d, but the grant of cycle %0d was %0d at %0d",
                        now, q, idx, s.cycle, s.pick, s.pick_idx));

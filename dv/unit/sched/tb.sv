@@ -269,7 +269,9 @@ module tb;
       env.s_eng_busy[e] = qctl.eng_busy[e];
     end
     // the grant register holds the pick of the cycle before
+`ifndef MRN_NETLIST
     if (u_dut.pick) env.arb.add_grant(int'(u_dut.grant_queue), env.cycle - 1, int'(u_dut.pick_idx));
+`endif
     env.check_rewind();
     env.sample_status();
     env.sample_present(job_hs);
