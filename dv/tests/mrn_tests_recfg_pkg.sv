@@ -595,7 +595,7 @@ package mrn_tests_recfg_pkg;
   // the new list size.
   class test_pause_commit extends mrn_recfg_test;
     localparam int LIMIT  = 16;
-    localparam int PAUSE  = 3000;
+    localparam int PAUSE  = (NUM_ENGINES > 1) ? 4500 : 3000;
     localparam int WINDOW = 8000;
 
     int        commit_q = (NUM_QUEUES > 5) ? 5 : NUM_QUEUES - 1;
@@ -615,8 +615,12 @@ package mrn_tests_recfg_pkg;
     endfunction
 
 
+    // On the large build the paused queue's combining chain is captured
+    // only after 3,000 cycles, so the pause comes later there, and the other
+    // queues get more jobs to keep two engines busy across the commit.
     function void make_plan();
-      for (int n = 0; n < 14; n++) begin
+      int per_queue = (NUM_ENGINES > 1) ? 24 : 14;
+      for (int n = 0; n < per_queue; n++) begin
         mrn_tb_job job;
         job = enc_job(0, (n % 3 == 0) ? OP_ENC_BCH : OP_ENC_DCI, (n % 3 == 0) ? 32 :
                       $urandom_range(140, 12), 864);
