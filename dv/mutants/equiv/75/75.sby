@@ -8,7 +8,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_pkg.sv mrn_sched_retire.sv mutant.sv miter.sv --top miter
