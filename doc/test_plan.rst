@@ -636,7 +636,8 @@ lead, so the replayed traffic sees the same memory timing.
 Each test has floors of its own, which are never lowered. ``list_commit_fetch``
 needs 20 commits on the boundary and 8 on each side of it, and
 ``commit_isolation`` one at each of the three offsets. Seeds 1 to 5 of both
-tests are run outside CI on both builds and both simulators with ``make
+tests were run at this revision, outside CI, on both builds and both
+simulators with ``make
 list-sweep LIST_SWEEP_SEEDS="1 2 3 4 5" LIST_SWEEP_TESTS="list_commit_fetch
 commit_isolation"``. Neither test reads LIST_JOBS, so every run has the
 test's own job count. The table below gives, for each run, the commits
@@ -649,11 +650,11 @@ jobs of the committed queue in its run with commits.
 ===== ========= ================= ============ ====== == == == =========== ======
 Build Simulator Test              Seed         Placed -1 0  +1 Generations Errors
 ===== ========= ================= ============ ====== == == == =========== ======
-large simulator list_commit_fetch 1            122    37 43 32 160         0
-large simulator list_commit_fetch 2            112    36 32 40 160         0
-large simulator list_commit_fetch 3            123    35 38 44 160         0
-large simulator list_commit_fetch 4            124    34 36 45 160         0
-large simulator list_commit_fetch 5            106    31 31 40 160         0
+large simulator list_commit_fetch 1            116    34 33 43 160         0
+large simulator list_commit_fetch 2            109    28 30 45 160         0
+large simulator list_commit_fetch 3            106    35 39 30 160         0
+large simulator list_commit_fetch 4            114    37 30 42 160         0
+large simulator list_commit_fetch 5            113    32 37 40 160         0
 large simulator commit_isolation  1 to 5, each 14     7  4  3  14          0
 large Verilator list_commit_fetch 1            113    27 43 39 160         0
 large Verilator list_commit_fetch 2            120    31 49 35 160         0
@@ -661,11 +662,11 @@ large Verilator list_commit_fetch 3            118    41 35 36 160         0
 large Verilator list_commit_fetch 4            112    30 43 33 160         0
 large Verilator list_commit_fetch 5            119    34 39 41 160         0
 large Verilator commit_isolation  1 to 5, each 14     7  4  3  14          0
-small simulator list_commit_fetch 1            107    36 36 28 160         0
-small simulator list_commit_fetch 2            133    47 42 38 160         0
-small simulator list_commit_fetch 3            122    44 31 41 160         0
-small simulator list_commit_fetch 4            117    35 45 32 160         0
-small simulator list_commit_fetch 5            108    33 32 38 160         0
+small simulator list_commit_fetch 1            115    42 31 35 160         0
+small simulator list_commit_fetch 2            114    43 32 36 160         0
+small simulator list_commit_fetch 3            115    41 27 40 160         0
+small simulator list_commit_fetch 4            114    40 25 45 160         0
+small simulator list_commit_fetch 5            120    38 37 43 160         0
 small simulator commit_isolation  1 to 5, each 14     7  4  3  14          0
 small Verilator list_commit_fetch 1            118    43 33 39 160         0
 small Verilator list_commit_fetch 2            127    20 52 52 160         0
@@ -676,7 +677,7 @@ small Verilator commit_isolation  1 to 5, each 14     7  4  3  14          0
 ===== ========= ================= ============ ====== == == == =========== ======
 
 Every run meets its floors. The fewest commits on the boundary in a run of
-``list_commit_fetch`` were 31 and the fewest on one side 20, against floors
+``list_commit_fetch`` were 25 and the fewest on one side 20, against floors
 of 20 and 8. Every commit of ``commit_isolation`` landed at the offset it was
 aimed at.
 
