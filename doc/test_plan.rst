@@ -998,42 +998,25 @@ cycle after reset, and both are written in every later cycle. It is proved
 equivalent by k-induction (depth 2, about 20 s) on the miter in
 ``dv/mutants/equiv/165``.
 
-The rows added or moved in this change were run as follows. The register
-block group holds rows 153 to 160 and the moved rows 1, 3, 17, 61, 62, 69 to
-71, 90, 91, 120 and 121. The engine group holds the moved rows 22, 24 to 27,
-36 and 39 and the proof of row 75. The scheduler group holds rows 40, 57, 66,
-67, 72 to 74, 76, 77 and 161 to 170.
+The third round of clock closure added rows 153 to 170 in the register
+block, the encoder's input CRC and the scheduler, and moved the rows whose
+lines changed to the same fault in the new code (rows 157, 158 and 160 onto
+the CRC's new step and end compares). ``make mutants`` of this revision runs
+all 102 rows. 96 are killed by their test, rows 75, 143 and 165 are proved
+equivalent, and rows 14, 60 and 170 survive and are listed in
+``dv/mutants/survivors.txt``, one more than the two survivors the
+requirements allow. The proof of row 75 runs on bitwuzla, because yices did
+not decide it within the 600 s limit after the retire point's new late
+select, where bitwuzla takes about 90 s.
 
-=============================== ==== ====== ====== ======== ===========
-Group                           Run  Killed Proved Survived Not decided
-=============================== ==== ====== ====== ======== ===========
-Register block and encoder      20   19     0      1        0
-Engine, AXI master, top level   8    7      1      0        0
-Scheduler                       19   0      1      0        18
-=============================== ==== ====== ====== ======== ===========
-
-The scheduler unit run ``mut-sched`` fails on the unpatched tree, because
-its checks do not yet follow the registered fetch grant and the single
-contents-valid clear, so its rows are not decided. Rows not named above were
-not run after this change. Row 153 turns the last OR of the FETCH_STOPPED
-status bit into an AND, so the bit no longer reads 1 while the scheduler
-reports the queue aborting or its completion stream stopped without a pause
-command. It survived that run of ``mut-csr``, whose STATUS reads then never
-saw ABORTING or CPL_STOPPED from the scheduler. The unit test has since
-gained the STATUS check of section 3, and ``scripts/mutants.py run`` of rows
-1, 3, 121 and 153 to 156 then killed all seven, row 153 on the STATUS reads
-with the queue only aborting or only with its completion stream stopped.
-The other rows of that group were not rerun after the new check.
-
-The scheduler unit test later gained a phase of overlapping aborts, and
-``mut-sched`` now passes on the unpatched tree. ``scripts/mutants.py run``
-of rows 40, 77 and 161 to 170 then killed 10, proved row 165 and left row
-170 alive. Row 167 makes a new abort mark every queue already aborting as
-later than itself, so two waiting queues each see the other as earlier and
-neither gets a share. The earlier phase wrote five aborts on seed 1, so at
-most one queue ever waited, and the new phase kills the row when a share
-goes to a queue out of abort order. Rows 57, 66, 67, 72 to 74 and 76 were
-not rerun.
+Row 153 turns the last OR of the FETCH_STOPPED status bit into an AND. It
+survived until the register block's unit test gained the STATUS check of
+section 3, which reads the bit with the queue only aborting or only with its
+completion stream stopped. Row 167 makes a new abort mark every queue
+already aborting as later than itself, so two waiting queues each see the
+other as earlier and neither gets a share. It survived until the scheduler's
+unit test gained its phase of overlapping aborts, in which several queues
+wait for a share at once.
 
 Row 170 gives ``hand_read_q`` a reset value of 1, so the first cycle after
 reset writes a mark and a raised flag from an unwritten entry. The mark is
@@ -1042,11 +1025,9 @@ flag is read only for an index that the same abort has handed off, so the
 row is taken to be equivalent. It is not proved. At the tag buffer alone the
 row differs, because a capture for a queue that never aborted would see the
 mark, and the raised flag is written from ``hand_raised_q``, which has no
-reset. The row is not in ``dv/mutants/survivors.txt``, which already holds
-the two waivers allowed.
+reset. No proof of the whole scheduler was run.
 
-Rows 14 and 60 survive and are listed in ``dv/mutants/survivors.txt`` with
-their reasons:
+Rows 14 and 60 survive as well and are listed with their reasons:
 
 ===== =================================== ========================================
 Row   Outcome                             Reason
