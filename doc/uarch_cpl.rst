@@ -161,7 +161,9 @@ upper part in the next cycle, so a read from the second cycle after the
 write shows the cleared count, and a report in the cycle of the write is
 kept. A read (``cq.stat_rd``) registers the selected counter at the end of
 its first cycle, and a read of an engine's low word stores the high 16 bits
-of the same value for the high-word read.
+of the same value for the high-word read. The read data register has no
+reset, because every statistics read loads it before the register block
+takes it, which keeps the reset input out of the read multiplexer.
 
 7. Error log
 ============

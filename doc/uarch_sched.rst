@@ -603,10 +603,12 @@ new pick whenever the picked entry is handed off or there is none, so a
 queue's ready records still leave one a cycle. The split keeps the round
 robin and the record read of the picked entry in separate cycles.
 The next offer of every queue and every share is formed from registered
-state both for the case that it is picked in this cycle and for the case
-that it is not, and the grant selects between the two at the end. The
-round robin and the offers are therefore evaluated in parallel, which keeps
-the loop through ``chain_q`` within one clock cycle.
+state for every outcome of the pick: no grant, or a grant of each queue,
+which fires the one share that queue offered. The grant then selects among
+these at the end, so the round robin and the offers are evaluated in
+parallel. While ``chain_q`` is set, the chained queue is the only candidate
+and is granted without the search, so ``chain_q`` only selects at the end of
+the round robin, which keeps the loop through it within one clock cycle.
 
 The registers of the retire point are listed below.
 
