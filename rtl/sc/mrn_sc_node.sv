@@ -144,9 +144,10 @@ module mrn_sc_node
   // Lanes are ordered by (|a|, lane) with the lanes outside the node last, and
   // the first MAX_L of that order are kept with their magnitudes. Every lane
   // starts as a sorted list of one. Each round merges pairs of sorted lists
-  // and keeps at most MAX_L of the lowest. Rounds are registered in pairs
-  // counted back from the last, so an odd round count leaves the first round
-  // alone in the cycle in which the node enters, behind the lane decode.
+  // and keeps at most MAX_L of the lowest. The first round is registered
+  // alone, because it follows the magnitudes and keys in the entry cycle, and
+  // the later rounds in pairs. The last round always ends at a register, so
+  // an even round count (P = 16) takes one cycle more than the pairing alone.
   //
   // A merge needs one comparison per pair of entries and no adder. With
   // before[i][j] set when b[j] < a[i], row i is a run of ones followed by
@@ -242,7 +243,7 @@ module mrn_sc_node
         end
       end
 
-      if ((ROUNDS - r) % 2 == 0) begin : g_reg
+      if ((r % 2 == 1) || (r == ROUNDS)) begin : g_reg
         always_ff @(posedge clk_i) begin
           if (!rst_ni) valid_q <= 1'b0;
           else valid_q <= g_round[r-1].valid_q;

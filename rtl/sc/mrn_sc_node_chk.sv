@@ -13,8 +13,8 @@ module mrn_sc_node_chk
     input logic spec_valid
 );
 
-  // One registered stage for every pair of merge rounds, counted from the last
-  localparam int unsigned LATENCY = (LOG_P + 1) / 2;
+  // First round alone, then pairs, and the last round always registered
+  localparam int unsigned LATENCY = LOG_P / 2 + 1;
 
   a_search_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spec_start |-> ##LATENCY spec_valid)
