@@ -23,7 +23,15 @@ case worked (a commit in the capture cycle, double errors and injection, the
 pause, commit and resume sequence, ring writes and reset), and only moved
 the capture and commit offsets of the specification by one cycle. The
 second gave the cases T1 to T5. The tag buffer as built was then read
-against the architecture, which gave the cases U1 to U3. The table gives each failing
+against the architecture, which gave the cases U1 to U3. Two changes of
+the later work were reviewed in the same way, each by one reviewer with the
+requirements and the whole plan: the special-node search that holds at most
+one merge round in the cycle in which the node enters, and the hardening
+against upsets. The search gave no finding. A layout of the whole
+block with the engines as hard blocks was reviewed as well and then dropped,
+because the requirements allow a layout unit by unit past 40,000 cells, so
+its cases X1 to X4 are kept for the record without a test. The hardening
+gave the cases X5 to X9, which are open until the hardening is built. The table gives each failing
 case, its severity, the fix and the test or run that covers it. A covering
 test that does not exist yet is named as missing, and a fix not yet built is
 named as open.
@@ -237,3 +245,48 @@ named as open.
      - medium
      - The settle is measured to the later of the last record's B response and the clearing of ABORTING. The block is unchanged, so ABORTING can stay set for the rest of a decode (README, known issues).
      - Every settle test measures both ends and checks the later against 3,000 cycles. ``abort_skip`` holds skipped jobs in the engines behind full N = 1,024, L = 8 decodes of another queue.
+   * - X1
+     - With ``mrn_sc`` a hard block, the list unit's wait for the search result is a stall that leaves the block and comes back into every path's stage enables. A registered stall would let the datapath and the selection unit finish a fork step before the list unit has chosen.
+     - high
+     - Dropped with the whole-block layout. In the flat design the controller waits on the list unit's idle flag, which is a register.
+     - None, the layout it concerns is not made.
+   * - X2
+     - A die of 7 mm by 7 mm is 49 mm², which the large build's 43.9 mm² of cells cannot fill at a routable density, and blocks abstracted on every layer cut off the routes between units.
+     - medium
+     - Dropped with the whole-block layout.
+     - None, the layout it concerns is not made.
+   * - X3
+     - The stock flow's block rule waits for a typical-corner model that a run at the slow and fast corners never writes, so every top-level call lays ``mrn_sc`` out again.
+     - medium
+     - Dropped with the whole-block layout.
+     - None, the layout it concerns is not made.
+   * - X4
+     - A block's supply straps on the top metals are blocked in its abstract, and the stock grid has no macro grid, so the engines would be left unpowered without a supply check of the assembled layout noticing.
+     - high
+     - Dropped with the whole-block layout.
+     - None, the layout it concerns is not made.
+   * - X5
+     - Large build: the majority gate at the start of the fetch pick and of the retire point, which met the clock by 0.106 ns after synthesis, drives both paths negative.
+     - high
+     - Open. The large build's scheduler and register-block paths are to be closed again at 80 MHz with the vote, and a stage that moves a capture, fetch, commit or retire offset changes the specification's offsets and the scoreboard with it.
+     - Missing: ``make synth`` of both builds with the triplicated state.
+   * - X6
+     - Tests and proofs upset copies through their own version of the triplicated register, so a fault that reads copy 0 alone, or reloads a held copy from itself, passes every test, while in orbit every upset of copy 0 reaches the logic.
+     - high
+     - Open. Each copy's storage is to be a register module of its own, and verification substitutes only that module, so the shipped vote and rewrite run in every upset test.
+     - Missing: a proof of the primitive alone, mutants on its vote and rewrite, and random upsets under traffic at the top level.
+   * - X7
+     - An idle queue's active word holds a double error. At SCRUB_PERIOD = 16 the scrubber reads it every 256 cycles and logs, counts and interrupts each time, filling the error log in about 4,100 cycles and losing a later bus-error entry.
+     - medium
+     - Open. A per-queue flag is to allow one report per fault, set by the report and cleared by the next commit of the word.
+     - Missing: a double error on an idle queue with a short period giving one log entry and one interrupt until a commit.
+   * - X8
+     - A commit whose write lands in the cycle of the scrubber's read is outside both cancel windows, so the scrubber writes back the older corrected word, and later jobs report the new generation while running the old list size.
+     - medium
+     - Open. A commit whose write lands in any cycle from the scrubber's read to its write-back, both included, is to cancel the write-back.
+     - Missing: a commit at every offset from one cycle before the scrubber's read to one cycle after its write-back.
+   * - X9
+     - An upset in a shadow context or a ring pointer of ``mrn_csr`` reaches protected state. A commit stores a flipped combining enable as a clean word, and a flipped producer index makes the scheduler run 32 stale descriptors.
+     - medium
+     - Open. On the large build the register block's flip-flops other than the active context words are to be triplicated as well.
+     - Missing: random upsets into the register block's copies under traffic, every job checked by the scoreboard.
