@@ -8,18 +8,18 @@ MUT_MODEL := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 MUT_CASES := $(MUT_BUILD)/construction.lst
 comma     := ,
 
-# name, file list, model sources, top, run arguments, pass marker, seeds
+# name, file list, model sources, top, run arguments, pass marker, seeds, build
 define mut_test
 .PHONY: mut-$(1) mut-$(1)-build
 mut-$(1)-build:
 	@mkdir -p $(MUT_BUILD)
-	@TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_ELAB) +define+MRN_BUILD_LARGE -f $(2) $(3) \
+	@TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_ELAB) +define+$(or $(8),MRN_BUILD_LARGE) -f $(2) $(3) \
 	  --top $(4) > $(MUT_BUILD)/$(1)_elab.log 2>&1
 mut-$(1):
 	@mkdir -p $(MUT_BUILD)
 	@ls dv/tests/cases/construction_*.txt > $(MUT_CASES)
 	@for seed in $(or $(7),1); do \
-	  TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_RUN) +define+MRN_BUILD_LARGE -f $(2) $(3) --top $(4) $(5) \
+	  TMPDIR=$(abspath $(MUT_BUILD)) $(SIM_RUN) +define+$(or $(8),MRN_BUILD_LARGE) -f $(2) $(3) --top $(4) $(5) \
 	    $(SIM_SEED) $$$$seed > $(MUT_BUILD)/$(1)_$$$$seed.log 2>&1 && \
 	    grep -q "$(6)" $(MUT_BUILD)/$(1)_$$$$seed.log || exit 1; \
 	done
@@ -32,5 +32,6 @@ $(eval $(call mut_test,cons,dv/unit/cons/cons_tb.f,$(MUT_MODEL),tb,+CASES=$(absp
 $(eval $(call mut_test,enc,dv/unit/cons/enc_tb.f,$(MUT_MODEL),tb_enc,,PASS tb_enc))
 $(eval $(call mut_test,rrec,dv/unit/rrec/tb_rrec.f,$(MUT_MODEL),tb_rrec,,PASS tb_rrec))
 $(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine,1 2))
+$(eval $(call mut_test,engine-small,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine,3,MRN_BUILD_SMALL))
 $(eval $(call mut_test,top-priority_age,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=priority_age,TEST priority_age PASS))
 $(eval $(call mut_test,top-abort_burst,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=abort_burst,TEST abort_burst PASS))
