@@ -188,11 +188,16 @@ outside the node last. Each lane is then a sorted list of one entry. Each of
 the following log2(P) rounds merges pairs of sorted lists and keeps at most
 MAX_L of the lowest entries of each pair, so the last round holds the
 positions and magnitudes of ranks 0 to MAX_L - 1 and raises ``spec_valid``.
-The rounds are registered in pairs counted back from the last one, so the
-later rounds run two a cycle. With an odd number of rounds (large build) the
-first round runs alone in the cycle in which the node enters, behind the
-decode of the node's lanes. With an even number (small build) the first two
-rounds run in that cycle.
+The first round runs alone in the cycle in which the node enters, behind
+the magnitudes and keys of the node's lanes, and is registered. The later
+rounds are registered in pairs, and the last round always ends at a
+register. The large build (five rounds) registers rounds 1, 3 and 5, and the
+small build (four rounds) rounds 1, 3 and 4, so ``spec_valid`` rises three
+cycles after the node enters on both builds. Two rounds behind the keys did
+not fit the clock in the synthesis of the whole small build, and the extra
+register costs every RATE1 or SPC node one cycle there. ``mrn_list`` waits
+for ``spec_valid`` and the controller for the idle flags, so the latency
+sets no other unit's timing.
 The hard decisions and their parity are registered once when the node
 enters and are held, because no operation enters the datapath before the
 search has ended.
@@ -209,7 +214,7 @@ Build   P     MAX_L Latency, cycles  Comparisons a path    Comparisons of the
                                                            former rank matrix
 ======= ===== ===== ================ ===================== =====================
 large   32    8     3                304                   992
-small   16    4     2                72                    240
+small   16    4     3                72                    240
 ======= ===== ===== ================ ===================== =====================
 
 5. Path metrics, selection and pointers
@@ -419,15 +424,20 @@ few cycles from seed to seed and with the channel noise. The ranges below
 cover the five runs of ``make test-unit-engine`` (seeds 1, 2 and 4 and the
 Verilator run with seed 5 on the large build, seed 3 on the small one),
 against the specification's limit of 2,400 cycles at L = 8. The top-level
-test ``occupancy`` (seed 1, simulator) measured at most 1,642 cycles at L = 8
-on the large build and 1,696 at L = 4 on the small one.
+test ``occupancy`` of ``make test-top`` (seed 1, simulator) measured at most
+1,642 cycles at L = 8 on the large build and 1,714 at L = 4 on the small one.
 
 ======= ===== ============= =============
 Build   P     L = 1         L = MAX_L
 ======= ===== ============= =============
 large   32    1,843-1,847   1,635-1,641
-small   16    2,017         1,692
+small   16    2,017         1,710
 ======= ===== ============= =============
+
+The small build's list job takes 18 cycles more in the unit run than before
+the search gained its third register (section 4.2), because every Rate-1 and
+single-parity-check node waits one cycle longer for its positions. The
+figures of the large build and of L = 1 did not change.
 
 A list job takes fewer cycles than L = 1 because its node map also holds
 Rate-1 and single-parity-check nodes, which replace whole subtrees of F, G
