@@ -1018,6 +1018,20 @@ other as earlier and neither gets a share. It survived until the scheduler's
 unit test gained its phase of overlapping aborts, in which several queues
 wait for a share at once.
 
+Row 99 follows the register rule of the least reliable search to its new
+line and keeps its fault, the first comparison of the rule inverted. On the
+large build the faulty rule registers rounds 2, 4 and 5 instead of 1, 3 and
+5, which keeps the latency of three cycles and the value of every round, so
+by this reasoning the row changes no port of the large build (no proof was
+run). It survives ``mut-engine``, whose seeds 1 and 2 give the same cycle
+counts as without it, and is therefore run against ``mut-engine-small``,
+the engine unit run of seed 3 on the small build. There the fault registers
+rounds 2 and 4 and the result arrives a cycle early. Every payload still
+matches the model, because that is the former register placement, and the
+row is killed by ``a_search_source`` and ``a_search_latency`` of
+``mrn_sc_node_chk``. A draw in the lines that the new rule changed found
+only the line of row 99, so no row was added.
+
 Row 170 gives ``hand_read_q`` a reset value of 1, so the first cycle after
 reset writes a mark and a raised flag from an unwritten entry. The mark is
 cleared by the queue's next abort before any capture reads it, and a raised
