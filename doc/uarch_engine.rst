@@ -482,7 +482,7 @@ Every unit meets 12.5 ns on both builds, as listed below.
 Unit        Build  WNS, ns  Worst path
 =========== ====== ======== ====================================================
 mrn_sc      large  0.608    ``bits.psum`` into a half-bank of slot 3
-mrn_sc      small  1.559    ``s2_lanes_q`` to the second search round
+mrn_sc      small  1.897    ``s2_a_q`` into a half-bank of slot 2
 mrn_list    large  2.339    ``step_q`` to ``cand_key_q``
 mrn_list    small  3.454    ``step_q`` to ``cand_key_q``
 mrn_sel     large  1.574    ``op.stage`` to the left-child partial sums
@@ -491,8 +491,10 @@ mrn_sel     small  1.725    ``op.stage`` to the left-child partial sums
 
 The runs before and after the changes of this revision are compared in the
 synthesis notes (maroon-scl synthesis, section 7). The rows of ``mrn_sel``
-and the large build's row of ``mrn_sc`` come from later runs, after the
-registration of the search rounds given above and the two changes below.
+come from later runs, after the registration of the search rounds given
+above and the two changes below. Both rows of ``mrn_sc`` are runs of
+``make synth-unit SYNTH_UNITS=mrn_sc`` after the first search round was
+registered alone, with four synthesis threads.
 The cycle count of
 ``mrn_sel`` is cleared through the whole idle state, because its clear on
 the start operation put the stream handshake ahead of its adder and missed
