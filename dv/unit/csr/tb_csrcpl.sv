@@ -165,6 +165,7 @@ module tb_csrcpl;
   bit                         fail_next_write = 1'b0;
   bit                         fail_once = 1'b0;
   bit                         hold_req = 1'b0;
+  bit                         hold_rsp = 1'b0;
   rec_t                       exp_recs               [$];
   burst_t                     req_bursts             [$];
   burst_t                     wait_bursts            [$];
@@ -177,6 +178,7 @@ module tb_csrcpl;
   int unsigned                done_count = 0;
   logic        [JOB_ID_W-1:0] done_ids               [$];
   bit                         done_errs              [$];
+  bit                         exp_done_errs          [$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -248,7 +250,7 @@ module tb_csrcpl;
           end
         end
       end
-      if (wait_bursts.size() != 0 && cycle >= wait_bursts[0].due) begin
+      if (!hold_rsp && wait_bursts.size() != 0 && cycle >= wait_bursts[0].due) begin
         wr.rsp_valid <= 1'b1;
         wr.rsp_err   <= wait_bursts[0].fail;
         rsp_bursts.push_back(wait_bursts.pop_front());
@@ -359,6 +361,7 @@ module tb_csrcpl;
     logic [           2:0] clear;
     if (!rst_n) begin
       model_reset();
+      exp_done_errs.delete();
     end else begin
       apb_write       = psel && penable && pready && pwrite;
       apb_read_sample = psel && penable && !pready && !pwrite && m_read_wait;
@@ -382,11 +385,16 @@ module tb_csrcpl;
       for (int g = 0; g < IRQ_GROUPS; g++) added[g] = 0;
       for (int st = 0; st < 5; st++) status_add[st] = 0;
       add_queue = -1;
+      // Every record of a burst that failed, or that does not start at
+      // CQ_PROD, comes back with its done flag set.
       if (wr.rsp_valid && rsp_bursts.size() != 0) begin
         burst_t burst;
+        bit     burst_ok;
         burst.recs.delete();
-        burst = rsp_bursts.pop_front();
-        if (!wr.rsp_err && burst.recs[0].index == int'(m_prod[burst.recs[0].queue])) begin
+        burst    = rsp_bursts.pop_front();
+        burst_ok = !wr.rsp_err && burst.recs[0].index == int'(m_prod[burst.recs[0].queue]);
+        foreach (burst.recs[k]) exp_done_errs.push_back(!burst_ok);
+        if (burst_ok) begin
           m_prod[burst.recs[0].queue] = (m_prod[burst.recs[0].queue] + burst.recs.size()) % 128;
           add_queue = burst.recs[0].queue;
           foreach (burst.recs[k]) begin
@@ -485,6 +493,18 @@ module tb_csrcpl;
       done_count++;
       done_ids.push_back(cpl.done_job_id);
       done_errs.push_back(cpl.done_err);
+      if (exp_done_errs.size() == 0) begin
+        $error("cycle %0d: done pulse without an answered record", cycle);
+        errors++;
+      end else begin
+        bit expected;
+        expected = exp_done_errs.pop_front();
+        if (cpl.done_err !== expected) begin
+          $error("cycle %0d: done error flag %b for job %0d, expected %b", cycle, cpl.done_err,
+                 cpl.done_job_id, expected);
+          errors++;
+        end
+      end
     end
   end
 
@@ -1393,6 +1413,24 @@ module tb_csrcpl;
 
     $display("random rings: %0d doorbells refused (%0d at a step of 64), %0d CQ_CONS refused",
              doorbells_refused, wraps_refused, cons_refused);
+
+    // A failed burst of two records and a good one of another queue are
+    // answered in consecutive cycles. The second response must leave the
+    // failed flags of the first burst alone until their done pulses.
+    check_write("RING_SIZE back to back", qreg(last_q, Q_RING_SIZE), 32'd6, 1'b0);
+    check_write("RING_SIZE back to back", qreg(0, Q_RING_SIZE), 32'd3, 1'b0);
+    check_write("doorbell back to back", qreg(0, Q_SQ_PROD), 32'd1, 1'b0);
+    wr_reg(qreg(0, Q_CQ_BASE), 32'h4800_0000);
+    fetch(0, 1);
+    hold_rsp  = 1'b1;
+    fail_once = 1'b1;
+    post(last_q, 0, 0, 1, 16'h500, 32'h4000_0000, 6);
+    post(last_q, 1, 0, 2, 16'h501, 32'h4000_0000, 6);
+    post(0, 0, 0, 3, 16'h502, 32'h4800_0000, 3);
+    posted += 3;
+    while (wait_bursts.size() < 2 || cycle < wait_bursts[1].due) @(negedge clk);
+    hold_rsp = 1'b0;
+    wait_done(posted);
     repeat (10) @(negedge clk);
     if (errors == 0) $display("csr tb: done");
     else $error("tb_csrcpl: %0d errors", errors);
