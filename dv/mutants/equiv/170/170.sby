@@ -1,0 +1,46 @@
+# ==============================================================================
+# 170.sby
+# Equivalence of mutant 170 in mrn_sched_tag, at the ports of mrn_sched
+# ==============================================================================
+
+[options]
+mode prove
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang -DMRN_BUILD_FORMAL mrn_cfg_pkg.sv mrn_pkg.sv mrn_qctl_if.sv mrn_rd_if.sv mrn_job_if.sv mrn_eng_if.sv mrn_rpt_if.sv mrn_cpl_if.sv mrn_ctl_if.sv mrn_lock_if.sv mrn_err_if.sv mrn_fifo.sv mrn_ram_1r1w.sv mrn_sched_arb.sv mrn_sched_fetch.sv mrn_sched_table.sv mrn_sched_tag.sv mrn_sched_retire.sv mrn_sched.sv mutant.sv miter.sv --top miter_cfg
+prep -top miter
+flatten
+memory_map
+opt
+techmap
+opt -fast
+# Registers without reset start at zero in both copies.
+setundef -undriven -zero
+setundef -zero
+zinit -all
+
+[files]
+$MRN_ROOT/rtl/pkg/mrn_cfg_pkg.sv
+$MRN_ROOT/rtl/pkg/mrn_pkg.sv
+$MRN_ROOT/rtl/if/mrn_qctl_if.sv
+$MRN_ROOT/rtl/if/mrn_rd_if.sv
+$MRN_ROOT/rtl/if/mrn_job_if.sv
+$MRN_ROOT/rtl/if/mrn_eng_if.sv
+$MRN_ROOT/rtl/if/mrn_rpt_if.sv
+$MRN_ROOT/rtl/if/mrn_cpl_if.sv
+$MRN_ROOT/rtl/if/mrn_ctl_if.sv
+$MRN_ROOT/rtl/if/mrn_lock_if.sv
+$MRN_ROOT/rtl/if/mrn_err_if.sv
+$MRN_ROOT/rtl/common/mrn_fifo.sv
+$MRN_ROOT/rtl/common/mrn_ram_1r1w.sv
+$MRN_ROOT/rtl/sched/mrn_sched_arb.sv
+$MRN_ROOT/rtl/sched/mrn_sched_fetch.sv
+$MRN_ROOT/rtl/sched/mrn_sched_table.sv
+$MRN_ROOT/rtl/sched/mrn_sched_tag.sv
+$MRN_ROOT/rtl/sched/mrn_sched_retire.sv
+$MRN_ROOT/rtl/sched/mrn_sched.sv
+mutant.sv $MRN_MUTANT
+$MRN_ROOT/dv/mutants/equiv/170/miter.sv
