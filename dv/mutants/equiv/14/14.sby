@@ -15,9 +15,13 @@ prep -top miter
 flatten
 memory_map
 opt
-# Registers without reset start equal in both copies, and reads outside an
-# array return zero in both. The AIG writer takes no x constants, so they are
-# zero in both copies as well.
+# Cells are mapped to gates here, ahead of the prover's own mapping, so that
+# the x constants that the mapping of shifts and selects adds are set to zero
+# as well. The AIG writer takes no x constants.
+techmap
+opt -fast
+# Registers without reset start at zero in both copies, and reads outside an
+# array return zero in both.
 setundef -undriven -zero
 setundef -zero
 zinit -all
