@@ -1001,13 +1001,14 @@ equivalent by k-induction (depth 2, about 20 s) on the miter in
 The third round of clock closure added rows 153 to 170 in the register
 block, the encoder's input CRC and the scheduler, and moved the rows whose
 lines changed to the same fault in the new code (rows 157, 158 and 160 onto
-the CRC's new step and end compares). ``make mutants`` of this revision runs
-all 102 rows. 96 are killed by their test, rows 75, 143 and 165 are proved
-equivalent, and rows 14, 60 and 170 survive and are listed in
-``dv/mutants/survivors.txt``, one more than the two survivors the
-requirements allow. The proof of row 75 runs on bitwuzla, because yices did
-not decide it within the 600 s limit after the retire point's new late
-select, where bitwuzla takes about 90 s.
+the CRC's new step and end compares). ``make mutants`` of the revision
+before the changes to rows 14, 60 and 170 below ran all 102 rows. 96 were
+killed by their test, rows 75, 143 and 165 were proved equivalent, and rows
+14, 60 and 170 survived. The proof of row 75 runs on bitwuzla, because yices
+did not decide it within the 600 s limit after the retire point's new late
+select, where bitwuzla takes about 90 s. Row 60 is now killed by its test,
+and rows 14 and 170 survive and are listed in ``dv/mutants/survivors.txt``,
+which is the two survivors the requirements allow.
 
 Row 153 turns the last OR of the FETCH_STOPPED status bit into an AND. It
 survived until the register block's unit test gained the STATUS check of
@@ -1018,35 +1019,60 @@ other as earlier and neither gets a share. It survived until the scheduler's
 unit test gained its phase of overlapping aborts, in which several queues
 wait for a share at once.
 
+The figures of rows 60, 170 and 14 below come from SymbiYosys runs of
+their miters, each on one core, with the mutated copy made as
+``scripts/mutants.py`` makes it, and the verdict of row 60 from
+``scripts/mutants.py run 60``.
+
+Row 60 turns the condition of the completion writer's failed-flag write
+into an OR, so that every response writes the failed flag of every slot. It
+survived ``mut-csr`` and the top-level ``cpl_err`` and ``abort_cpl_stop``,
+and was taken to be equivalent. A bounded search on the miter in
+``dv/mutants/equiv/60`` found a difference in the ninth cycle. A failed
+burst of two records is answered, and the response in the next cycle clears
+the failed flag of its second record before that record's done pulse, so
+the record is reported as written although its write failed. The reverse
+order marks a written record as failed. ``mut-csr`` now compares every done
+flag with the outcome of its burst in the testbench's response model, and
+its last phase answers a failed burst of two records and a good burst of
+another queue in consecutive cycles, which kills the row.
+
 Row 170 gives ``hand_read_q`` a reset value of 1, so the first cycle after
-reset writes a mark and a raised flag from an unwritten entry. The mark is
-cleared by the queue's next abort before any capture reads it, and a raised
-flag is read only for an index that the same abort has handed off, so the
-row is taken to be equivalent. It is not proved. At the tag buffer alone the
-row differs, because a capture for a queue that never aborted would see the
-mark, and the raised flag is written from ``hand_raised_q``, which has no
-reset. No proof of the whole scheduler was run.
+reset writes the clear mark of the queue that the unwritten entry names,
+and a raised flag from ``hand_raised_q``, which has no reset. At the tag
+buffer alone the row differs, because a capture for a queue that never
+aborted would see the mark. In the scheduler no tag read of a queue is
+picked before its first abort, which clears the mark, so the row is taken
+to be equivalent. It is not proved.
 
-Rows 14 and 60 survive as well and are listed with their reasons:
+The miter in ``dv/mutants/equiv/170`` compares every output of two copies
+of ``mrn_sched`` at two queues and two engines, one of them with the
+mutated tag buffer put in by a configuration. It has one reset, in the
+first cycle, and starts the registers without reset at zero, so the raised
+flag written in the first cycle is clear. A later reset is left out,
+because there the flag could hold a 1 from the cycle before the reset. The
+miter also asserts that the marks of a queue agree in both copies while it
+aborts, that every tag read that is granted, waits in the fetch or is
+captured belongs to a queue whose marks agree, and that the raised flags
+agree. PDR after signal correspondence proves 75 of these 79 assertions,
+the tag-read assertions among them, and leaves four open after 600 s: the
+raised flags of both queues and the clear request to the lock table
+(``inv_valid`` and ``inv_buf``). The full size was not
+tried. No test was written for the row, because the argument above, if it
+holds, keeps the mark away from every port of the scheduler.
 
-===== =================================== ========================================
-Row   Outcome                             Reason
-===== =================================== ========================================
-14    Equivalence proof undecided         ``ilv_done_q`` is cleared in the start
-      (PDR on the miter of                phase of every job before it is read,
-      ``dv/mutants/equiv/14`` stops       so its reset value never reaches a port
-      before the solver, because the
-      AIG model still holds x
-      constants)
-60    Survives ``mut-csr``, and the       The fault also writes the failed flags
-      top-level ``cpl_err`` and           of the slots of the next burst still
-      ``abort_cpl_stop`` pass with it     waiting for its response. Each such
-                                          slot is written again by its own
-                                          response before it is read, and
-                                          answered slots lie outside that range,
-                                          so no port changes. No equivalence
-                                          proof was run.
-===== =================================== ========================================
+Row 14 gives ``ilv_done_q`` of the construction unit a reset value of 1.
+The register is cleared in the start phase of every job before it is read,
+so the row is taken to be equivalent. Its proof on the miter in
+``dv/mutants/equiv/14`` used to stop before the solver, because the AIG
+model still held x constants. The script now maps the cells to gates before
+it sets the unknown values to zero, and with that the model holds no x
+constant and PDR starts.
+On the shared machine at this revision the model took about 6 minutes to
+prepare, and PDR decided none of the 13 assertions before the run was
+stopped after 7.5 minutes. A second run with signal correspondence ahead of
+PDR reached the solver only after 8 minutes. Neither run fits the 600 s
+limit, so the row stays a survivor.
 
 8. List decoding under load
 ===========================
