@@ -209,7 +209,6 @@ module miter
   assign lock_mut.acq_bad          = acq_bad;
   assign lock_mut.rel_valid_after  = rel_valid_after;
 
-  // The configuration below puts the mutated tag buffer into this copy.
   mrn_sched u_gold (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -226,6 +225,7 @@ module miter
     .err      (err_gold)
   );
 
+  // The configuration at the end puts the mutated tag buffer into this copy.
   mrn_sched u_mut (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
