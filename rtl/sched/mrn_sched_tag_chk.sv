@@ -1,20 +1,27 @@
 // =============================================================================
 // mrn_sched_tag_chk.sv
-// Bound assertions of the tag buffer's shares and order
+// Bound assertions of the tag buffer's shares, order and marks
 // =============================================================================
 
 // Every property is one clocked expression, so the proof reads the same text
-// as the simulations. Array reads go through wires first.
+// as the simulations. Array reads go through wires first. The checker is
+// bound to the scheduler, because the tag base of each queue is kept there.
 module mrn_sched_tag_chk
   import mrn_pkg::*;
 #(
+  parameter  int unsigned NQ          = 16,
   parameter  int unsigned SHARES      = 4,
   parameter  int unsigned SHARE_DEPTH = 16,
+  parameter  int unsigned RAISE_SPAN  = 32,
   localparam int unsigned SW          = (SHARES > 1) ? $clog2(SHARES) : 1,
   localparam int unsigned DW          = $clog2(SHARE_DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic [NQ-1:0]     aborting,
+  input  logic [RIDX_W-1:0] tag_base   [NQ],
+  input  logic [RIDX_W-1:0] mark       [NQ],
+  input  logic [NQ-1:0]     mark_valid,
   input  logic              live       [SHARES],
   input  logic              drop       [SHARES],
   input  logic [DW:0]       alloc      [SHARES],
@@ -107,7 +114,22 @@ module mrn_sched_tag_chk
   assign hand_expect = hand_next_q[read_share_q];
 
   // ===========================================================================
-  // Ownership and order checks
+  // Span of the clear marks
+  // ===========================================================================
+  // The clears raised in an abort are kept for the RAISE_SPAN indexes below
+  // the mark, taken modulo that span, so the queue's tag base must never lie
+  // further below the mark. The mark stays valid after the abort ends while
+  // the base follows SQ_CONS past it, so only aborting queues are checked.
+  logic [RIDX_W-1:0] span  [NQ];
+  logic [NQ-1:0]     watch;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_span
+    assign span[q]  = mark[q] - tag_base[q];
+    assign watch[q] = aborting[q] && mark_valid[q];
+  end
+
+  // ===========================================================================
+  // Ownership, order and span checks
   // ===========================================================================
   for (genvar s = 0; s < SHARES; s++) begin : g_share
     a_idle_freed : assert property (@(posedge clk_i) !rst_ni || !(idle_q[s] && idle[s]));
@@ -122,26 +144,36 @@ module mrn_sched_tag_chk
 
   a_hand_order : assert property (@(posedge clk_i) !rst_ni || !hand_q || (rec_idx == hand_expect));
 
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    a_mark_span : assert property (@(posedge clk_i)
+      !rst_ni || !watch[q] || (32'(span[q]) <= RAISE_SPAN));
+  end
+
 endmodule
 
-bind mrn_sched_tag mrn_sched_tag_chk #(
-  .SHARES      (SHARES),
-  .SHARE_DEPTH (SHARE_DEPTH)
+bind mrn_sched mrn_sched_tag_chk #(
+  .NQ          (NQ),
+  .SHARES      (SH),
+  .SHARE_DEPTH (SD)
 ) u_tag_chk (
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
-  .live       (live_q),
-  .drop       (drop_q),
-  .alloc      (alloc_q),
-  .fill       (fill_q),
-  .free       (free_q),
-  .assign_oh  (assign_oh),
-  .hand_pend  (hand_pend_q),
-  .hand_share (hand_share_q),
-  .hand       (hand_i),
-  .fill_valid (fill_i),
-  .fill_write (fill_we),
-  .fill_share (fill_share_i),
-  .fill_idx   (fill_job_i.ring_idx),
-  .rec_idx    (rec_o.ring_idx)
+  .aborting   (aborting_q),
+  .tag_base   (tag_base_q),
+  .mark       (u_tag.mark_q),
+  .mark_valid (u_tag.mark_valid_q),
+  .live       (u_tag.live_q),
+  .drop       (u_tag.drop_q),
+  .alloc      (u_tag.alloc_q),
+  .fill       (u_tag.fill_q),
+  .free       (u_tag.free_q),
+  .assign_oh  (u_tag.assign_oh),
+  .hand_pend  (u_tag.hand_pend_q),
+  .hand_share (u_tag.hand_share_q),
+  .hand       (tag_hand),
+  .fill_valid (tag_fire),
+  .fill_write (u_tag.fill_we),
+  .fill_share (u_tag.fill_share_i),
+  .fill_idx   (cap_job.ring_idx),
+  .rec_idx    (tag_rec.ring_idx)
 );
