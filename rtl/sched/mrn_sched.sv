@@ -521,6 +521,7 @@ module mrn_sched
   logic [SH-1:0]    share_fire;
   logic [SH-1:0]    share_busy;
   logic             tag_hand;
+  logic             tag_pick;
   cpl_rec_t         tag_rec;
   logic [GRP_W-1:0] tag_group;
   logic             tag_joined;
@@ -564,10 +565,12 @@ module mrn_sched
 
   // The table and the tag buffer act on the lock table only at a hand-off,
   // one record a cycle, so they never meet. A tag hand-off names its buffer
-  // on rel_buf, with no release, to read its contents-valid.
+  // on rel_buf, with no release, to read its contents-valid. Both buffers
+  // are selected by the registered pick rather than by the hand-off, which
+  // keeps the completion ready and its reset out of the lock table's lookup.
   assign lock.inv_valid = table_inv || tag_inv;
-  assign lock.inv_buf   = tag_inv ? tag_inv_buf : table_inv_buf;
-  assign lock.rel_buf   = tag_hand ? tag_inv_buf : table_rel_buf;
+  assign lock.inv_buf   = tag_pick ? tag_inv_buf : table_inv_buf;
+  assign lock.rel_buf   = tag_pick ? tag_inv_buf : table_rel_buf;
 
   // ===========================================================================
   // Retire point
@@ -595,6 +598,7 @@ module mrn_sched
     .share_fire_o   (share_fire),
     .share_busy_o   (share_busy),
     .tag_hand_o     (tag_hand),
+    .tag_pick_o     (tag_pick),
     .tag_rec_i      (tag_rec),
     .tag_group_i    (tag_group),
     .tag_joined_i   (tag_joined),

@@ -40,6 +40,7 @@ module mrn_sched_retire
   output logic [SH-1:0]    share_fire_o,
   output logic [SH-1:0]    share_busy_o,
   output logic             tag_hand_o,
+  output logic             tag_pick_o,
   input  cpl_rec_t         tag_rec_i,
   input  logic [GRP_W-1:0] tag_group_i,
   input  logic             tag_joined_i,
@@ -260,6 +261,7 @@ module mrn_sched_retire
   logic [JW-1:0]    rec_entry_q;
   logic [GRP_W-1:0] rec_group_q;
   cpl_rec_t         rec_q;
+  cpl_rec_t         table_rec;
 
   // Every offer is formed for both outcomes of the current pick from
   // registered state, and the grant selects between them at the end. This
@@ -329,10 +331,15 @@ module mrn_sched_retire
   // queue's offer comes from the job table or from its share of the tag
   // buffer, never both. The picked entry is registered (pick_q), and the
   // hand-off follows in the next cycle: the job table marks the entry sent
-  // and releases its lock, the record register takes the entry's record with
-  // the COMB_VALID that the release returns, and a tag entry is read from the
-  // tag buffer. A new pick is made whenever the picked entry moves on or
-  // there is none.
+  // and releases its lock, the record register takes the entry's record, and
+  // a tag entry is read from the tag buffer. A new pick is made whenever the
+  // picked entry moves on or there is none.
+  //
+  // The record register has no reset, because rec_valid_q alone says whether
+  // it holds a record. Its COMB_VALID is read from the job table's entry after
+  // the hand-off, which keeps the release's answer from then on. This keeps
+  // the completion ready, which carries the reset, and the lock table's
+  // lookup out of the register's data.
 
   // A chained read's queue is the only candidate, so its grant needs no
   // search and chain_q only selects at the end of the round robin.
@@ -437,12 +444,18 @@ module mrn_sched_retire
   assign send_o       = hand && !pick_tag_q;
   assign send_entry_o = pick_entry_q;
   assign tag_hand_o   = hand && pick_tag_q;
+  assign tag_pick_o   = pick_tag_q;
   assign share_fire_o = fire_share;
+
+  always_comb begin
+    table_rec            = rec_q;
+    table_rec.comb_valid = ent_rec_i[rec_entry_q].comb_valid;
+  end
 
   assign cpl_valid_o  = rec_valid_q;
   assign cpl_job_id_o = rec_tag_q ? {1'b1, JW'(tag_rec_i.queue[QW-1:0])} : {1'b0, rec_entry_q};
   assign cpl_group_o  = rec_tag_q ? tag_group_i : rec_group_q;
-  assign cpl_rec_o    = rec_tag_q ? tag_rec_i : rec_q;
+  assign cpl_rec_o    = rec_tag_q ? tag_rec_i : table_rec;
   assign cpl_joined_o = rec_tag_q && tag_joined_i;
 
   // ===========================================================================

@@ -45,6 +45,7 @@ module miter
   logic [SH-1:0]    share_fire   [2];
   logic [SH-1:0]    share_busy   [2];
   logic             tag_hand     [2];
+  logic             tag_pick     [2];
   logic             cpl_valid    [2];
   logic [JW:0]      cpl_job_id   [2];
   logic [GRP_W-1:0] cpl_group    [2];
@@ -84,6 +85,7 @@ module miter
     .share_fire_o   (share_fire[0]),
     .share_busy_o   (share_busy[0]),
     .tag_hand_o     (tag_hand[0]),
+    .tag_pick_o     (tag_pick[0]),
     .tag_rec_i      (tag_rec_i),
     .tag_group_i    (tag_group_i),
     .tag_joined_i   (tag_joined_i),
@@ -131,6 +133,7 @@ module miter
     .share_fire_o   (share_fire[1]),
     .share_busy_o   (share_busy[1]),
     .tag_hand_o     (tag_hand[1]),
+    .tag_pick_o     (tag_pick[1]),
     .tag_rec_i      (tag_rec_i),
     .tag_group_i    (tag_group_i),
     .tag_joined_i   (tag_joined_i),
@@ -174,6 +177,7 @@ module miter
       assert (share_fire[0] == share_fire[1]);
       assert (share_busy[0] == share_busy[1]);
       assert (tag_hand[0] == tag_hand[1]);
+      assert (tag_pick[0] == tag_pick[1]);
       assert (cpl_valid[0] == cpl_valid[1]);
       assert (cpl_job_id[0] == cpl_job_id[1]);
       assert (cpl_group[0] == cpl_group[1]);
