@@ -223,6 +223,7 @@ module mrn_sched_retire
   logic [NQ-1:0]    table_ok;
   logic [NQ-1:0]    table_offer_fired;
   logic [NQ-1:0]    table_offer_idle;
+  logic [SH-1:0]    share_fail;
   logic [SH-1:0]    share_base;
   logic [SH-1:0]    share_offer_fired;
   logic [SH-1:0]    share_offer_idle;
@@ -274,14 +275,18 @@ module mrn_sched_retire
       table_offer_idle[q]  = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
                              ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
       table_ok[q]          = !cpl_stopped_i[q] && !fail_hit[q];
-      table_empty[q]       = (unsent_q[q] == '0) && !alloc_hit[q] && !fail_hit[q];
+      table_empty[q]       = (unsent_q[q] == '0) && !alloc_hit[q];
     end
 
-    // share offers, fired and not fired
+    // Share offers, fired and not fired. A failed write rewinds the owner's
+    // table records, so it is compared with each share's owner here rather
+    // than taken through the per-queue decode and the owner select.
     for (int unsigned s = 0; s < SH; s++) begin
       logic [QW-1:0] owner;
       owner                = share_queue_i[s];
-      share_base[s]        = share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner];
+      share_fail[s]        = cpl_done_i && cpl_done_err_i && (done_queue == owner);
+      share_base[s]        = share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner] &&
+                             !share_fail[s];
       share_offer_fired[s] = share_joined_i[s] || (share_base[s] && (share_avail_i[s] > (DW + 1)'(1)));
       share_offer_idle[s]  = (chain_q && chain_share_q[s]) ||
                              (share_base[s] && (share_avail_i[s] != '0));
