@@ -811,9 +811,11 @@ ctx_inject     The same properties with ECC_INJECT writes of    bmc, 5
                one or two bits                                  cycles
 sched          Job-table ownership and pending counts, tag-     bmc, 19
                buffer share ownership, bound and index order,   cycles
-               records per queue in index order and once each,
-               one record per accepted job, no job owed by an
-               idle queue, and combining lock use
+               the span from each queue's tag base to its
+               clear mark, records per queue in index order
+               and once each, one record per accepted job, no
+               job owed by an idle queue, and combining lock
+               use
 sched_cover    Reachability of a retired record, a lock         cover, 20
                release, an ABORTED record, a tag record, both   cycles
                engines reserved, a recall, a record after a
@@ -831,8 +833,8 @@ running beside it. The other proofs took 21 s (ctx), 8 s (ctx_inject) and
 ==================== ======= ========
 Target               Depth   Time
 ==================== ======= ========
-formal-sched         19      577 s
-formal-sched_cover   20      118 s
+formal-sched         19      429 s
+formal-sched_cover   20      97 s
 formal-sched_resend  22      273 s
 ==================== ======= ========
 
@@ -843,6 +845,14 @@ Each step about doubles the time of the main proof. A run to 18 cycles
 finished step 16 after 91 s and step 17 after 180 s, and took 216 s in all,
 so the bound of 19 is the deepest at which the proof ends within 10 minutes
 and its time limit of 700 s.
+
+The times above were taken at this revision, with the tag buffer's span
+assertion in the main proof, while the machine's load average stood at 21
+to 28 on its 8 cores. The main proof reached step 17 after 152 s and ended
+after step 18. An earlier run of the main proof at the revision before the
+retire point's last change, under the same load, reached step 17 after
+265 s and ran into the time limit of 700 s in step 18, so the margin under
+the limit depends on the load of the machine.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes

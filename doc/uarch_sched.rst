@@ -556,7 +556,12 @@ first hand-off. The tag hold keeps every read again until the queue's
 records in flight have their write results, so every hand-off before it is
 in the mark and the bits by its capture. At most 32 records are in flight
 (``a_flight_bound``), so the indexes from the oldest tag record without a
-write result up to the mark never alias in the bits.
+write result up to the mark never alias in the bits. The tag buffer's
+checker asserts this span for every aborting queue with a valid mark
+(``a_mark_span``): the mark less ``tag_base_q``, modulo the 7-bit ring
+index, is at most 32. The mark stays valid after the abort ends, while the
+base follows SQ_CONS past it, so queues that are not aborting are not
+checked.
 
 
 6. Retire point
@@ -595,9 +600,11 @@ which starts at the queue above the last pick. The picked entry is
 registered (``pick_valid_q``, ``pick_entry_q``, the share's entry address in
 the tag buffer), and the hand-off follows in the next cycle: the job table
 marks the entry sent and releases its combining lock, and the record
-register takes the entry's record with the COMB_VALID that the release
-returns, or the tag buffer reads its entry. The record is offered to
+register takes the entry's record, or the tag buffer reads its entry. The record is offered to
 ``mrn_cpl`` from the cycle after the hand-off and held until ``cpl.ready``.
+Its COMB_VALID is read from the job-table entry from that cycle on, because
+the entry keeps the release's answer until it is freed, which comes only
+after ``mrn_cpl`` has taken the record.
 The hand-off is made when the record register is accepted or empty, and a
 new pick whenever the picked entry is handed off or there is none, so a
 queue's ready records still leave one a cycle. The split keeps the round
@@ -609,6 +616,15 @@ these at the end, so the round robin and the offers are evaluated in
 parallel. While ``chain_q`` is set, the chained queue is the only candidate
 and is granted without the search, so ``chain_q`` only selects at the end of
 the round robin, which keeps the loop through it within one clock cycle.
+
+``mrn_cpl`` holds ``cpl.ready`` low in reset, so the ready carries the reset
+into the hand-off. The record register has no reset, because ``rec_valid_q``
+alone says whether it holds a record, and neither the ready nor the lock
+table's answer reaches its data. For the same reason the buffer named on
+``rel_buf`` and ``inv_buf`` is taken from the tag buffer or from the job
+table by the registered pick, not by the hand-off. The buffer matters only in
+a cycle with a release, an invalidate or a tag hand-off, and in each of these
+the pick selects the same source as the hand-off.
 
 The registers of the retire point are listed below.
 
@@ -627,7 +643,8 @@ mask_q             Queues above the last pick
 cand_share_q       The offer of each queue comes from its share, and which share
 pick_valid_q       Picked entry waiting for its hand-off, table or tag buffer
 chain_q            The next pick stays on the share of the last pick
-rec_q              Record, job id and interrupt group offered to ``mrn_cpl``
+rec_q              Record, job id and interrupt group offered to ``mrn_cpl``,
+                   without reset
 failed_q           A failed write of the queue since its last hand-off
 done_ok_o          Write result without error, passed to the job table
 done_err_o         Write result with error, passed to the job table
@@ -921,10 +938,13 @@ pending count with the entries waiting (``a_dec_pend``, ``a_enc_pend``,
 ``a_q_pend``), and those of the tag buffer require a capture to go to a
 live share (``a_fill_owned``), no share to hold more reads than its entries
 (``a_share_bound``), an idle dropped share to be freed (``a_idle_freed``),
-and fills and hand-offs of each share in index order (``a_fill_order``,
-``a_hand_order``). ``make formal-sched`` proves all of them at two queues
-and two engines, with two shares of four tag entries, to a bound of 19
-cycles. The registered grant moved the first tag record to step 17 and its
+fills and hand-offs of each share in index order (``a_fill_order``,
+``a_hand_order``), and the span from the tag base to the clear mark of an
+aborting queue to fit the clear bits (``a_mark_span``, 5.7). That checker is
+bound to ``mrn_sched``, where ``tag_base_q`` is kept, and reads the tag
+buffer's registers through its instance. ``make formal-sched`` proves all of
+them at two queues and two engines, with two shares of four tag entries, to
+a bound of 19 cycles. The registered grant moved the first tag record to step 17 and its
 earliest write result to step 18, so the bound reaches both. ``make
 formal-sched_cover`` reaches every cover by step 18 within its bound of 20
 cycles, the lock release last. The resend of a failed record
@@ -970,3 +990,28 @@ small       1.382         41,890      ``desc_addr_q``, descriptor address step
 
 No path of either build misses, and no path into the grant register is among
 the ten worst of the large build.
+
+At this revision, with the record register's COMB_VALID read from the job
+table and the lock buffers selected by the registered pick (6), the large
+build missed by 0.227 ns from the write result's id (``cpl.done_job_id``)
+through the queue decode of the result, the owner select of the share offers
+and the late select into ``u_retire/cand_index_q``. A failed write is now
+compared with each share's owner directly. The table gives the worst setup
+slack and the worst path of the layout estimate of ``make synth-unit
+SYNTH_BUILDS="large small" SYNTH_UNITS=mrn_sched SYNTH_THREADS=2`` after
+that change, in ns.
+
+=========== ============ =========== ========= =====================================
+Build       Worst slack  Estimate    Cells     Worst path of the estimate
+=========== ============ =========== ========= =====================================
+large       0.755        0.842       84,203    ``eng[1].rel_buf`` to
+                                               ``u_table/q_pend_q``
+small       1.208        0.142       41,965    ``cpl.ready`` to
+                                               ``u_tag/room_two_q``
+=========== ============ =========== ========= =====================================
+
+The worst setup endpoint is that path's ``u_table/q_pend_q`` on the large
+build and ``desc_addr_q`` on the small build. The merged block was not
+synthesized at this revision, so the path from ``rst_ni`` into
+``u_retire/rec_q`` that the layout estimate of the large build's merged run
+reported was not timed again.
