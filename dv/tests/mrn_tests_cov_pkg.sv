@@ -188,38 +188,21 @@ package mrn_tests_cov_pkg;
   // records collect and leave in bursts when the responses are let go. Records
   // of the job table leave in short bursts, so the long ones come from tag records.
   class test_cov_bursts extends mrn_recfg_test;
-    localparam int WRITES_OUT = 8;
-    localparam int LEAD       = 2;
-    localparam int TAG_RUN    = 16;
-    localparam int HELD_RUN   = 24;
-
-    // Eight single-record bursts of queue 1 with held responses fill the write channel.
-    task fill_write_channel();
-      bit seen;
-      for (int i = 0; i < WRITES_OUT; i++) begin
-        env.submit(enc_job(1, OP_ENC_DCI, 40, 108));
-        env.wait_aw(0, env.sb.cq_base[1], env.sb.cq_base[1] + 16 * 16 - 1, 5000, seen);
-        if (!seen) tb_error($sformatf("record write %0d of q1 not seen", i));
-      end
-    endtask
+    localparam int LEAD     = 2;
+    localparam int TAG_RUN  = 16;
+    localparam int HELD_RUN = 24;
 
     // A run of tag records is cut where slot n of the completion ring opens a
     // 4 KB page. Queue 0 gets two encodes whose records wait behind the held
     // writes, and it is then paused with 16 more accepted descriptors and
     // aborted. The waiting records may join the run, so n is swept past both.
     task split_run(int cut);
-      bit [31:0]   cq = CQ_REGION + 32'h1000 - 16 * cut;
       int unsigned cycle;
       int          mark;
-      string       lengths = "";
-      env.setup_queue(0, 6, enc_ctx());
-      env.apb.qwrite(0, Q_CQ_BASE, cq);
-      env.sb.cq_base[0] = cq;
-      env.axi.allow_write(cq, 16 * 64);
-      env.axi.fill(cq, 16 * 64, 8'h00);
+      place_ring(0, cut);
 
       env.axi.hold_b[0] = 1;
-      fill_write_channel();
+      fill_write_channel(1);
       mark = env.sb.record_aws.size();
       repeat (LEAD) begin
         env.submit(enc_job(0, OP_ENC_DCI, 40, 108));
@@ -234,10 +217,8 @@ package mrn_tests_cov_pkg;
       wait_queue(0, 20000);
       wait_queue(1, 20000);
 
-      for (int i = mark; i < env.sb.record_aws.size(); i++)
-        if (env.sb.record_aws[i].q == 0)
-          lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
-      tb_info($sformatf("records with slot %0d opening a page left in bursts of%s", cut, lengths));
+      tb_info($sformatf("records with slot %0d opening a page left in bursts of%s", cut,
+                        burst_lengths(0, mark)));
       resume_after_abort(0);
       env.wait_done(20000);
     endtask
@@ -246,15 +227,9 @@ package mrn_tests_cov_pkg;
     // tag records gather behind the first burst of the abort while it waits
     // for its request and no record slot is taken by another queue.
     task held_run(int cut);
-      bit [31:0]   cq = CQ_REGION + 32'h1000 - 16 * cut;
       int unsigned cycle;
       int          mark;
-      string       lengths = "";
-      env.setup_queue(0, 6, enc_ctx());
-      env.apb.qwrite(0, Q_CQ_BASE, cq);
-      env.sb.cq_base[0] = cq;
-      env.axi.allow_write(cq, 16 * 64);
-      env.axi.fill(cq, 16 * 64, 8'h00);
+      place_ring(0, cut);
 
       mark = env.sb.record_aws.size();
       env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
@@ -266,11 +241,8 @@ package mrn_tests_cov_pkg;
       env.axi.hold_aw[0] = 0;
       wait_queue(0, 20000);
 
-      for (int i = mark; i < env.sb.record_aws.size(); i++)
-        if (env.sb.record_aws[i].q == 0)
-          lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
       tb_info($sformatf("held records with slot %0d opening a page left in bursts of%s", cut,
-                        lengths));
+                        burst_lengths(0, mark)));
       resume_after_abort(0);
       env.wait_done(20000);
     endtask

@@ -407,6 +407,44 @@ package mrn_tests_pkg;
                            SETTLE_LIMIT));
       return settle;
     endfunction
+
+    // -------------------------------------------------------------------------
+    // Record bursts
+    // -------------------------------------------------------------------------
+    localparam int WRITES_OUT = 8;
+
+    // Single-record bursts of queue q, one at a time, until the write channel
+    // holds WRITES_OUT of them. The caller holds their write responses.
+    task fill_write_channel(int q);
+      bit seen;
+      for (int i = 0; i < WRITES_OUT; i++) begin
+        env.submit(enc_job(q, OP_ENC_DCI, 40, 108));
+        env.wait_aw(0, env.sb.cq_base[q], env.sb.cq_base[q] + 16 * env.ring_size(q) - 1, 5000,
+                    seen);
+        if (!seen) tb_error($sformatf("record write %0d of q%0d not seen", i, q));
+      end
+    endtask
+
+    // A fresh encode ring of 64 records. A cut above 0 places the completion
+    // ring so that its slot cut opens a 4 KB page.
+    task place_ring(int q, int cut = 0);
+      bit [31:0] cq = CQ_REGION + RING_STRIDE * q + 32'h1000 - 16 * cut;
+      env.setup_queue(q, 6, enc_ctx());
+      if (cut <= 0) return;
+      env.apb.qwrite(q, Q_CQ_BASE, cq);
+      env.sb.cq_base[q] = cq;
+      env.axi.allow_write(cq, 16 * 64);
+      env.axi.fill(cq, 16 * 64, 8'h00);
+    endtask
+
+    // Lengths of the record bursts of queue q from entry first of the AW list
+    function string burst_lengths(int q, int first);
+      string lengths = "";
+      for (int i = first; i < env.sb.record_aws.size(); i++)
+        if (env.sb.record_aws[i].q == q)
+          lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
+      return lengths;
+    endfunction
   endclass
 
   // ===========================================================================

@@ -512,29 +512,18 @@ package mrn_tests_settle_pkg;
   // and not checked, and every record is checked by the scoreboard. The held
   // responses lengthen the settle, so it is reported without a limit.
   class test_abort_lengths extends mrn_settle_test;
-    localparam int WRITES_OUT = 8;
-    localparam int LEAD       = 2;
-
-    task fill_write_channel();
-      bit seen;
-      for (int i = 0; i < WRITES_OUT; i++) begin
-        env.submit(enc_job(1, OP_ENC_DCI, 40, 108));
-        env.wait_aw(0, env.sb.cq_base[1], env.sb.cq_base[1] + 16 * 16 - 1, 5000, seen);
-        if (!seen) tb_error($sformatf("record write %0d of q1 not seen", i));
-      end
-    endtask
+    localparam int LEAD = 2;
 
     virtual task body();
       env.setup_queue(1, 4, enc_ctx());
       for (int count = 1; count <= 16; count++) begin
         int unsigned cycle;
         int          first;
-        string       lengths = "";
 
         // a fresh ring, so that no run passes its end
-        env.setup_queue(0, 6, enc_ctx());
+        place_ring(0);
         env.axi.hold_b[0] = 1;
-        fill_write_channel();
+        fill_write_channel(1);
         first = env.sb.record_aws.size();
         repeat (LEAD) begin
           env.submit(enc_job(0, OP_ENC_DCI, 40, 108));
@@ -550,11 +539,8 @@ package mrn_tests_settle_pkg;
         env.axi.hold_b[0] = 0;
         wait_settles('{0}, 20000);
         wait_queue(1, 20000);
-        for (int i = first; i < env.sb.record_aws.size(); i++)
-          if (env.sb.record_aws[i].q == 0)
-            lengths = {lengths, $sformatf(" %0d", env.sb.record_aws[i].beats)};
         tb_info($sformatf("%0d tag records after %0d waiting records left in bursts of%s", count,
-                          LEAD, lengths));
+                          LEAD, burst_lengths(0, first)));
         void'(settle_figure(0, 1'b0, $sformatf("abort of %0d tag records, responses held", count)));
         env.wait_done(20000);
       end
