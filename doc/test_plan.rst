@@ -330,30 +330,39 @@ The tests below exist to reach cover points that the other tests leave open.
 Their records and output buffers are checked by the scoreboard like those of
 every other test.
 
-================ ==================================================================
-Test             Stimulus and check
-================ ==================================================================
-cov_abort_ops    Rings of ENC_BCH, ENC_UCI and DEC_DCI jobs aborted after 20 to
-                 920 cycles, resumed and followed by more jobs
-cov_abort_place  Long and short decodes aborted after 0 to 2,500 cycles, then a
-                 ring of encodes aborted while their record writes wait for
-                 their responses
-cov_recall_place Every engine or engine 0 taken offline 0 to 900 cycles after a
-                 doorbell of three decodes, and back online 600 cycles later
-cov_uci_err      ENC_UCI with SLVERR on the payload read and DECERR on the
-                 codeword write, and an unaligned OUT_ADDR on every operation
-cov_irq_groups   Threshold 1, threshold 4 and the timer on every interrupt group
-cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
-                 of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
-                 record and codeword write responses held and the codeword
-                 responses released first. Then, nine times, a queue whose
-                 completion ring has a 4 KB page opening at slot 9 to 17 gets
-                 two encodes and 16 accepted descriptors behind eight held
-                 record writes of another queue and is aborted, so that its run
-                 of tag records is cut at the page. Last, a queue with 24
-                 accepted descriptors is aborted while the record write
-                 addresses are held, with a page opening at slot 5 to 23
-================ ==================================================================
+================== ==================================================================
+Test               Stimulus and check
+================== ==================================================================
+cov_abort_ops      Rings of ENC_BCH, ENC_UCI and DEC_DCI jobs aborted after 20 to
+                   920 cycles, resumed and followed by more jobs
+cov_abort_place    Long and short decodes aborted after 0 to 2,500 cycles, then a
+                   ring of encodes aborted while their record writes wait for
+                   their responses
+cov_recall_place   Every engine or engine 0 taken offline 0 to 900 cycles after a
+                   doorbell of three decodes, and back online 600 cycles later
+cov_uci_err        ENC_UCI with SLVERR on the payload read and DECERR on the
+                   codeword write, and an unaligned OUT_ADDR on every operation
+cov_irq_groups     Threshold 1, threshold 4 and the timer on every interrupt group
+cov_bursts         Runs of 1 to 20 encodes with record write responses held, runs
+                   of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
+                   record and codeword write responses held and the codeword
+                   responses released first. Then, nine times, a queue whose
+                   completion ring has a 4 KB page opening at slot 9 to 17 gets
+                   two encodes and 16 accepted descriptors behind eight held
+                   record writes of another queue and is aborted, so that its run
+                   of tag records is cut at the page. Last, a queue with 24
+                   accepted descriptors is aborted while the record write
+                   addresses are held, with a page opening at slot 5 to 23
+cov_burst_lengths  Runs of 9 and of 11 to 15 tag records. A codeword write of
+                   another queue is held at the write address channel, three
+                   lone tag records of two other aborted queues take the first
+                   record bursts, and a queue whose completion ring has a 4 KB
+                   page opening at slot n is aborted with n + 4 accepted
+                   descriptors. A length that does not form is tried again with
+                   two lone records. The burst lengths are reported and not
+                   checked, and the abort's bursts are checked against rule V2
+                   as in ``abort_burst``
+================== ==================================================================
 
 4.4 Abort settle tests
 ----------------------

@@ -288,17 +288,120 @@ package mrn_tests_cov_pkg;
   endclass
 
   // ===========================================================================
+  // Record bursts of 9 to 15 behind a held codeword address
+  // ===========================================================================
+  // A codeword write of queue 1 is held at the write address channel, so that
+  // record bursts wait for their request while the completion writer's record
+  // slots stay free. Queues 2 and 3 are aborted first with lone tag records,
+  // whose bursts take the write client's first requests. Queue 0, whose
+  // completion ring has a 4 KB page opening at slot n, is then aborted with
+  // n + 4 accepted descriptors, so that its tag records gather behind the
+  // waiting bursts and the page cuts the run at n. The block chooses where
+  // bursts split, so a length that does not form is reported and not failed,
+  // and every record is checked by the scoreboard.
+  class test_cov_burst_lengths extends mrn_recfg_test;
+    localparam int EXTRA = 4;
+
+    bit blocked;
+
+    // With a codeword response held the encoder issued no second codeword
+    // write, so held responses cannot fill the channel. A held address blocks
+    // every later write instead.
+    task block_write_address();
+      int unsigned start = env.apb_vif.cycle;
+      env.axi.hold_aw[2] = 1;
+      env.submit(enc_job(1, OP_ENC_DCI, 40, 108));
+      do begin
+        @(posedge env.apb_vif.clk);
+        blocked = env.axi_vif.awvalid === 1'b1 && env.axi_vif.awid == 4'd2;
+      end while (!blocked && env.apb_vif.cycle < start + 3000);
+    endtask
+
+    // Up to two lone records of queue 2, split because its slot 1 opens a
+    // page, and a third from queue 3, because a run never crosses queues
+    task lead_records(int lead);
+      int unsigned cycle;
+      place_ring(2, 1);
+      env.apb.qwrite(2, Q_CMD, CMD_PAUSE);
+      for (int i = 0; i < lead && i < 2; i++) env.queue_job(enc_job(2, OP_ENC_DCI, 40, 108));
+      env.doorbell(2);
+      abort_queue(2, cycle);
+      if (lead > 2) begin
+        env.apb.qwrite(3, Q_CMD, CMD_PAUSE);
+        env.queue_job(enc_job(3, OP_ENC_DCI, 40, 108));
+        env.doorbell(3);
+        abort_queue(3, cycle);
+      end
+      env.clocks(300);
+    endtask
+
+    task gather(int length, int lead, output bit formed);
+      int unsigned cycle;
+      int          mark;
+      place_ring(0, length);
+      mark = env.sb.record_aws.size();
+      block_write_address();
+      lead_records(lead);
+
+      env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+      for (int i = 0; i < length + EXTRA; i++) env.queue_job(enc_job(0, OP_ENC_DCI, 40, 108));
+      env.doorbell(0);
+      abort_queue(0, cycle);
+      env.clocks(400 + 40 * (length + EXTRA));
+      env.axi.hold_aw[2] = 0;
+      for (int q = 0; q < 4; q++) wait_queue(q, 20000);
+
+      // lengths seen at the write address channel
+      formed = 0;
+      for (int i = mark; i < env.sb.record_aws.size(); i++)
+        if (env.sb.record_aws[i].q == 0 && env.sb.record_aws[i].beats == length) formed = 1;
+      tb_info($sformatf("run of %0d with the codeword address %s and %0d lead records left in bursts of%s",
+                        length, blocked ? "held" : "not seen", lead, burst_lengths(0, mark)));
+      check_abort_bursts(env, 0, cycle, env.apb_vif.cycle);
+
+      resume_after_abort(0);
+      resume_after_abort(2);
+      if (lead > 2) resume_after_abort(3);
+      env.wait_done(20000);
+    endtask
+
+    // Three lead records leave the run enough slots if the write client takes
+    // up to two requests while the channel is full, and two are tried where
+    // three leave the run short.
+    virtual task body();
+      int    lengths[] = '{9, 11, 12, 13, 14, 15};
+      string summary   = "";
+      env.setup_queue(1, 4, enc_ctx());
+      env.setup_queue(3, 4, enc_ctx());
+
+      foreach (lengths[i]) begin
+        bit formed = 0;
+        int lead   = 3;
+        gather(lengths[i], lead, formed);
+        if (!formed) begin
+          lead = 2;
+          gather(lengths[i], lead, formed);
+        end
+        summary = {summary, formed ? $sformatf(" %0d (lead %0d)", lengths[i], lead) :
+                                     $sformatf(" %0d (not formed)", lengths[i])};
+      end
+      tb_info($sformatf("record bursts formed:%s", summary));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_cov_test_select(string name);
     case (name)
-      "cov_abort_ops":   begin test_cov_abort_ops   t = new(); return t; end
-      "cov_abort_place": begin test_cov_abort_place t = new(); return t; end
-      "cov_recall_place": begin test_cov_recall_place t = new(); return t; end
-      "cov_uci_err":     begin test_cov_uci_err     t = new(); return t; end
-      "cov_irq_groups":  begin test_cov_irq_groups  t = new(); return t; end
-      "cov_bursts":      begin test_cov_bursts      t = new(); return t; end
-      default:           return null;
+      "cov_abort_ops":     begin test_cov_abort_ops     t = new(); return t; end
+      "cov_abort_place":   begin test_cov_abort_place   t = new(); return t; end
+      "cov_recall_place":  begin test_cov_recall_place  t = new(); return t; end
+      "cov_uci_err":       begin test_cov_uci_err       t = new(); return t; end
+      "cov_irq_groups":    begin test_cov_irq_groups    t = new(); return t; end
+      "cov_bursts":        begin test_cov_bursts        t = new(); return t; end
+      "cov_burst_lengths": begin test_cov_burst_lengths t = new(); return t; end
+      default:             return null;
     endcase
   endfunction
 
