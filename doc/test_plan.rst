@@ -717,18 +717,20 @@ split between tag reads (interface specification, section 17.2).
 each length, first with eight record writes of another queue waiting for
 their responses, then with the record write addresses held (AWREADY low for
 write ID 0). Behind the held responses the large build puts up to 16 tag
-records into one burst and the small build up to 8. Behind the held
+records into one burst and the small build up to 8, because the held records
+take eight of the completion writer's 16 record slots. Behind the held
 addresses no burst of either build held more than 8 records. The Verilator
 run of ``cov_bursts`` on the large build (``test-top``, seed 1) hits each
-length from 9 to 16, and those of 13, 14 and 15 records once each. Bursts of 9
-and of 12 to 15 records are therefore not hit on the small build by
-``cov_bursts``. ``abort_contend``, which aborts a queue with 64 jobs in flight
-while the other queues keep their rings full, gave one burst of 12 records on
-the small build in its Verilator run and one of 13 under the simulator, both
-at seed 1, so longer bursts do form there, but no test steers their length.
-The specification allows bursts of 9 and of 13 to 15 records, so their bins
-are not excluded. They are listed as known misses in
-``dv/coverage/known_misses.txt``.
+length from 9 to 16, and those of 13, 14 and 15 records once each.
+
+``cov_burst_lengths`` reaches the lengths of 9 and of 11 to 15 on the small
+build. It blocks the write address channel with a held codeword address
+(AWREADY low for write ID 2), which takes no record slot, because the encoder
+issued no second codeword write while the response of the first was held.
+Three lone tag records of queues 2 and 3 take the first record bursts, and
+the tag records of queue 0 then gather into one run until the page cuts it.
+Under the simulator at seed 1 every wanted length formed at the first try on
+the small build, each in exactly one burst.
 
 The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
 case with its group. Its bins are listed below.
