@@ -729,8 +729,10 @@ build. It blocks the write address channel with a held codeword address
 issued no second codeword write while the response of the first was held.
 Three lone tag records of queues 2 and 3 take the first record bursts, and
 the tag records of queue 0 then gather into one run until the page cuts it.
-Under the simulator at seed 1 every wanted length formed at the first try on
-the small build, each in exactly one burst.
+At seed 1 every wanted length formed at the first try, each in exactly one
+burst, in the simulator runs of both builds and the Verilator run of the
+small build (``make build/tb/<build>/<sim>/cov_burst_lengths.res``). The
+large build's Verilator run was not made at this revision.
 
 The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
 case with its group. Its bins are listed below.
