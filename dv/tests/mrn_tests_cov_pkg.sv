@@ -366,8 +366,8 @@ package mrn_tests_cov_pkg;
     endtask
 
     // Three lead records leave the run enough slots if the write client takes
-    // up to two requests while the channel is full, and two are tried where
-    // three leave the run short.
+    // up to two requests while the address channel is blocked, and two are
+    // tried where three leave the run short.
     virtual task body();
       int    lengths[] = '{9, 11, 12, 13, 14, 15};
       string summary   = "";
