@@ -330,30 +330,39 @@ The tests below exist to reach cover points that the other tests leave open.
 Their records and output buffers are checked by the scoreboard like those of
 every other test.
 
-================ ==================================================================
-Test             Stimulus and check
-================ ==================================================================
-cov_abort_ops    Rings of ENC_BCH, ENC_UCI and DEC_DCI jobs aborted after 20 to
-                 920 cycles, resumed and followed by more jobs
-cov_abort_place  Long and short decodes aborted after 0 to 2,500 cycles, then a
-                 ring of encodes aborted while their record writes wait for
-                 their responses
-cov_recall_place Every engine or engine 0 taken offline 0 to 900 cycles after a
-                 doorbell of three decodes, and back online 600 cycles later
-cov_uci_err      ENC_UCI with SLVERR on the payload read and DECERR on the
-                 codeword write, and an unaligned OUT_ADDR on every operation
-cov_irq_groups   Threshold 1, threshold 4 and the timer on every interrupt group
-cov_bursts       Runs of 1 to 20 encodes with record write responses held, runs
-                 of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
-                 record and codeword write responses held and the codeword
-                 responses released first. Then, nine times, a queue whose
-                 completion ring has a 4 KB page opening at slot 9 to 17 gets
-                 two encodes and 16 accepted descriptors behind eight held
-                 record writes of another queue and is aborted, so that its run
-                 of tag records is cut at the page. Last, a queue with 24
-                 accepted descriptors is aborted while the record write
-                 addresses are held, with a page opening at slot 5 to 23
-================ ==================================================================
+================== ==================================================================
+Test               Stimulus and check
+================== ==================================================================
+cov_abort_ops      Rings of ENC_BCH, ENC_UCI and DEC_DCI jobs aborted after 20 to
+                   920 cycles, resumed and followed by more jobs
+cov_abort_place    Long and short decodes aborted after 0 to 2,500 cycles, then a
+                   ring of encodes aborted while their record writes wait for
+                   their responses
+cov_recall_place   Every engine or engine 0 taken offline 0 to 900 cycles after a
+                   doorbell of three decodes, and back online 600 cycles later
+cov_uci_err        ENC_UCI with SLVERR on the payload read and DECERR on the
+                   codeword write, and an unaligned OUT_ADDR on every operation
+cov_irq_groups     Threshold 1, threshold 4 and the timer on every interrupt group
+cov_bursts         Runs of 1 to 20 encodes with record write responses held, runs
+                   of 1 to 16 under heavy backpressure, then runs of 2 to 16 with
+                   record and codeword write responses held and the codeword
+                   responses released first. Then, nine times, a queue whose
+                   completion ring has a 4 KB page opening at slot 9 to 17 gets
+                   two encodes and 16 accepted descriptors behind eight held
+                   record writes of another queue and is aborted, so that its run
+                   of tag records is cut at the page. Last, a queue with 24
+                   accepted descriptors is aborted while the record write
+                   addresses are held, with a page opening at slot 5 to 23
+cov_burst_lengths  Runs of 9 and of 11 to 15 tag records. A codeword write of
+                   another queue is held at the write address channel, three
+                   lone tag records of two other aborted queues take the first
+                   record bursts, and a queue whose completion ring has a 4 KB
+                   page opening at slot n is aborted with n + 4 accepted
+                   descriptors. A length that does not form is tried again with
+                   two lone records. The burst lengths are reported and not
+                   checked, and the abort's bursts are checked against rule V2
+                   as in ``abort_burst``
+================== ==================================================================
 
 4.4 Abort settle tests
 ----------------------
@@ -708,18 +717,22 @@ split between tag reads (interface specification, section 17.2).
 each length, first with eight record writes of another queue waiting for
 their responses, then with the record write addresses held (AWREADY low for
 write ID 0). Behind the held responses the large build puts up to 16 tag
-records into one burst and the small build up to 8. Behind the held
+records into one burst and the small build up to 8, because the held records
+take eight of the completion writer's 16 record slots. Behind the held
 addresses no burst of either build held more than 8 records. The Verilator
 run of ``cov_bursts`` on the large build (``test-top``, seed 1) hits each
-length from 9 to 16, and those of 13, 14 and 15 records once each. Bursts of 9
-and of 12 to 15 records are therefore not hit on the small build by
-``cov_bursts``. ``abort_contend``, which aborts a queue with 64 jobs in flight
-while the other queues keep their rings full, gave one burst of 12 records on
-the small build in its Verilator run and one of 13 under the simulator, both
-at seed 1, so longer bursts do form there, but no test steers their length.
-The specification allows bursts of 9 and of 13 to 15 records, so their bins
-are not excluded. They are listed as known misses in
-``dv/coverage/known_misses.txt``.
+length from 9 to 16, and those of 13, 14 and 15 records once each.
+
+``cov_burst_lengths`` reaches the lengths of 9 and of 11 to 15 on the small
+build. It blocks the write address channel with a held codeword address
+(AWREADY low for write ID 2), which takes no record slot, because the encoder
+issued no second codeword write while the response of the first was held.
+Three lone tag records of queues 2 and 3 take the first record bursts, and
+the tag records of queue 0 then gather into one run until the page cuts it.
+At seed 1 every wanted length formed at the first try, each in exactly one
+burst, in the simulator runs of both builds and the Verilator run of the
+small build (``make build/tb/<build>/<sim>/cov_burst_lengths.res``). The
+large build's Verilator run was not made at this revision.
 
 The covergroup ``cg_irq`` of the interrupt predictor samples each coalescing
 case with its group. Its bins are listed below.
