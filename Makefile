@@ -15,23 +15,34 @@ VLT_WAIVERS := lint/waivers.vlt
 # ------------------------------------------------------------------------------
 # Continuous integration, sized for two cores
 # ------------------------------------------------------------------------------
-# The Verilator runs of test collect the coverage data, so the coverage step
-# only reports on them. Mutants and proofs run side by side, one worker each.
-CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1
-CI_LEAVE  = TB_LEAVE='$(TB_BUILD)/small/sim/%'
+# The checks run in one make call that keeps CI_JOBS slots busy. The scheduler
+# proof and the two Verilator builds of the top-level testbench are the longest
+# steps, so they start first and the other proofs follow them. Each Verilator
+# build compiles on one job, because a proof that shares its core with two
+# more processes can run past the time limit of its own file. The Verilator
+# runs of test collect the coverage data, so the coverage step only reports on
+# them.
+CI_JOBS  ?= $(JOBS)
+CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1 ENG_SEEDS=1
+CI_FIRST  = formal-sched $(TB_BUILD)/large/vlt/Vtb_top $(TB_BUILD)/small/vlt/Vtb_top \
+            $(addprefix formal-,$(filter-out sched,$(FORMAL_NAMES)))
+
+.PHONY: ci-checks
 
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) -j $(JOBS) test $(CI_SEEDS) $(CI_LEAVE)
-	$(MAKE) -j 2 mutants formal
+	$(MAKE) -j $(CI_JOBS) -k ci-checks $(CI_SEEDS) TB_SIMS=vlt TB_VLT_JOBS=1
+	MRN_MUTANT_JOBS=$(CI_JOBS) $(MAKE) mutants
 	$(MAKE) coverage-report
 
-# What ci leaves out: unit-test seeds after the first, and the small build's
-# top-level tests under the simulator
+# What ci leaves out: the unit-test seeds after the first (the construction,
+# rate recovery, scheduler and engine tests), and the top-level tests of both
+# builds under the simulator. The Verilator runs that ci keeps give the same
+# tests at seed 1 and the coverage data.
 test-rest:
 	$(MAKE) -j $(JOBS) test-units
-	$(MAKE) -j $(JOBS) TB_BUILDS=small TB_SIMS=sim test-top
+	$(MAKE) -j $(JOBS) TB_SIMS=sim test-top
 
 # ------------------------------------------------------------------------------
 # Lint
@@ -145,6 +156,9 @@ formal-%:
 # ------------------------------------------------------------------------------
 mutants:
 	python3 scripts/mutants.py run
+
+# The checks of ci in their start order, placed after the targets they name
+ci-checks: $(CI_FIRST) test
 
 clean:
 	rm -rf $(BUILD_DIR)

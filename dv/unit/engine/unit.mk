@@ -7,6 +7,7 @@ ENG_BUILD  := $(BUILD_DIR)/engine
 ENG_LIST   := dv/unit/engine/files.f
 ENG_MODEL  := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 ENG_TIME   := --timescale 1ns/1ps
+ENG_SEEDS  := 1 2
 ENG_VLT    := verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
               -Wno-lint -Wno-style $(ENG_TIME) -CFLAGS "-std=c++17 -O1" -j 4
 
@@ -18,7 +19,7 @@ UNIT_TESTS += test-unit-engine
 # assertion or $error.
 test-unit-engine:
 	mkdir -p $(ENG_BUILD)
-	set -e; for seed in 1 2; do \
+	set -e; for seed in $(ENG_SEEDS); do \
 	  $(SIM_RUN) +define+MRN_BUILD_LARGE -f $(ENG_LIST) $(ENG_MODEL) --top tb $(ENG_TIME) \
 	    $(SIM_SEED) $$seed +jobs=40 > $(ENG_BUILD)/sim_large_$$seed.log 2>&1; \
 	  grep -q 'PASS test-unit-engine' $(ENG_BUILD)/sim_large_$$seed.log; \
