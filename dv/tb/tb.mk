@@ -39,10 +39,13 @@ TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_
 TB_TESTS_large := comb_wb_recall
 TB_TESTS_small := abort_comb_range
 
+# Only the per-cycle code is optimized. The code that runs once at start-up
+# stays unoptimized, the compiler's default, because at -O1 it took the larger
+# share of the build time.
 TB_VLT_JOBS   ?= 2
 TB_VLT_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique --top-module tb_top \
-                 -CFLAGS "-std=c++17 -O1" -j $(TB_VLT_JOBS)
+                 -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1" -j $(TB_VLT_JOBS)
 
 # Verilator runs always collect line, branch and cover-point data, so the test
 # runs are also the coverage runs and no test is run twice.
