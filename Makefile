@@ -23,6 +23,9 @@ VLT_WAIVERS := lint/waivers.vlt
 # runs of test collect the coverage data, so the coverage step only reports on
 # them.
 CI_JOBS  ?= $(JOBS)
+# Top-level tests that ci also runs under the simulator on the large build,
+# for its four-state checks of reset and start-up
+CI_SIM_TESTS := reset_mid rand_init random_mix
 CI_SEEDS := CONS_SEEDS=1 RREC_SEEDS=1 SCHED_SEEDS=1 ENG_SEEDS=1
 CI_FIRST  = formal-sched $(TB_BUILD)/large/vlt/Vtb_top $(TB_BUILD)/small/vlt/Vtb_top \
             $(addprefix formal-,$(filter-out sched,$(FORMAL_NAMES)))
@@ -33,6 +36,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j $(CI_JOBS) -k ci-checks $(CI_SEEDS) TB_SIMS=vlt TB_VLT_JOBS=1
+	$(MAKE) -j $(CI_JOBS) test-top TB_BUILDS=large TB_SIMS=sim TB_TESTS="$(CI_SIM_TESTS)" TB_TESTS_large=
 	MRN_MUTANT_JOBS=$(CI_JOBS) $(MAKE) mutants
 	$(MAKE) coverage-report
 
