@@ -258,13 +258,17 @@ $(EQUIV_RUNS):
 	test "$$verdict" = equivalent
 
 # ------------------------------------------------------------------------------
-# Netlist simulation of the small build from unknown values, outside ci
+# Netlist simulation from unknown values, outside ci
 # ------------------------------------------------------------------------------
 # Each unit is synthesized alone and placed behind its RTL ports, then run in
 # its own unit testbench with the kit's cell models and the SRAM macro models.
 # The wrapper fails a run on an unknown control output after the first reset.
-NETSIM_DIR         := $(BUILD_DIR)/netlist
+# Each build keeps its netlists in a folder of its own, because a netlist is
+# rebuilt only when a source changes and must never be taken from the other
+# build.
 NETSIM_BUILD       ?= small
+NETSIM_DIR         := $(BUILD_DIR)/netlist/$(NETSIM_BUILD)
+NETSIM_PARALLEL    ?= 2
 NETSIM_TESTS       ?= csr sched dma enc rrec engine top-enc_dci top-dec_l1
 NETSIM_JOBS        ?= 40
 NETSIM_TIMEOUT     ?= 1800
@@ -281,7 +285,7 @@ NETSIM_COMMON      =  $(NETSIM_DEFINE) $(NETSIM_CELLS) -f rtl/common/macros/macr
 netlist-sim:
 	@mkdir -p $(NETSIM_DIR)
 	@rm -f $(NETSIM_DIR)/*.result
-	-@$(MAKE) --no-print-directory -k -j 2 $(addprefix netsim-,$(NETSIM_TESTS))
+	-@$(MAKE) --no-print-directory -k -j $(NETSIM_PARALLEL) $(addprefix netsim-,$(NETSIM_TESTS))
 	@for test in $(NETSIM_TESTS); do \
 	  if [ -f $(NETSIM_DIR)/$$test.result ]; then cat $(NETSIM_DIR)/$$test.result; \
 	  else printf "%-12s %-7s %s\n" $$test FAIL "netlist not built"; fi; \
