@@ -272,6 +272,7 @@ NETSIM_PARALLEL    ?= 2
 NETSIM_TESTS       ?= csr sched dma enc rrec engine top-enc_dci top-dec_l1
 NETSIM_JOBS        ?= 40
 NETSIM_TIMEOUT     ?= 1800
+NETSIM_LARGE_LIMIT ?= 5400
 NETSIM_TOP_LIMIT   ?= 1200
 NETSIM_MODEL       := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 NETSIM_SOURCES     := syn/mrn_syn_src.f $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
@@ -310,10 +311,14 @@ $(NETSIM_DIR)/%_gate.sv: $(NETSIM_DIR)/%_syn.v dv/netlist/gate_wrap.py
 
 .PRECIOUS: $(NETSIM_DIR)/%_syn.v
 
+# The large build's engine netlist decodes two or three jobs a minute under
+# load, so its unit runs take a limit of their own.
+NETSIM_UNIT_LIMIT  = $(if $(filter large,$(NETSIM_BUILD)),$(NETSIM_LARGE_LIMIT),$(NETSIM_TIMEOUT))
+
 # run TEST LIST MODEL GATES TOP ARGS PASS_TEXT
 define netsim_run
 	@start=$$(date +%s); log=$(NETSIM_DIR)/$(1).log; \
-	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_TIMEOUT)) \
+	timeout $(if $(filter top-%,$(1)),$(NETSIM_TOP_LIMIT),$(NETSIM_UNIT_LIMIT)) \
 	  $(SIM_RUN) -f $(2) $(3) $(NETSIM_COMMON) $(4) --top $(5) $(6) > $$log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q "$(7)" $$log && ! grep -q "control output .* unknown" $$log; \
