@@ -204,27 +204,52 @@ package mrn_tests_settle_pkg;
   // ===========================================================================
   // Abort while another decode queue holds job-table entries
   // ===========================================================================
-  // Queue 1 at priority 3 keeps a full ring of long decodes, so two of its jobs
-  // wait and the engines hold more. The other queues run rings of 16 encodes or
-  // decodes at priority 1 or 2, and queue 0 at priority 0 is aborted with a
-  // full ring in a cycle in which queue 1 holds its most job-table entries, so
-  // nearly all of queue 0's jobs are left to the tag reads.
+  // Queue 1 at priority 3 keeps a full ring of long decodes. The other queues
+  // run rings of 16 encodes or decodes at priority 1 or 2 until every queue
+  // has run. Queue 0 and the other decode queues are then paused, so that
+  // their jobs leave the waiting list and the engines and queue 1 fills the
+  // decode room alone. Queue 0 at priority 0, with a full ring, is resumed
+  // into the room left over and aborted while queue 1 holds its most entries,
+  // so nearly all of queue 0's jobs are left to the tag reads. The other
+  // decode queues are resumed after the abort, so the abort settles under
+  // the traffic of every queue.
   class test_abort_hold extends mrn_settle_test;
-    // two waiting, and one decoding and one buffered on each engine
+    // A queue keeps at most two fetched decodes waiting, and each engine holds
+    // one decoding and one in its input buffer. Queue 1 therefore holds 6 on
+    // the large build and 4 on the small build with its one engine.
     localparam int HELD = 2 + 2 * NUM_ENGINES;
 
+    // Two waiting decodes per online engine fill the decode room, so queue 0
+    // can fetch 2 beside queue 1 on the large build and none on the small.
+    localparam int ROOM = (2 * NUM_ENGINES - 2 < 2) ? 2 * NUM_ENGINES - 2 : 2;
+
+    int rivals[$];
+
+    // Only the latest job of each index can be in flight, because a ring holds
+    // at most 64 of the 128 indexes, so the count is taken over those alone.
     function int held_of(int q);
-      int count = 0;
-      foreach (env.sb.all_jobs[i])
-        if (env.sb.all_jobs[i].q == q && env.sb.all_jobs[i].fetched &&
-            env.sb.all_jobs[i].done_count == 0)
-          count++;
+      mrn_tb_job latest[int] = env.sb.jobs[q];
+      int        count       = 0;
+      foreach (latest[idx]) if (latest[idx].fetched && latest[idx].done_count == 0) count++;
       return count;
     endfunction
+
+    // Waits for queue 1 to hold its aim while queue 0 holds exactly count,
+    // checked every cycle, so that the abort follows the cycle it is seen in.
+    task wait_held(int count, int unsigned max_cycles, output bit reached);
+      int unsigned start = env.apb_vif.cycle;
+      reached = 0;
+      while (!reached && env.apb_vif.cycle < start + max_cycles) begin
+        reached = held_of(1) >= HELD && held_of(0) == count;
+        if (!reached) @(posedge env.apb_vif.clk);
+      end
+    endtask
 
     virtual task body();
       int          worst;
       int          held;
+      int          waiting;
+      bit          reached;
       int unsigned start;
       bit [15:0]   ctx;
 
@@ -235,6 +260,7 @@ package mrn_tests_settle_pkg;
         ctx = other_ctx(q);
         if (ctx[8:7] == 2'd3) ctx[8:7] = 2'd2;
         env.setup_queue(q, OTHER_LOG2, ctx);
+        if (ctx[0]) rivals.push_back(q);
       end
       start_ring(0);
       start_ring(1);
@@ -245,23 +271,44 @@ package mrn_tests_settle_pkg;
         join_none
       end
 
-      // Steady state, then the abort once queue 1 holds its most entries. Age
-      // promotion is turned off after every queue has run, because promoted
-      // decode queues would otherwise take queue 1's share of the decode room.
+      // Steady state. Age promotion is turned off after every queue has run,
+      // because a promoted decode queue would take queue 1's share of the
+      // decode room.
       while (!all_running() && env.apb_vif.cycle < 80000) env.clocks(50);
       if (!all_running()) tb_error("not every queue completed a job before the abort");
       env.apb.write(REG_AGE_LIMIT, 32'h0);
       env.clocks(2000);
+
+      // decode room to queue 1 alone
+      env.apb.qwrite(0, Q_CMD, CMD_PAUSE);
+      foreach (rivals[i]) env.apb.qwrite(rivals[i], Q_CMD, CMD_PAUSE);
       start = env.apb_vif.cycle;
-      while (held_of(1) < HELD && env.apb_vif.cycle < start + 40000) @(posedge env.apb_vif.clk);
+      wait_held(0, 40000, reached);
+      if (reached)
+        tb_info($sformatf("q1 holds %0d fetched decodes alone %0d cycles after the pauses",
+                          held_of(1), env.apb_vif.cycle - start));
+      else
+        tb_error($sformatf("q1 held %0d and q0 %0d fetched decodes 40000 cycles after the pauses",
+                           held_of(1), held_of(0)));
+
+      // queue 0 with a full ring into the room left over, then the abort
+      start = env.apb_vif.cycle;
+      while (pending_of(0) < FULL_RING && env.apb_vif.cycle < start + 4000) env.clocks(10);
       stop_ring(0);
-      held = held_of(1);
+      env.apb.qwrite(0, Q_CMD, CMD_RESUME);
+      wait_held(ROOM, 20000, reached);
+      held    = held_of(1);
+      waiting = held_of(0);
       abort_together('{0});
-      tb_info($sformatf("q1 holds %0d fetched decodes without a record at the abort", held));
+      foreach (rivals[i]) env.apb.qwrite(rivals[i], Q_CMD, CMD_RESUME);
+      tb_info($sformatf("q1 holds %0d and q0 %0d fetched decodes without a record at the abort",
+                        held, waiting));
       if (pending_of(0) < 60) tb_error($sformatf("only %0d jobs of q0 in flight at the abort",
                                                  pending_of(0)));
       if (held < HELD)
-        tb_error($sformatf("q1 held at most %0d fetched decodes, %0d wanted", held, HELD));
+        tb_error($sformatf("q1 held %0d fetched decodes at the abort, %0d wanted", held, HELD));
+      if (waiting != ROOM)
+        tb_error($sformatf("q0 held %0d fetched decodes at the abort, %0d wanted", waiting, ROOM));
 
       wait_settles('{0}, 40000);
       report_settle('{0}, 1'b1, "abort with entries held", worst);
