@@ -395,10 +395,16 @@ Test           Stimulus and check
 abort_hold     Case W1 of the design review: queue 1 at priority 3 keeps a
                full ring of long decodes, the other queues run rings of 16
                encodes or decodes at priority 1 and 2, and age promotion is
-               turned off once every queue has run. Queue 0 at priority 0 is
-               aborted once queue 1 holds two waiting decodes and two on each
-               engine, so nearly all of its jobs are left to the tag reads.
-               Settle at most 3,000 cycles.
+               turned off once every queue has run. Queue 0 and the other
+               decode queues are then paused until queue 1 alone holds the
+               decode room, which is two waiting decodes and one decoding and
+               one buffered on each engine (6 entries on the large build, 4 on
+               the small build), and queue 0 holds nothing. Queue 0 is resumed
+               with a full ring, fetches into the room left over (2 decodes on
+               the large build, none on the small) and is aborted as soon as
+               both counts are seen. A count is taken at the ports, as the
+               descriptors read without a record. The other decode queues are
+               resumed after the abort. Settle at most 3,000 cycles.
 abort_four     Queues 0 to 3 with full rings in steady state, so that their
                jobs are spread over every unit, aborted by four consecutive
                writes. Each settles within 3,000 cycles of its own write, is
