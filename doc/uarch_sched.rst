@@ -461,11 +461,14 @@ The Verilator runs were not made again for these changes.
 ============ ========== ======= ============= ========== ========== =========
 Build        Simulator  abort   abort_contend abort_hold abort_four abort_all
 ============ ========== ======= ============= ========== ========== =========
-Large        simulator  733     859           831        2,648      9,875
-Small        simulator  714     851           877        2,639      2,585
+Large        simulator  733     859           899        2,648      9,875
+Small        simulator  714     851           840        2,639      2,585
 ============ ========== ======= ============= ========== ========== =========
 
-Every figure but the last column is within the 3,000-cycle limit. All
+The ``abort_hold`` column comes from a later run, after the test was made to
+pause the other decode queues until queue 1 holds six fetched decodes on the
+large build and four on the small build. Every figure but the last column is
+within the 3,000-cycle limit. All
 sixteen queues of the large build aborted at once settle after about 9,800 to 9,900
 cycles, because four shares serve sixteen queues and each queue keeps its
 share until its reads are done.
