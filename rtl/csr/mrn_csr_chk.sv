@@ -56,15 +56,20 @@ module mrn_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq.stat_rd |-> psel_i && penable_i && !pwrite_i && cq.stat_addr == paddr_i[11:2]);
 
+  // The sampled reset stands in each antecedent, because the disable takes
+  // the reset's current value, which already reads high at the clock edge
+  // that ends a reset, while an access phase held across the reset was
+  // sampled inside it.
+
   // the read select holds the address and kind of the setup phase
   a_read_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |-> read_addr_q == paddr_i[11:2] &&
+    rst_ni && psel_i && penable_i |-> read_addr_q == paddr_i[11:2] &&
                             read_stat_q == (!pwrite_i && paddr_i[11]));
 
   a_no_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i && (pwrite_i || !paddr_i[11]) |-> pready_o);
+    rst_ni && psel_i && penable_i && (pwrite_i || !paddr_i[11]) |-> pready_o);
 
   a_stat_rd_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq.stat_rd |=> !cq.stat_rd);
