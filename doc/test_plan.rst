@@ -13,7 +13,11 @@ Python implementations written apart from it (``dv/py``). The top-level
 testbench (``dv/tb``, ``dv/tests``) drives ``mrn_top`` through its ports only.
 The hardest units have testbenches of their own (``dv/unit``). Every
 simulation runs under the simulator and under Verilator, on both builds, on
-fixed seeds, with random backpressure on every AXI channel.
+fixed seeds, with random backpressure on every AXI channel. ``make ci`` runs
+the top-level tests under Verilator and three of them (``reset_mid``,
+``rand_init`` and ``random_mix``) also under the simulator on the large
+build, and ``make test-rest`` runs the other simulator runs and the later
+unit-test seeds.
 
 2. Reference checks
 ===================
