@@ -120,7 +120,8 @@ The global registers are listed below.
 Offset    Name           Access Fields
 ========= ============== ====== ==========================================================
 0x000     ID             RO     [7:0] NQ, [11:8] NE, [15:12] maximum L, [23:16] PEs a path,
-                                [31:24] job table entries
+                                [29:24] job table entries, [30] context scrubbing present,
+                                [31] triplicated state present (section 19)
 0x004     ENG_CTRL       RW     [e] engine e offline (1) or online (0), reset 0, section 17.3
 0x008     ENG_STATUS     RO     [e] DECODING, [8+e] OFFLINE_IDLE of engine e, section 17.3
 0x00C     AGE_LIMIT      RW     [15:0] age promotion limit in cycles, 0 disables, reset 2048
@@ -135,11 +136,17 @@ Offset    Name           Access Fields
 0x02C     LOG_INFO       RO     head entry [3:0] code, [7:4] queue, [31:16] information
 0x030     LOG_ADDR       RO     head entry address
 0x034     LOG_POP        WO     any write removes the head entry
-0x038     VERSION        RO     [15:8] major, [7:0] minor release, reads 0x0000_0101
+0x038     VERSION        RO     [15:8] major, [7:0] minor release, reads 0x0000_0102
 0x040+8g  COAL_COUNT     RW     [7:0] completions that make group g signal, reset 0,
                                 0 and 1 signal every completion
 0x044+8g  COAL_TIMER     RW     [15:0] cycles from the first unsignalled completion
                                 to a signal, reset 0, 0 disables the timer
+0x060     SCRUB_PERIOD   RW     [15:0] cycles between scrubber reads, 0 stops the scrubber,
+                                reset 0 (section 7.4)
+0x064     SCRUB_COUNT    RW     [15:0] words corrected by the scrubber, [31:16] uncorrectable
+                                words it reported, saturating, any write clears both
+0x068     UPSET_STATUS   W1C    [0] an upset of a triplicated register was seen, reset 0
+                                (section 19)
 ========= ============== ====== ==========================================================
 
 5.3 Queue registers
@@ -193,8 +200,10 @@ Offset              Name           Access Fields
 0xC40               STAT_AXI_RD    RO     [31:0] read bursts that ended with an error
 0xC44               STAT_AXI_WR    RO     [31:0] data write bursts with an error response
 0xC48               STAT_AXI_CPL   RO     [31:0] record write bursts with an error response
+0xC4C               STAT_UPSET     RO     [31:0] cycles with an upset of a triplicated register
 0xC80               STAT_CLEAR     WO     [0] clear STAT_CPL, [1] clear STAT_BUSY,
-                                          [2] clear STAT_AXI_RD, _WR and _CPL
+                                          [2] clear STAT_AXI_RD, _WR and _CPL,
+                                          [3] clear STAT_UPSET
 =================== ============== ====== =====================================================
 
 The busy-cycle counters are 48 bits wide, moved from 0xC00 + 4 * e so that
@@ -220,6 +229,8 @@ STAT_BUSY      The cycle count (record word 2) of every job that engine e
 STAT_AXI_RD    A read burst that had SLVERR or DECERR on any beat, once per burst.
 STAT_AXI_WR    A B handshake with SLVERR or DECERR on write IDs 1 and above.
 STAT_AXI_CPL   A B handshake with SLVERR or DECERR on write ID 0.
+STAT_UPSET     A cycle in which a copy of a triplicated register differs from
+               another copy, counted two cycles later (section 19).
 ============== =================================================================
 
 Let w be the cycle in which a STAT_CLEAR access completes. The cleared
@@ -346,7 +357,47 @@ corrected for the job and counted in ECC_COUNT. A double-bit error gives the
 job BAD_DESC, logs an ECC_DOUBLE entry, counts in ECC_COUNT and pauses the
 queue. A set bit b of ECC_INJECT flips bit b of the next stored word (bits
 [15:0] data, [21:16] check bits), after which ECC_INJECT reads 0. The stored
-error stays until the next commit of that queue.
+error stays until the next commit of that queue, unless the scrubber
+corrects it first (section 7.4). ECC_INJECT applies to commits only, never to
+a scrubber write-back.
+
+7.4 Context scrubbing
+---------------------
+
+The scrubber reads the active context words in the background, one word every
+P cycles, where P is the value of SCRUB_PERIOD, in queue order 0 to NQ - 1 and
+around again. P = 0 stops it. A write of SCRUB_PERIOD whose access completes
+in cycle w restarts the walk: with P not 0, the k-th read (k = 0, 1, 2 and on)
+takes the word of queue k mod NQ in cycle w + (k + 1) * P. A read in cycle r
+takes the word as it is stored in cycle r, which holds every commit that took
+effect in cycle r - 1 or earlier. The word is checked in cycle r + 1 with the
+same code as a capture, and its outcome acts at the end of cycle r + 1 as given
+below.
+
+============ ===========================================================================
+Outcome      Action at the end of cycle r + 1
+============ ===========================================================================
+No error     None.
+Single error The corrected word is written back with fresh check bits, and
+             SCRUB_COUNT[15:0] counts one.
+Double error The word is left as it is. When the queue's report flag is clear and
+             the register block offers no DOORBELL entry in cycle r + 2, an error
+             log entry of code SCRUB with the queue is offered in cycle r + 2,
+             SCRUB_COUNT[31:16] counts one and the report flag is set. Otherwise
+             nothing is reported, and a later read of the word reports it.
+============ ===========================================================================
+
+A commit of the queue that takes effect in cycle r or r + 1 cancels every
+action of that read, so a committed word is never overwritten by an older one
+and its old error is neither counted nor reported. A commit that takes effect
+in cycle c clears the queue's report flag at the end of cycle c, so each
+uncorrectable fault is reported once, and a new fault after a commit is
+reported again. Reset clears every report flag. The scrubber never delays a
+commit, a capture or an APB access, and a double error that a capture takes
+gives BAD_DESC, an ECC_DOUBLE entry and a pause as in section 7.3, whether or
+not the scrubber has reported it. A single error that a capture takes before
+the scrubber has written it back is corrected for the job and counted in
+ECC_COUNT as before.
 
 8. Descriptors
 ==============
@@ -662,7 +713,8 @@ poll CQ_PROD.
 The error interrupt is never coalesced. IRQ_STATUS[16] is set at the end of
 every cycle in which an entry is offered to the error log (section 14), also
 an entry that the log drops. For a refused doorbell whose access completes in
-cycle w it reads 1 from cycle w + 2. For AXI error responses and context
+cycle w it reads 1 from cycle w + 2, and for a SCRUB entry of a read in
+cycle r (section 7.4) from cycle r + 3. For AXI error responses and context
 errors it is set within 16 cycles of the B handshake, the last R beat or the
 capture. It is acknowledged as in section 13.1, and an entry offered in cycle
 w + 1 of an acknowledge that completes in cycle w keeps it set.
@@ -674,9 +726,10 @@ w + 1 of an acknowledge that completes in cycle w keeps it set.
 
 The error log holds up to 8 entries in arrival order. An entry that finds it
 full is dropped and sets the overflow flag. The codes are: 1 DOORBELL,
-2 ECC_DOUBLE, 3 AXI_READ, 4 AXI_WRITE, 5 CPL_WRITE, 6 BAD_DESC. AXI entries
-carry the failing transaction's address. Entries offered in one cycle are
-stored in the order csr (DOORBELL), scheduler (ECC_DOUBLE, BAD_DESC), DMA
+2 ECC_DOUBLE, 3 AXI_READ, 4 AXI_WRITE, 5 CPL_WRITE, 6 BAD_DESC, 7 SCRUB. AXI
+entries carry the failing transaction's address. A SCRUB entry carries the
+queue, with information and address 0. Entries offered in one cycle are
+stored in the order csr (DOORBELL or SCRUB), scheduler (ECC_DOUBLE, BAD_DESC), DMA
 (AXI_READ, AXI_WRITE, CPL_WRITE). A pop in the same cycle frees its entry for
 the entries of that cycle.
 
@@ -968,7 +1021,12 @@ The outcomes below apply when two requests meet on one resource.
   counter in cycle w + 1: the counter holds that cycle's count afterwards
   (section 5.4).
 * An ECC_COUNT clear and a count in one cycle: the counter holds that cycle's
-  count afterwards (section 5.4).
+  count afterwards (section 5.4). The same holds for SCRUB_COUNT.
+* A scrubber read of a queue's word in cycle r and a commit of that queue that
+  takes effect in cycle r or r + 1: the commit's word is kept, and the read
+  writes back, counts and reports nothing (section 7.4).
+* A scrubber report and a refused doorbell in one cycle: the doorbell is
+  logged, and the scrubber reports the word at a later read (section 7.4).
 * COMB_INV on an owned buffer: ignored.
 * An ENG_CTRL write that takes engine e offline and a dispatch to engine e in
   one cycle: the job goes to engine e and is recalled (section 17.3).
@@ -991,3 +1049,29 @@ The outcomes below apply when two requests meet on one resource.
 * The abort clear of a COMB_FIRST job and the owner's release of that buffer
   in one cycle: the clear is applied by that release, whose record has
   COMB_VALID 0, and a later owner's release is not affected.
+
+19. Upset protection
+====================
+
+On the large build every register of the scheduler and of the register block
+is held in three copies, other than the active context words, which the code
+of section 7.3 and the scrubber protect. The value that the logic reads is the
+majority of the copies, and a copy that differs from the other two is
+rewritten from the majority at the end of the cycle, also when the register
+holds. One upset of one copy therefore never changes the block's behaviour,
+and it lasts one cycle. The small build holds one copy of each register and
+never reports an upset. ID[31] tells the builds apart.
+
+Let t be a cycle in which a copy of any triplicated register differs from
+another copy of the same register. STAT_UPSET counts one at the end of cycle
+t + 2, and UPSET_STATUS[0] is set at the end of cycle t + 2, so both read the
+upset from cycle t + 3. Several upsets in one cycle count once, and upsets in
+different cycles count once each. UPSET_STATUS[0] stays set until firmware
+writes 1 to it. A write whose access completes in cycle w clears it at the end
+of cycle w + 1, unless an upset sets it at the end of that same cycle.
+
+The protection has limits. One particle that upsets two copies of the same bit
+is outside it, because the placement does not keep the copies apart. The
+completion writer, the engines, the AXI master, rate recovery, construction,
+the encoder and every array held in a macro are not triplicated.
+

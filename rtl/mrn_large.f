@@ -1,2 +1,3 @@
 +define+MRN_BUILD_LARGE
 -f rtl/mrn_src.f
+-f rtl/common/copy.f

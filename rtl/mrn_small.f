@@ -1,2 +1,3 @@
 +define+MRN_BUILD_SMALL
 -f rtl/mrn_src.f
+-f rtl/common/copy.f

@@ -4,4 +4,6 @@ rtl/common/mrn_ram_tile_2p.sv
 rtl/common/mrn_ram_tile_1p.sv
 rtl/common/mrn_ram_1r1w.sv
 rtl/common/mrn_ram_1rw.sv
+rtl/common/mrn_tmr_reg.sv
+rtl/common/mrn_tmr_ram.sv
 -f rtl/common/macros/macros.f

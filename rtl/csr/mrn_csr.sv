@@ -95,7 +95,7 @@ module mrn_csr
 
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd2048;
   localparam logic [7:0]  VERSION_MAJOR   = 8'd1;
-  localparam logic [7:0]  VERSION_MINOR   = 8'd1;
+  localparam logic [7:0]  VERSION_MINOR   = 8'd2;
 
   // ring entries S, 0 while the queue is disabled
   function automatic logic [RIDX_W:0] ring_entries(logic [2:0] log2);
@@ -616,7 +616,7 @@ module mrn_csr
   logic                  irq_status_write;
   logic [IRQ_GROUPS-1:0] irq_clear_q;
   logic                  err_irq_clear_q;
-  logic [           2:0] stat_clear_q;
+  logic [           3:0] stat_clear_q;
 
   assign irq_status_write = global_write && (global_word == G_IRQ_STATUS);
 
@@ -628,10 +628,11 @@ module mrn_csr
     end else begin
       irq_clear_q     <= irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0;
       err_irq_clear_q <= irq_status_write && pwdata_i[ERR_IRQ_BIT];
-      stat_clear_q    <= (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[2:0] : '0;
+      stat_clear_q    <= (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[3:0] : '0;
     end
   end
 
+  assign cq.upset         = 1'b0;
   assign cq.irq_clear     = irq_clear_q;
   assign cq.err_irq_clear = err_irq_clear_q;
   assign cq.stat_clear    = stat_clear_q;
@@ -683,7 +684,9 @@ module mrn_csr
           read_data[11:8]  = 4'(NUM_ENGINES);
           read_data[15:12] = 4'(MAX_L);
           read_data[23:16] = 8'(PE_PER_PATH);
-          read_data[31:24] = 8'(JOB_ENTRIES);
+          read_data[29:24] = 6'(JOB_ENTRIES);
+          read_data[30]    = SCRUB_CONTEXT;
+          read_data[31]    = TRIPLE_STATE;
         end
         G_ENG_CTRL:   read_data[NUM_ENGINES-1:0] = eng_offline_q;
         G_ENG_STATUS: begin
@@ -752,6 +755,6 @@ module mrn_csr
   // Strobes and protection are ignored by the register map, and the read-port
   // error flags are not needed because ACTIVE_CTX shows the corrected data.
   logic unused_inputs;
-  assign unused_inputs = ^{pstrb_i, pprot_i, paddr_i[1:0], read_single, read_double};
+  assign unused_inputs = ^{pstrb_i, pprot_i, paddr_i[1:0], read_single, read_double, qctl.upset};
 
 endmodule

@@ -36,15 +36,16 @@ interface mrn_cq_if;
   logic                  log_clear_overflow;
 
   // statistics read port, stat_rd registered, data valid the cycle after it
-  logic [2:0]            stat_clear;
+  logic [3:0]            stat_clear;
   logic                  stat_rd;
   logic [9:0]            stat_addr;
   logic [31:0]           stat_rdata;
+  logic                  upset;
 
   modport csr (
     output cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
     output irq_clear, err_irq_clear,
-    output log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr,
+    output log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr, upset,
     input  cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     input  stat_rdata
   );
@@ -52,7 +53,7 @@ interface mrn_cq_if;
   modport cpl (
     input  cq_base, ring_log2, cq_cons, ring_clear, coal_count, coal_timer, irq_enable, err_irq_enable,
     input  irq_clear, err_irq_clear,
-    input  log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr,
+    input  log_pop, log_clear_overflow, stat_clear, stat_rd, stat_addr, upset,
     output cq_prod, irq_pending, err_irq_pending, log_valid, log_head, log_count, log_overflow,
     output stat_rdata
   );

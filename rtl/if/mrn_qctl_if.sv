@@ -50,13 +50,14 @@ interface mrn_qctl_if;
   logic [NUM_QUEUES-1:0]  q_cpl_stopped;
   logic [NUM_ENGINES-1:0] eng_idle;
   logic [NUM_ENGINES-1:0] eng_busy;
+  logic                   upset;
 
   modport csr (
     output sq_base, ring_log2, sq_prod, ring_clear, q_prio, q_is_decode, age_limit,
     output cap_ctx, cap_gen, cap_ecc_dbl,
     output cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     input  sq_cons, cap_valid, cap_queue,
-    input  q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
+    input  q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy, upset
   );
 
   modport sched (
@@ -64,13 +65,13 @@ interface mrn_qctl_if;
     input  cap_ctx, cap_gen, cap_ecc_dbl,
     input  cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
     output sq_cons, cap_valid, cap_queue,
-    output q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
+    output q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy, upset
   );
 
   modport mon (
     input sq_base, ring_log2, sq_prod, sq_cons, ring_clear, q_prio, q_is_decode, age_limit,
     input cap_valid, cap_queue, cap_ctx, cap_gen, cap_ecc_dbl,
     input cmd_pause, cmd_resume, cmd_abort, cmd_commit, eng_offline,
-    input q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy
+    input q_paused, q_idle, q_aborting, q_cpl_stopped, eng_idle, eng_busy, upset
   );
 endinterface

@@ -14,6 +14,7 @@ package mrn_cfg_pkg;
   localparam int unsigned NUM_COMB_BUFS = 2;
   localparam int unsigned JOB_ENTRIES   = 4;
   localparam int unsigned IRQ_GROUPS    = 2;
+  localparam bit          TRIPLE_STATE  = 1'b1;
 `elsif MRN_BUILD_SMALL
   localparam int unsigned NUM_QUEUES    = 4;
   localparam int unsigned NUM_ENGINES   = 1;
@@ -22,6 +23,7 @@ package mrn_cfg_pkg;
   localparam int unsigned NUM_COMB_BUFS = 16;
   localparam int unsigned JOB_ENTRIES   = 8;
   localparam int unsigned IRQ_GROUPS    = 2;
+  localparam bit          TRIPLE_STATE  = 1'b0;
 `else
   localparam int unsigned NUM_QUEUES    = 16;
   localparam int unsigned NUM_ENGINES   = 2;
@@ -30,7 +32,11 @@ package mrn_cfg_pkg;
   localparam int unsigned NUM_COMB_BUFS = 64;
   localparam int unsigned JOB_ENTRIES   = 16;
   localparam int unsigned IRQ_GROUPS    = 4;
+  localparam bit          TRIPLE_STATE  = 1'b1;
 `endif
+
+  // Context scrubbing on every build
+  localparam bit          SCRUB_CONTEXT = 1'b1;
 
   // Code limits shared by both builds
   localparam int unsigned MAX_N_LOG     = 10;

@@ -235,7 +235,8 @@ package mrn_pkg;
     ERR_AXI_READ    = 4'd3,
     ERR_AXI_WRITE   = 4'd4,
     ERR_CPL_WRITE   = 4'd5,
-    ERR_BAD_DESC    = 4'd6
+    ERR_BAD_DESC    = 4'd6,
+    ERR_SCRUB       = 4'd7
   } err_code_e;
 
   typedef struct packed {

@@ -719,6 +719,7 @@ module mrn_sched
   end
 
   assign qctl.q_aborting = aborting_q;
+  assign qctl.upset      = 1'b0;
   assign ctl.abort_q     = aborting_q;
 
   logic unused_inputs;

@@ -7,6 +7,8 @@ rtl/if/mrn_cq_if.sv
 rtl/if/mrn_err_if.sv
 rtl/if/mrn_stat_if.sv
 rtl/if/mrn_comb_if.sv
+rtl/common/mrn_tmr_reg.sv
+-f rtl/common/copy.f
 -f rtl/csr/csr.f
 -f rtl/cpl/cpl.f
 -f rtl/csr/csr_chk.f

@@ -4,6 +4,7 @@ rtl/if/mrn_rd_if.sv
 rtl/if/mrn_wr_if.sv
 rtl/if/mrn_err_if.sv
 -f rtl/common/common.f
+-f rtl/common/copy.f
 -f rtl/dma/dma.f
 -f rtl/common/common_chk.f
 -f rtl/dma/dma_chk.f

@@ -11,6 +11,7 @@ rtl/if/mrn_ctl_if.sv
 rtl/if/mrn_lock_if.sv
 rtl/if/mrn_comb_if.sv
 -f rtl/common/common.f
+-f rtl/common/copy.f
 -f rtl/rrec/rrec.f
 -f rtl/common/common_chk.f
 -f rtl/rrec/rrec_chk.f

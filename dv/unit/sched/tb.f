@@ -10,6 +10,7 @@ rtl/if/mrn_eng_if.sv
 rtl/if/mrn_ctl_if.sv
 rtl/if/mrn_lock_if.sv
 -f rtl/common/common.f
+-f rtl/common/copy.f
 -f rtl/sched/sched.f
 -f rtl/sched/sched_chk.f
 dv/unit/sched/sched_arb_pkg.sv

@@ -1,0 +1,62 @@
+// =============================================================================
+// mrn_tmr_reg.sv
+// Register held in one or three voted copies
+// =============================================================================
+
+module mrn_tmr_reg #(
+  parameter int unsigned      WIDTH       = 1,
+  parameter bit               TRIPLE      = mrn_cfg_pkg::TRIPLE_STATE,
+  parameter bit               HAS_RESET   = 1'b1,
+  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             en_i,
+  input  logic [WIDTH-1:0] d_i,
+  output logic [WIDTH-1:0] q_o,
+  output logic             upset_o
+);
+
+  logic [WIDTH-1:0] next;
+
+  // a held register reloads the voted value, which repairs an upset copy
+  assign next = en_i ? d_i : q_o;
+
+  if (TRIPLE) begin : g_triple
+    logic [WIDTH-1:0] copy [3];
+
+    // The copies of a register without a functional reset are reset all the
+    // same, so that their compare is known from reset on.
+    for (genvar c = 0; c < 3; c++) begin : g_copy
+      mrn_tmr_copy #(
+        .WIDTH       (WIDTH),
+        .HAS_RESET   (1'b1),
+        .RESET_VALUE (RESET_VALUE)
+      ) u_copy (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (next),
+        .q_o   (copy[c])
+      );
+    end
+
+    // majority vote
+    assign q_o     = (copy[0] & copy[1]) | (copy[0] & copy[2]) | (copy[1] & copy[2]);
+    assign upset_o = |((copy[0] ^ copy[1]) | (copy[0] ^ copy[2]));
+
+  end else begin : g_single
+    mrn_tmr_copy #(
+      .WIDTH       (WIDTH),
+      .HAS_RESET   (HAS_RESET),
+      .RESET_VALUE (RESET_VALUE)
+    ) u_copy (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (next),
+      .q_o   (q_o)
+    );
+
+    assign upset_o = 1'b0;
+  end
+
+endmodule
