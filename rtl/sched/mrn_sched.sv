@@ -23,6 +23,13 @@ module mrn_sched
   mrn_err_if.src    err
 );
 
+  // sub-unit disagreements
+  logic arb_upset;
+  logic fetch_upset;
+  logic table_upset;
+  logic tag_upset;
+  logic retire_upset;
+
   localparam int unsigned NQ     = NUM_QUEUES;
   localparam int unsigned NE     = NUM_ENGINES;
   localparam int unsigned JE     = JOB_ENTRIES;
@@ -239,7 +246,8 @@ module mrn_sched
     .grant_valid_o (pick),
     .grant_queue_o (grant_queue),
     .grant_oh_o    (grant_oh),
-    .grant_class_o (pick_dec)
+    .grant_class_o (pick_dec),
+    .upset_o (arb_upset)
   );
 
   // Per-queue facts of the grant, formed from registers and selected by the
@@ -353,7 +361,8 @@ module mrn_sched
     .tag_fire_o    (tag_fire),
     .tag_last_o    (tag_last),
     .err_valid_o   (fetch_err_valid),
-    .err_entry_o   (fetch_err_entry)
+    .err_entry_o   (fetch_err_entry),
+    .upset_o (fetch_upset)
   );
 
   assign qctl.cap_queue = cap_queue;
@@ -452,7 +461,8 @@ module mrn_sched
     .lock_wait_o       (lock_wait),
     .dec_pend_o        (dec_pend),
     .enc_pend_o        (enc_pend),
-    .owed_o            (owed)
+    .owed_o            (owed),
+    .upset_o (table_upset)
   );
 
   // ===========================================================================
@@ -560,7 +570,8 @@ module mrn_sched
     .joined_o       (tag_joined),
     .inv_valid_o    (tag_inv),
     .inv_buf_o      (tag_inv_buf),
-    .valid_after_i  (lock.rel_valid_after)
+    .valid_after_i  (lock.rel_valid_after),
+    .upset_o (tag_upset)
   );
 
   // The table and the tag buffer act on the lock table only at a hand-off,
@@ -620,7 +631,8 @@ module mrn_sched
     .inflight_o     (inflight),
     .flight_o       (flight),
     .tag_ok_o       (tag_ok),
-    .tag_ok_queue_o (tag_ok_queue)
+    .tag_ok_queue_o (tag_ok_queue),
+    .upset_o (retire_upset)
   );
 
   // ===========================================================================
@@ -719,10 +731,33 @@ module mrn_sched
   end
 
   assign qctl.q_aborting = aborting_q;
-  assign qctl.upset      = 1'b0;
   assign ctl.abort_q     = aborting_q;
 
   logic unused_inputs;
   assign unused_inputs = ^qctl.cmd_commit;
+
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+  // The sub-units' disagreements are registered here and counted by mrn_csr.
+  logic own_upset;
+  logic flag_upset;
+  logic upset_q;
+
+  assign own_upset = 1'b0;
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_upset (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (arb_upset || fetch_upset || table_upset || tag_upset || retire_upset ||
+             own_upset || flag_upset),
+    .q_o    (upset_q),
+    .upset_o(flag_upset)
+  );
+
+  assign qctl.upset = upset_q;
 
 endmodule

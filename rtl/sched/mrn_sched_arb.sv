@@ -23,7 +23,10 @@ module mrn_sched_arb
   output logic          grant_valid_o,
   output logic [QW-1:0] grant_queue_o,
   output logic [NQ-1:0] grant_oh_o,
-  output logic          grant_class_o
+  output logic          grant_class_o,
+
+  // copies that disagree in this cycle
+  output logic upset_o
 );
 
   localparam int unsigned NUM_LEVELS = 4;
@@ -203,5 +206,7 @@ module mrn_sched_arb
       rr_ptr_q[grant_level_q] <= (32'(grant_queue) == NQ - 1) ? '0 : grant_queue + 1'b1;
     end
   end
+
+  assign upset_o = 1'b0;
 
 endmodule

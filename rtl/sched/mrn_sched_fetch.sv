@@ -58,7 +58,10 @@ module mrn_sched_fetch
 
   // error log
   output logic                  err_valid_o,
-  output err_entry_t            err_entry_o
+  output err_entry_t            err_entry_o,
+
+  // copies that disagree in this cycle
+  output logic upset_o
 );
 
   localparam int unsigned PEND_W   = QW + 1 + JOB_ID_W + RIDX_W + AXI_ADDR_W;
@@ -352,5 +355,7 @@ module mrn_sched_fetch
 
   assign err_valid_o = err_valid_q;
   assign err_entry_o = err_entry_q;
+
+  assign upset_o = 1'b0;
 
 endmodule

@@ -66,7 +66,10 @@ module mrn_sched_retire
   output logic [CNT_W-1:0] inflight_o  [NQ],
   output logic [NQ-1:0]    flight_o,
   output logic             tag_ok_o,
-  output logic [QW-1:0]    tag_ok_queue_o
+  output logic [QW-1:0]    tag_ok_queue_o,
+
+  // copies that disagree in this cycle
+  output logic upset_o
 );
 
   // ---------------------------------------------------------------------------
@@ -497,5 +500,7 @@ module mrn_sched_retire
 
   assign tag_ok_o       = cpl_done_i && done_tag && !cpl_done_err_i;
   assign tag_ok_queue_o = done_entry[QW-1:0];
+
+  assign upset_o = 1'b0;
 
 endmodule

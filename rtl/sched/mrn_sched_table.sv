@@ -105,7 +105,10 @@ module mrn_sched_table
   output logic [PEND_W-1:0]   enc_pend_o,
 
   // queues with a job whose record has left before its engine report
-  output logic [NQ-1:0]       owed_o
+  output logic [NQ-1:0]       owed_o,
+
+  // copies that disagree in this cycle
+  output logic upset_o
 );
 
   typedef enum logic [2:0] {
@@ -950,5 +953,7 @@ module mrn_sched_table
       if (op_dec_q[i] && (status_q[i] inside {ST_OK, ST_CRC_FAIL})) ent_rec_o[i].metric = metric_q[i];
     end
   end
+
+  assign upset_o = 1'b0;
 
 endmodule

@@ -56,7 +56,10 @@ module mrn_sched_tag
   // buffer's contents-valid for the record
   output logic                inv_valid_o,
   output logic [CBUF_W-1:0]   inv_buf_o,
-  input  logic                valid_after_i
+  input  logic                valid_after_i,
+
+  // copies that disagree in this cycle
+  output logic upset_o
 );
 
   typedef struct packed {
@@ -458,5 +461,7 @@ module mrn_sched_tag
   assign unused_job = ^{fill_job_i.job_id, fill_job_i.rnti, fill_job_i.a_len, fill_job_i.e_len,
                         fill_job_i.in_addr, fill_job_i.out_addr, fill_job_i.comb_last,
                         fill_job_i.ctx, fill_job_i.engine, fill_job_i.ibuf};
+
+  assign upset_o = 1'b0;
 
 endmodule
