@@ -146,14 +146,21 @@ formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@$(MAKE) --no-print-directory -j 2 -k $(addprefix formal-,$(FORMAL_NAMES))
 
+# A file with tasks runs each task in a folder of its own and passes only
+# when every task passes.
 formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
-	@proof=$$(ls dv/formal/*/$*.sby); start=$$(date +%s); \
-	MRN_ROOT=$(CURDIR) timeout $(FORMAL_BACKSTOP) sby -f -d $(BUILD_DIR)/formal/$* $$proof \
-	  > $(BUILD_DIR)/formal/$*.log 2>&1; \
-	took=$$(( $$(date +%s) - start )); \
-	if grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$*.log; then echo "formal $*: PASS in $$took s"; \
-	else echo "formal $*: FAIL after $$took s"; tail -n 3 $(BUILD_DIR)/formal/$*.log; exit 1; fi
+	@proof=$$(ls dv/formal/*/$*.sby) && tasks=$$(sby --dumptasks $$proof) || exit 1; \
+	failed=0; \
+	for task in $${tasks:-.}; do \
+	  name=$*$${tasks:+_$$task}; start=$$(date +%s); \
+	  MRN_ROOT=$(CURDIR) timeout $(FORMAL_BACKSTOP) sby -f -d $(BUILD_DIR)/formal/$$name $$proof \
+	    $${tasks:+$$task} > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  took=$$(( $$(date +%s) - start )); \
+	  if grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log; then echo "formal $$name: PASS in $$took s"; \
+	  else echo "formal $$name: FAIL after $$took s"; tail -n 3 $(BUILD_DIR)/formal/$$name.log; failed=1; fi; \
+	done; \
+	exit $$failed
 
 # ------------------------------------------------------------------------------
 # Mutants
