@@ -846,6 +846,11 @@ sched_cover    Reachability of a retired record, a lock         cover, 20
 sched_resend   Reachability of a failed tag record, a rewind    cover, 22
                of tag reads and a record written again after a  cycles
                failed write
+tmr            Output of ``mrn_tmr_reg`` and read data of       unbounded
+               ``mrn_tmr_ram`` against plain registers under    (PDR)
+               upsets, every copy equal to the others one
+               cycle after an upset, and ``upset_o`` high
+               exactly while the copies differ
 ============== ================================================ ============
 
 The table below gives the run time of each scheduler proof by its own make
@@ -930,6 +935,45 @@ five cycles of the injection proof hold an ECC_INJECT write, a commit and
 captures of the stored word. The injection proof stops there because the
 SECDED decoder makes each later cycle several times slower. Later injections
 run in the simulations, where the same properties are bound.
+
+The ``tmr`` proof runs the shipped ``mrn_tmr_reg`` and ``mrn_tmr_ram`` with
+TRIPLE set and replaces only ``mrn_tmr_copy`` by a proof copy of its own. The
+proof copy inverts the value it stores at a clock edge in the bits that a
+free input sets. In any cycle the free inputs may set any number of bits of
+one copy, but never bits of two copies, and none while reset is asserted. A
+different copy may be upset in the next cycle. For the array the rule spans
+every copy of every word and of the read data register. The properties of
+this proof stand in its harness and are not bound into the simulations,
+because they name the flipped bits, which only the proof copy has.
+
+The output is compared with a plain register that takes the same en_i and
+d_i, and the array's read data with a plain array that takes the same writes,
+masks and reads. A register without a functional reset, and every array bit,
+is compared from its first write after reset on, because its value before
+that write is undefined. Each copy must equal the voted value, inverted in
+exactly the bits that were flipped at the edge before, and ``upset_o`` must be
+high in exactly the cycles after an upset. A held register must keep its
+output. The table below gives the tasks of ``dv/formal/tmr/tmr.sby``.
+
+============== ============================================= ============
+Task           Design under proof                            Mode
+============== ============================================= ============
+reg1           ``mrn_tmr_reg``, 1 bit, reset value 1         unbounded
+reg1_noreset   ``mrn_tmr_reg``, 1 bit, no functional reset   unbounded
+reg4           ``mrn_tmr_reg``, 4 bits, reset value 0x5      unbounded
+reg4_noreset   ``mrn_tmr_reg``, 4 bits, no functional reset  unbounded
+ram            ``mrn_tmr_ram``, three words of 2 bits, with  unbounded
+               a read of the unused fourth address
+reg_cover      Upsets of the 4-bit register while it holds,  cover, 8
+               while it loads, in reset, in two copies on    cycles
+               consecutive cycles and in all bits of a copy
+ram_cover      Upsets of a word that is read, of a word that cover, 8
+               is written and of the read data register      cycles
+============== ============================================= ============
+
+``make formal-tmr`` runs the tasks one after another. Each proof task ended
+in 1 s and each cover task in 2 s or less, and every cover was reached at
+step 3.
 
 Every Verilator run of a top-level test is built with line coverage and the
 covergroups and writes its own coverage file. ``make coverage-report`` merges
