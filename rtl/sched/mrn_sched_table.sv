@@ -194,6 +194,7 @@ module mrn_sched_table
   logic          free_valid_q;
   logic [JW-1:0] free_entry_q;
   logic [JW-1:0] free_next_entry;
+  logic [1:0]    free_upset;
 
   always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
@@ -209,15 +210,27 @@ module mrn_sched_table
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_entry_q <= '0;
-    end else begin
-      free_valid_q <= (free_next != '0);
-      free_entry_q <= free_next_entry;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_free_valid (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (free_next != '0),
+    .q_o     (free_valid_q),
+    .upset_o (free_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JW)
+  ) u_free_entry (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (free_next_entry),
+    .q_o     (free_entry_q),
+    .upset_o (free_upset[1])
+  );
 
   assign free_valid_o = free_valid_q;
   assign free_entry_o = free_entry_q;
@@ -283,16 +296,29 @@ module mrn_sched_table
   // capture, to keep the checks off the path into the fetch arbiter.
   logic          bad_cap_q;
   logic [JW-1:0] bad_entry_q;
+  logic [1:0]    bad_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      bad_cap_q   <= 1'b0;
-      bad_entry_q <= '0;
-    end else begin
-      bad_cap_q   <= bad_cap;
-      bad_entry_q <= cap_entry_i;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_bad_cap (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (bad_cap),
+    .q_o     (bad_cap_q),
+    .upset_o (bad_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JW)
+  ) u_bad_entry (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (cap_entry_i),
+    .q_o     (bad_entry_q),
+    .upset_o (bad_upset[1])
+  );
 
   // ===========================================================================
   // Lock acquire
@@ -320,6 +346,9 @@ module mrn_sched_table
   logic          lock_bad;
   logic [NQ-1:0] lock_wait;
   logic [NQ-1:0] lock_wait_q;
+  logic [3:0]    acq_upset;
+  logic          lock_wait_upset;
+  logic          seq_upset;
 
   always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
@@ -337,10 +366,16 @@ module mrn_sched_table
 
   // The fetch sees the lock wait of a queue one cycle late, which lets at
   // most one more descriptor of that queue in, within its two-job limit.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) lock_wait_q <= '0;
-    else lock_wait_q <= lock_wait;
-  end
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_lock_wait (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (lock_wait),
+    .q_o     (lock_wait_q),
+    .upset_o (lock_wait_upset)
+  );
 
   assign lock_wait_o = lock_wait_q;
 
@@ -349,34 +384,67 @@ module mrn_sched_table
   assign lock_grant = acq_wait_q && acq_done_i && acq_granted_i;
   assign lock_bad   = acq_wait_q && acq_done_i && acq_bad_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      acq_read_q  <= 1'b0;
-      acq_req_q   <= 1'b0;
-      acq_wait_q  <= 1'b0;
-      acq_entry_q <= '0;
-    end else begin
-      acq_read_q <= acq_start;
-      acq_req_q  <= acq_read_q;
-      acq_wait_q <= acq_req_q;
-      if (acq_start) acq_entry_q <= acq_pick;
-    end
-  end
+  // acquire pipeline
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_acq_read (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (acq_start),
+    .q_o     (acq_read_q),
+    .upset_o (acq_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_acq_req (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (acq_read_q),
+    .q_o     (acq_req_q),
+    .upset_o (acq_upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_acq_wait (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (acq_req_q),
+    .q_o     (acq_wait_q),
+    .upset_o (acq_upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JW)
+  ) u_acq_entry (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (acq_start),
+    .d_i     (acq_pick),
+    .q_o     (acq_entry_q),
+    .upset_o (acq_upset[3])
+  );
 
   assign cap_seq = '{op: cap_job_i.op, a_len: cap_job_i.a_len, e_len: cap_job_i.e_len};
 
-  mrn_ram_1r1w #(
+  mrn_tmr_ram #(
     .WIDTH ($bits(seq_t)),
     .DEPTH (JE)
   ) u_seq (
     .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .we_i    (cap_fire_i),
     .waddr_i (cap_entry_i),
     .wdata_i (cap_seq),
     .wmask_i ({$bits(seq_t){1'b1}}),
     .re_i    (acq_start),
     .raddr_i (acq_pick),
-    .rdata_o (acq_seq)
+    .rdata_o (acq_seq),
+    .upset_o (seq_upset)
   );
 
   assign acq_valid_o  = acq_req_q;
@@ -442,53 +510,104 @@ module mrn_sched_table
   // nothing takes the buffer's contents-valid as the lock table shows it
   // then, and an aborted COMB_FIRST job takes 0, as does a job whose COMB_BUF
   // names no buffer of the build.
-  logic send_cvalid;
+  logic          send_cvalid;
+  logic [JE-1:0] locked_d;
+  logic [JE-1:0] cvalid_d;
+  logic [JE-1:0] cfinal_d;
+  logic [JE-1:0] sent_d;
+  logic [3:0]    flag_upset;
 
   assign send_cvalid = !inv_valid_o && cbuf_ok_q[send_entry_i] && rel_valid_after_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      locked_q <= '0;
-      cvalid_q <= '0;
-      cfinal_q <= '0;
-      sent_q   <= '0;
-    end else begin
-      if (alloc_i) begin
-        locked_q[free_entry_o] <= 1'b0;
-        cfinal_q[free_entry_o] <= 1'b0;
-        sent_q[free_entry_o]   <= 1'b0;
-      end
-      if (lock_grant) locked_q[acq_entry_q] <= 1'b1;
-      if (lock_bad) begin
-        cvalid_q[acq_entry_q] <= 1'b1;
-        cfinal_q[acq_entry_q] <= 1'b1;
-      end
-      if (send_i) begin
-        sent_q[send_entry_i]   <= 1'b1;
-        locked_q[send_entry_i] <= 1'b0;
-        if (!cfinal_q[send_entry_i]) begin
-          cvalid_q[send_entry_i] <= send_cvalid;
-          cfinal_q[send_entry_i] <= 1'b1;
-        end
+  always_comb begin
+    locked_d = locked_q;
+    cvalid_d = cvalid_q;
+    cfinal_d = cfinal_q;
+    sent_d   = sent_q;
+    if (alloc_i) begin
+      locked_d[free_entry_o] = 1'b0;
+      cfinal_d[free_entry_o] = 1'b0;
+      sent_d[free_entry_o]   = 1'b0;
+    end
+    if (lock_grant) locked_d[acq_entry_q] = 1'b1;
+    if (lock_bad) begin
+      cvalid_d[acq_entry_q] = 1'b1;
+      cfinal_d[acq_entry_q] = 1'b1;
+    end
+    if (send_i) begin
+      sent_d[send_entry_i]   = 1'b1;
+      locked_d[send_entry_i] = 1'b0;
+      if (!cfinal_q[send_entry_i]) begin
+        cvalid_d[send_entry_i] = send_cvalid;
+        cfinal_d[send_entry_i] = 1'b1;
       end
     end
   end
 
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_locked (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (locked_d),
+    .q_o     (locked_q),
+    .upset_o (flag_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_cvalid (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (cvalid_d),
+    .q_o     (cvalid_q),
+    .upset_o (flag_upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_cfinal (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (cfinal_d),
+    .q_o     (cfinal_q),
+    .upset_o (flag_upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_sent (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (sent_d),
+    .q_o     (sent_q),
+    .upset_o (flag_upset[3])
+  );
+
   // ===========================================================================
   // Snapshot store
   // ===========================================================================
-  mrn_ram_1r1w #(
+  logic       snapshot_upset;
+  logic [4:0] job_upset;
+
+  mrn_tmr_ram #(
     .WIDTH ($bits(job_t)),
     .DEPTH (JE)
   ) u_snapshot (
     .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .we_i    (cap_fire_i),
     .waddr_i (cap_entry_i),
     .wdata_i (cap_job_i),
     .wmask_i ({$bits(job_t){1'b1}}),
     .re_i    (disp_fire),
     .raddr_i (disp_entry),
-    .rdata_o (ram_job)
+    .rdata_o (ram_job),
+    .upset_o (snapshot_upset)
   );
 
   always_comb begin
@@ -501,47 +620,92 @@ module mrn_sched_table
 
   // A dispatched job leaves the waiting counts when it is presented, one
   // cycle after its choice, to keep the choice off the counters.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      job_new_q   <= 1'b0;
-      job_entry_q <= '0;
-    end else begin
-      job_new_q   <= disp_fire;
-      job_entry_q <= disp_entry;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_job_new (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (disp_fire),
+    .q_o     (job_new_q),
+    .upset_o (job_upset[0])
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      job_valid_q  <= 1'b0;
-      job_engine_q <= '0;
-      job_ibuf_q   <= 1'b0;
-    end else if (take) begin
-      job_valid_q <= disp_fire;
-      if (disp_fire) begin
-        job_engine_q <= op_dec_q[disp_entry] ? pick_engine : '0;
-        job_ibuf_q   <= op_dec_q[disp_entry] ? pick_ibuf : 1'b0;
-      end
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (JW)
+  ) u_job_entry (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (disp_entry),
+    .q_o     (job_entry_q),
+    .upset_o (job_upset[1])
+  );
+
+  // job register
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_job_valid (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (take),
+    .d_i     (disp_fire),
+    .q_o     (job_valid_q),
+    .upset_o (job_upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (EW)
+  ) u_job_engine (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (take && disp_fire),
+    .d_i     (op_dec_q[disp_entry] ? pick_engine : '0),
+    .q_o     (job_engine_q),
+    .upset_o (job_upset[3])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_job_ibuf (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (take && disp_fire),
+    .d_i     (op_dec_q[disp_entry] ? pick_ibuf : 1'b0),
+    .q_o     (job_ibuf_q),
+    .upset_o (job_upset[4])
+  );
 
   // ===========================================================================
   // Engine buffer reservations
   // ===========================================================================
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned e = 0; e < NE; e++) resv_q[e] <= 2'b00;
-    end else begin
-      for (int unsigned e = 0; e < NE; e++) begin
-        for (int unsigned b = 0; b < 2; b++) begin
-          if (rel_valid_i[e] && (rel_buf_i[e] == 1'(b))) resv_q[e][b] <= 1'b0;
-          if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e) &&
-              (pick_ibuf == 1'(b))) begin
-            resv_q[e][b] <= 1'b1;
-          end
+  logic [1:0]    resv_d [NE];
+  logic [NE-1:0] resv_upset;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NE; e++) begin
+      resv_d[e] = resv_q[e];
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (rel_valid_i[e] && (rel_buf_i[e] == 1'(b))) resv_d[e][b] = 1'b0;
+        if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e) &&
+            (pick_ibuf == 1'(b))) begin
+          resv_d[e][b] = 1'b1;
         end
       end
     end
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_resv
+    mrn_tmr_reg #(
+      .WIDTH (2)
+    ) u_resv (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (resv_d[e]),
+      .q_o     (resv_q[e]),
+      .upset_o (resv_upset[e])
+    );
   end
 
   assign resv_o = resv_q;
@@ -591,13 +755,47 @@ module mrn_sched_table
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  logic [1:0]         buf_entry_en [NE];
+  logic [NE-1:0][1:0] buf_entry_upset;
+  logic [JE-1:0]      eng_of_upset;
+
+  always_comb begin
     for (int unsigned e = 0; e < NE; e++) begin
-      if (disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e)) begin
-        buf_entry_q[e][pick_ibuf] <= disp_entry;
+      for (int unsigned b = 0; b < 2; b++) begin
+        buf_entry_en[e][b] = disp_fire && op_dec_q[disp_entry] && (32'(pick_engine) == e) &&
+                             (pick_ibuf == 1'(b));
       end
     end
-    if (disp_fire) eng_of_q[disp_entry] <= pick_engine;
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_engine
+    for (genvar b = 0; b < 2; b++) begin : g_buf
+      mrn_tmr_reg #(
+        .WIDTH     (JW),
+        .HAS_RESET (1'b0)
+      ) u_buf_entry (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (buf_entry_en[e][b]),
+        .d_i     (disp_entry),
+        .q_o     (buf_entry_q[e][b]),
+        .upset_o (buf_entry_upset[e][b])
+      );
+    end
+  end
+
+  for (genvar i = 0; i < JE; i++) begin : g_eng_of
+    mrn_tmr_reg #(
+      .WIDTH     (EW),
+      .HAS_RESET (1'b0)
+    ) u_eng_of (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (disp_fire && (disp_entry == JW'(i))),
+      .d_i     (pick_engine),
+      .q_o     (eng_of_q[i]),
+      .upset_o (eng_of_upset[i])
+    );
   end
 
   // An engine owes a report for every decode dispatched to it until the
@@ -664,22 +862,32 @@ module mrn_sched_table
   // sees the abort in the same cycle as the table, so a job taken before the
   // abort cycle is busy by then and one taken later is skipped.
   logic [NE-1:0] first_buf_q;
+  logic [NE-1:0] first_buf_d;
   logic [JE-1:0] decoding;
+  logic          first_buf_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      first_buf_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < NE; e++) begin
-        if (rel_valid_i[e]) begin
-          first_buf_q[e] <= !rel_buf_i[e];
-        end else if ((resv_q[e] == 2'b00) && disp_fire && op_dec_q[disp_entry] &&
-                     (32'(pick_engine) == e)) begin
-          first_buf_q[e] <= pick_ibuf;
-        end
+  always_comb begin
+    first_buf_d = first_buf_q;
+    for (int unsigned e = 0; e < NE; e++) begin
+      if (rel_valid_i[e]) begin
+        first_buf_d[e] = !rel_buf_i[e];
+      end else if ((resv_q[e] == 2'b00) && disp_fire && op_dec_q[disp_entry] &&
+                   (32'(pick_engine) == e)) begin
+        first_buf_d[e] = pick_ibuf;
       end
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH (NE)
+  ) u_first_buf (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (first_buf_d),
+    .q_o     (first_buf_q),
+    .upset_o (first_buf_upset)
+  );
 
   always_comb begin
     decoding = '0;
@@ -699,84 +907,149 @@ module mrn_sched_table
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      hold_buf_q <= '0;
-      owe_q      <= '0;
-    end else begin
-      for (int unsigned i = 0; i < JE; i++) begin
-        if (rel_hit[i]) hold_buf_q[i] <= 1'b0;
-        if (early[i]) owe_q[i] <= 1'b1;
-        else if (owe_clear[i]) owe_q[i] <= 1'b0;
-      end
-      if (job_valid_q && job_ready_i && op_dec_q[ram_job.job_id]) begin
-        hold_buf_q[ram_job.job_id] <= 1'b1;
-      end
+  logic [JE-1:0] hold_buf_d;
+  logic [JE-1:0] owe_d;
+  logic [1:0]    owe_upset;
+
+  always_comb begin
+    hold_buf_d = hold_buf_q;
+    owe_d      = owe_q;
+    for (int unsigned i = 0; i < JE; i++) begin
+      if (rel_hit[i]) hold_buf_d[i] = 1'b0;
+      if (early[i]) owe_d[i] = 1'b1;
+      else if (owe_clear[i]) owe_d[i] = 1'b0;
+    end
+    if (job_valid_q && job_ready_i && op_dec_q[ram_job.job_id]) begin
+      hold_buf_d[ram_job.job_id] = 1'b1;
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_hold_buf (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (hold_buf_d),
+    .q_o     (hold_buf_q),
+    .upset_o (owe_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (JE)
+  ) u_owe (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (owe_d),
+    .q_o     (owe_q),
+    .upset_o (owe_upset[1])
+  );
 
   // ===========================================================================
   // Entry state
   // ===========================================================================
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < JE; i++) begin
-        state_q[i]     <= E_FREE;
-        need_main_q[i] <= 1'b0;
-        need_rrec_q[i] <= 1'b0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < JE; i++) begin
-        case (state_q[i])
-          E_FREE: begin
-            if (alloc_i && (free_entry_o == JW'(i))) state_q[i] <= E_FETCH;
+  ent_state_e                    state_d     [JE];
+  logic [$bits(ent_state_e)-1:0] state_bits  [JE];
+  logic                          need_main_d [JE];
+  logic                          need_rrec_d [JE];
+  logic [JE-1:0]                 state_upset;
+  logic [JE-1:0]                 need_main_upset;
+  logic [JE-1:0]                 need_rrec_upset;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      state_d[i]     = state_q[i];
+      need_main_d[i] = need_main_q[i];
+      need_rrec_d[i] = need_rrec_q[i];
+      case (state_q[i])
+        E_FREE: begin
+          if (alloc_i && (free_entry_o == JW'(i))) state_d[i] = E_FETCH;
+        end
+        E_FETCH: begin
+          if (cap_fire_i && (cap_entry_i == JW'(i))) begin
+            state_d[i] = (cap_status_i == ST_OK) ? E_WAIT : E_DONE;
           end
-          E_FETCH: begin
-            if (cap_fire_i && (cap_entry_i == JW'(i))) begin
-              state_q[i] <= (cap_status_i == ST_OK) ? E_WAIT : E_DONE;
-            end
+        end
+        E_WAIT: begin
+          if (drop_fire && (drop_entry == JW'(i))) begin
+            state_d[i] = E_DONE;
+          end else if (disp_fire && (disp_entry == JW'(i))) begin
+            state_d[i]     = E_RUN;
+            need_main_d[i] = 1'b1;
+            need_rrec_d[i] = op_dec_q[i] && comb_q[i];
           end
-          E_WAIT: begin
-            if (drop_fire && (drop_entry == JW'(i))) begin
-              state_q[i] <= E_DONE;
-            end else if (disp_fire && (disp_entry == JW'(i))) begin
-              state_q[i]     <= E_RUN;
-              need_main_q[i] <= 1'b1;
-              need_rrec_q[i] <= op_dec_q[i] && comb_q[i];
-            end
+        end
+        E_RUN: begin
+          if (main_hit[i]) need_main_d[i] = 1'b0;
+          if (rrec_hit[i]) need_rrec_d[i] = 1'b0;
+          if (recall_hit[i] || recall_end[i]) begin
+            state_d[i]     = recall_end[i] ? E_DONE : E_WAIT;
+            need_main_d[i] = 1'b0;
+            need_rrec_d[i] = 1'b0;
+          end else if (early[i]) begin
+            state_d[i]     = E_DONE;
+            need_main_d[i] = 1'b0;
+          end else if (!(need_main_q[i] && !main_hit[i]) &&
+                       !(need_rrec_q[i] && !rrec_hit[i])) begin
+            state_d[i] = E_DONE;
           end
-          E_RUN: begin
-            if (main_hit[i]) need_main_q[i] <= 1'b0;
-            if (rrec_hit[i]) need_rrec_q[i] <= 1'b0;
-            if (recall_hit[i] || recall_end[i]) begin
-              state_q[i]     <= recall_end[i] ? E_DONE : E_WAIT;
-              need_main_q[i] <= 1'b0;
-              need_rrec_q[i] <= 1'b0;
-            end else if (early[i]) begin
-              state_q[i]     <= E_DONE;
-              need_main_q[i] <= 1'b0;
-            end else if (!(need_main_q[i] && !main_hit[i]) &&
-                         !(need_rrec_q[i] && !rrec_hit[i])) begin
-              state_q[i] <= E_DONE;
-            end
+        end
+        E_DONE: begin
+          if (send_i && (send_entry_i == JW'(i))) state_d[i] = E_SENT;
+        end
+        E_SENT: begin
+          if (done_ok_i && (done_entry_i == JW'(i))) begin
+            state_d[i] = (owe_q[i] && !owe_clear[i]) ? E_OWED : E_FREE;
+          end else if (done_err_i && (done_entry_i == JW'(i))) begin
+            state_d[i] = E_DONE;
           end
-          E_DONE: begin
-            if (send_i && (send_entry_i == JW'(i))) state_q[i] <= E_SENT;
-          end
-          E_SENT: begin
-            if (done_ok_i && (done_entry_i == JW'(i))) begin
-              state_q[i] <= (owe_q[i] && !owe_clear[i]) ? E_OWED : E_FREE;
-            end else if (done_err_i && (done_entry_i == JW'(i))) begin
-              state_q[i] <= E_DONE;
-            end
-          end
-          E_OWED: begin
-            if (owe_clear[i]) state_q[i] <= E_FREE;
-          end
-          default: state_q[i] <= E_FREE;
-        endcase
-      end
+        end
+        E_OWED: begin
+          if (owe_clear[i]) state_d[i] = E_FREE;
+        end
+        default: state_d[i] = E_FREE;
+      endcase
     end
+  end
+
+  // The copies hold plain bits, so the voted state is cast back to its enum.
+  for (genvar i = 0; i < JE; i++) begin : g_state
+    mrn_tmr_reg #(
+      .WIDTH       ($bits(ent_state_e)),
+      .RESET_VALUE (E_FREE)
+    ) u_state (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (state_d[i]),
+      .q_o     (state_bits[i]),
+      .upset_o (state_upset[i])
+    );
+
+    assign state_q[i] = ent_state_e'(state_bits[i]);
+
+    mrn_tmr_reg #(
+      .WIDTH (1)
+    ) u_need_main (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (need_main_d[i]),
+      .q_o     (need_main_q[i]),
+      .upset_o (need_main_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH (1)
+    ) u_need_rrec (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (need_rrec_d[i]),
+      .q_o     (need_rrec_q[i]),
+      .upset_o (need_rrec_upset[i])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -788,58 +1061,273 @@ module mrn_sched_table
   logic                alloc_late_q;
   logic [JW-1:0]       alloc_entry_q;
   logic [RIDX_W-1:0]   alloc_idx_q;
+  logic [2:0]          alloc_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) alloc_late_q <= 1'b0;
-    else alloc_late_q <= alloc_i;
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_alloc_late (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (alloc_i),
+    .q_o     (alloc_late_q),
+    .upset_o (alloc_upset[0])
+  );
 
-  always_ff @(posedge clk_i) begin
-    alloc_entry_q <= free_entry_o;
-    alloc_idx_q   <= alloc_idx_i;
-  end
+  mrn_tmr_reg #(
+    .WIDTH     (JW),
+    .HAS_RESET (1'b0)
+  ) u_alloc_entry (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (free_entry_o),
+    .q_o     (alloc_entry_q),
+    .upset_o (alloc_upset[1])
+  );
 
-  always_ff @(posedge clk_i) begin
+  mrn_tmr_reg #(
+    .WIDTH     (RIDX_W),
+    .HAS_RESET (1'b0)
+  ) u_alloc_idx (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (alloc_idx_i),
+    .q_o     (alloc_idx_q),
+    .upset_o (alloc_upset[2])
+  );
+
+  // field writes
+  logic [JE-1:0]              ent_alloc;
+  logic [JE-1:0]              ent_cap;
+  logic [JE-1:0]              ent_report;
+  status_e                    status_d    [JE];
+  logic [$bits(status_e)-1:0] status_bits [JE];
+
+  always_comb begin
     for (int unsigned i = 0; i < JE; i++) begin
-      if (alloc_late_q && (alloc_entry_q == JW'(i))) ring_idx_q[i] <= alloc_idx_q;
-    end
-  end
+      ent_alloc[i]  = alloc_i && (free_entry_o == JW'(i));
+      ent_cap[i]    = cap_fire_i && (cap_entry_i == JW'(i));
+      ent_report[i] = (state_q[i] == E_RUN) && main_hit[i];
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < JE; i++) begin
-      if (alloc_i && (free_entry_o == JW'(i))) begin
-        queue_q[i]    <= alloc_queue_i;
-        cnt_dec_q[i]  <= alloc_dec_i;
-        status_q[i]   <= ST_OK;
-        metric_q[i]   <= '0;
-        cycles_q[i]   <= '0;
-      end
-      if (cap_fire_i && (cap_entry_i == JW'(i))) begin
-        tag_q[i]    <= cap_job_i.tag;
-        gen_q[i]    <= cap_job_i.gen;
-        group_q[i]  <= cap_job_i.ctx.irq_group[GRP_W-1:0];
-        op_dec_q[i] <= op_is_decode(cap_job_i.op);
-        comb_q[i]   <= cap_job_i.ctx.comb_en;
-        cbuf_q[i]   <= cap_job_i.comb_buf;
-        cbuf_ok_q[i] <= 32'(cap_job_i.comb_buf) < NUM_COMB_BUFS;
-        cfirst_q[i] <= cap_job_i.comb_first;
-        clast_q[i]  <= cap_job_i.comb_last;
-        status_q[i] <= cap_status_i;
-      end
-      if ((state_q[i] == E_RUN) && (main_hit[i] || rrec_hit[i])) status_q[i] <= merged[i];
-      if ((state_q[i] == E_RUN) && main_hit[i]) begin
-        metric_q[i] <= main_metric[i];
-        cycles_q[i] <= main_cycles[i];
-      end
-      if (lock_bad && (acq_entry_q == JW'(i))) status_q[i] <= status_merge(status_q[i], ST_BAD_DESC);
+      status_d[i] = status_q[i];
+      if (ent_alloc[i]) status_d[i] = ST_OK;
+      if (ent_cap[i]) status_d[i] = cap_status_i;
+      if ((state_q[i] == E_RUN) && (main_hit[i] || rrec_hit[i])) status_d[i] = merged[i];
+      if (lock_bad && (acq_entry_q == JW'(i))) status_d[i] = status_merge(status_q[i], ST_BAD_DESC);
 
       // An abort marks every job of the queue whose record was never handed
       // off, and wins over a capture or report in the same cycle.
       if (abort_mark_i[queue_q[i]] && !sent_q[i] &&
           (state_q[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE})) begin
-        status_q[i] <= ST_ABORTED;
+        status_d[i] = ST_ABORTED;
       end
     end
+  end
+
+  // per-entry field registers
+  logic [JE-1:0] ring_idx_upset;
+  logic [JE-1:0] queue_upset;
+  logic [JE-1:0] cnt_dec_upset;
+  logic [JE-1:0] status_upset;
+  logic [JE-1:0] metric_upset;
+  logic [JE-1:0] cycles_upset;
+  logic [JE-1:0] tag_upset;
+  logic [JE-1:0] gen_upset;
+  logic [JE-1:0] group_upset;
+  logic [JE-1:0] op_dec_upset;
+  logic [JE-1:0] comb_upset;
+  logic [JE-1:0] cbuf_upset;
+  logic [JE-1:0] cbuf_ok_upset;
+  logic [JE-1:0] cfirst_upset;
+  logic [JE-1:0] clast_upset;
+
+  for (genvar i = 0; i < JE; i++) begin : g_entry
+    // written at allocation
+    mrn_tmr_reg #(
+      .WIDTH     (RIDX_W),
+      .HAS_RESET (1'b0)
+    ) u_ring_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (alloc_late_q && (alloc_entry_q == JW'(i))),
+      .d_i     (alloc_idx_q),
+      .q_o     (ring_idx_q[i]),
+      .upset_o (ring_idx_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (QW),
+      .HAS_RESET (1'b0)
+    ) u_queue (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_alloc[i]),
+      .d_i     (alloc_queue_i),
+      .q_o     (queue_q[i]),
+      .upset_o (queue_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_cnt_dec (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_alloc[i]),
+      .d_i     (alloc_dec_i),
+      .q_o     (cnt_dec_q[i]),
+      .upset_o (cnt_dec_upset[i])
+    );
+
+    // status and report
+    mrn_tmr_reg #(
+      .WIDTH     ($bits(status_e)),
+      .HAS_RESET (1'b0)
+    ) u_status (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (status_d[i]),
+      .q_o     (status_bits[i]),
+      .upset_o (status_upset[i])
+    );
+
+    assign status_q[i] = status_e'(status_bits[i]);
+
+    mrn_tmr_reg #(
+      .WIDTH     (METRIC_W),
+      .HAS_RESET (1'b0)
+    ) u_metric (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_alloc[i] || ent_report[i]),
+      .d_i     (ent_report[i] ? main_metric[i] : '0),
+      .q_o     (metric_q[i]),
+      .upset_o (metric_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (CYCLE_W),
+      .HAS_RESET (1'b0)
+    ) u_cycles (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_alloc[i] || ent_report[i]),
+      .d_i     (ent_report[i] ? main_cycles[i] : '0),
+      .q_o     (cycles_q[i]),
+      .upset_o (cycles_upset[i])
+    );
+
+    // written at capture
+    mrn_tmr_reg #(
+      .WIDTH     (TAG_W),
+      .HAS_RESET (1'b0)
+    ) u_tag (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.tag),
+      .q_o     (tag_q[i]),
+      .upset_o (tag_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (GEN_W),
+      .HAS_RESET (1'b0)
+    ) u_gen (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.gen),
+      .q_o     (gen_q[i]),
+      .upset_o (gen_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (GRP_W),
+      .HAS_RESET (1'b0)
+    ) u_group (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.ctx.irq_group[GRP_W-1:0]),
+      .q_o     (group_q[i]),
+      .upset_o (group_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_op_dec (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (op_is_decode(cap_job_i.op)),
+      .q_o     (op_dec_q[i]),
+      .upset_o (op_dec_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_comb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.ctx.comb_en),
+      .q_o     (comb_q[i]),
+      .upset_o (comb_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (CBUF_W),
+      .HAS_RESET (1'b0)
+    ) u_cbuf (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.comb_buf),
+      .q_o     (cbuf_q[i]),
+      .upset_o (cbuf_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_cbuf_ok (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (32'(cap_job_i.comb_buf) < NUM_COMB_BUFS),
+      .q_o     (cbuf_ok_q[i]),
+      .upset_o (cbuf_ok_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_cfirst (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.comb_first),
+      .q_o     (cfirst_q[i]),
+      .upset_o (cfirst_upset[i])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_clast (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (ent_cap[i]),
+      .d_i     (cap_job_i.comb_last),
+      .q_o     (clast_q[i]),
+      .upset_o (clast_upset[i])
+    );
   end
 
   // same_q marks the entries of one queue, set for both directions one cycle
@@ -851,23 +1339,44 @@ module mrn_sched_table
   // The late allocation (alloc_late_q, alloc_entry_q) is the one that also
   // writes the ring index.
   logic [QW-1:0] same_queue_q;
+  logic [JE-1:0] same_d [JE];
+  logic          same_queue_upset;
+  logic [JE-1:0] same_upset;
 
-  always_ff @(posedge clk_i) begin
-    same_queue_q <= alloc_queue_i;
-  end
+  mrn_tmr_reg #(
+    .WIDTH     (QW),
+    .HAS_RESET (1'b0)
+  ) u_same_queue (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (alloc_queue_i),
+    .q_o     (same_queue_q),
+    .upset_o (same_queue_upset)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < JE; i++) same_q[i] <= '0;
-    end else if (alloc_late_q) begin
-      for (int unsigned i = 0; i < JE; i++) begin
-        if (alloc_entry_q == JW'(i)) begin
-          for (int unsigned j = 0; j < JE; j++) same_q[i][j] <= (queue_q[j] == same_queue_q);
-        end else begin
-          same_q[i][alloc_entry_q] <= (queue_q[i] == same_queue_q);
-        end
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      same_d[i] = same_q[i];
+      if (alloc_entry_q == JW'(i)) begin
+        for (int unsigned j = 0; j < JE; j++) same_d[i][j] = (queue_q[j] == same_queue_q);
+      end else begin
+        same_d[i][alloc_entry_q] = (queue_q[i] == same_queue_q);
       end
     end
+  end
+
+  for (genvar i = 0; i < JE; i++) begin : g_same
+    mrn_tmr_reg #(
+      .WIDTH (JE)
+    ) u_same (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (alloc_late_q),
+      .d_i     (same_d[i]),
+      .q_o     (same_q[i]),
+      .upset_o (same_upset[i])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -875,15 +1384,28 @@ module mrn_sched_table
   // ---------------------------------------------------------------------------
   // older_q[i] holds the entries allocated before entry i. A new entry is
   // younger than every entry in use, and its column is cleared for the rest.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < JE; i++) older_q[i] <= '0;
-    end else if (alloc_i) begin
-      for (int unsigned i = 0; i < JE; i++) begin
-        if (free_entry_o == JW'(i)) older_q[i] <= ~free_vec;
-        else older_q[i][free_entry_o] <= 1'b0;
-      end
+  logic [JE-1:0] older_d [JE];
+  logic [JE-1:0] older_upset;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      older_d[i] = older_q[i];
+      if (free_entry_o == JW'(i)) older_d[i] = ~free_vec;
+      else older_d[i][free_entry_o] = 1'b0;
     end
+  end
+
+  for (genvar i = 0; i < JE; i++) begin : g_older
+    mrn_tmr_reg #(
+      .WIDTH (JE)
+    ) u_older (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (alloc_i),
+      .d_i     (older_d[i]),
+      .q_o     (older_q[i]),
+      .upset_o (older_upset[i])
+    );
   end
 
   // ===========================================================================
@@ -916,19 +1438,50 @@ module mrn_sched_table
                   + recall_enc_count;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned q = 0; q < NQ; q++) q_pend_q[q] <= '0;
-      dec_pend_q <= '0;
-      enc_pend_q <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        q_pend_q[q] <= q_pend_base[q] + PEND_W'(alloc_i && alloc_oh_i[q]);
-      end
-      dec_pend_q <= dec_pend_base + PEND_W'(alloc_i && alloc_dec_i);
-      enc_pend_q <= enc_pend_base + PEND_W'(alloc_i && !alloc_dec_i);
+  logic [PEND_W-1:0] q_pend_d [NQ];
+  logic [NQ-1:0]     q_pend_upset;
+  logic [1:0]        pend_upset;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      q_pend_d[q] = q_pend_base[q] + PEND_W'(alloc_i && alloc_oh_i[q]);
     end
   end
+
+  for (genvar q = 0; q < NQ; q++) begin : g_q_pend
+    mrn_tmr_reg #(
+      .WIDTH (PEND_W)
+    ) u_q_pend (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (1'b1),
+      .d_i     (q_pend_d[q]),
+      .q_o     (q_pend_q[q]),
+      .upset_o (q_pend_upset[q])
+    );
+  end
+
+  mrn_tmr_reg #(
+    .WIDTH (PEND_W)
+  ) u_dec_pend (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (dec_pend_base + PEND_W'(alloc_i && alloc_dec_i)),
+    .q_o     (dec_pend_q),
+    .upset_o (pend_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (PEND_W)
+  ) u_enc_pend (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (1'b1),
+    .d_i     (enc_pend_base + PEND_W'(alloc_i && !alloc_dec_i)),
+    .q_o     (enc_pend_q),
+    .upset_o (pend_upset[1])
+  );
 
   assign q_pend_o   = q_pend_q;
   assign dec_pend_o = dec_pend_q;
@@ -954,6 +1507,15 @@ module mrn_sched_table
     end
   end
 
-  assign upset_o = 1'b0;
+  // ===========================================================================
+  // Copy disagreement
+  // ===========================================================================
+  assign upset_o = |{free_upset, bad_upset, lock_wait_upset, acq_upset, seq_upset, flag_upset,
+                     snapshot_upset, job_upset, resv_upset, buf_entry_upset, eng_of_upset,
+                     first_buf_upset, owe_upset, state_upset, need_main_upset, need_rrec_upset,
+                     alloc_upset, ring_idx_upset, queue_upset, cnt_dec_upset, status_upset,
+                     metric_upset, cycles_upset, tag_upset, gen_upset, group_upset, op_dec_upset,
+                     comb_upset, cbuf_upset, cbuf_ok_upset, cfirst_upset, clast_upset,
+                     same_queue_upset, same_upset, older_upset, q_pend_upset, pend_upset};
 
 endmodule
