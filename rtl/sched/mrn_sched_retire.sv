@@ -96,18 +96,45 @@ module mrn_sched_retire
   logic          alloc_q;
   logic [QW-1:0] alloc_queue_q;
   logic [JW-1:0] alloc_entry_q;
+  logic          alloc_upset;
+  logic          alloc_queue_upset;
+  logic          alloc_entry_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      alloc_q       <= 1'b0;
-      alloc_queue_q <= '0;
-      alloc_entry_q <= '0;
-    end else begin
-      alloc_q       <= alloc_i;
-      alloc_queue_q <= alloc_queue_i;
-      alloc_entry_q <= alloc_entry_i;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE ('0)
+  ) u_alloc (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (alloc_i),
+    .q_o    (alloc_q),
+    .upset_o(alloc_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (QW),
+    .RESET_VALUE ('0)
+  ) u_alloc_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (alloc_queue_i),
+    .q_o    (alloc_queue_q),
+    .upset_o(alloc_queue_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (JW),
+    .RESET_VALUE ('0)
+  ) u_alloc_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (alloc_entry_i),
+    .q_o    (alloc_entry_q),
+    .upset_o(alloc_entry_upset)
+  );
 
   // A write result of a tag record names its queue in place of an entry.
   logic          done_tag;
@@ -141,6 +168,13 @@ module mrn_sched_retire
   logic [CNT_W-1:0] unsent_q [NQ];
   logic [RIDX_W-1:0] flight_q [NQ];
   logic [JW-1:0]    next_q   [JE];
+  logic [JW-1:0]    head_d   [NQ];
+  logic [JW-1:0]    tail_d   [NQ];
+  logic [JW-1:0]    send_d   [NQ];
+  logic [CNT_W-1:0] count_d  [NQ];
+  logic [CNT_W-1:0] unsent_d [NQ];
+  logic [RIDX_W-1:0] flight_d [NQ];
+  logic [JE-1:0]    next_write;
 
   logic [NQ-1:0]    fire;
   logic [NQ-1:0]    queue_fire;
@@ -160,42 +194,133 @@ module mrn_sched_retire
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        head_q[q]   <= '0;
-        tail_q[q]   <= '0;
-        send_q[q]   <= '0;
-        count_q[q]  <= '0;
-        unsent_q[q] <= '0;
-        flight_q[q] <= '0;
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      count_d[q]  = count_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(free_hit[q]);
+      flight_d[q] = flight_q[q] + RIDX_W'(queue_fire[q]) - RIDX_W'(done_hit[q]);
+      head_d[q]   = head_q[q];
+      tail_d[q]   = tail_q[q];
+
+      if (free_hit[q]) head_d[q] = next_q[head_q[q]];
+      if (alloc_hit[q]) begin
+        tail_d[q] = alloc_entry_q;
+        if (refill[q]) head_d[q] = alloc_entry_q;
       end
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        count_q[q]  <= count_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(free_hit[q]);
-        flight_q[q] <= flight_q[q] + RIDX_W'(queue_fire[q]) - RIDX_W'(done_hit[q]);
 
-        if (free_hit[q]) head_q[q] <= next_q[head_q[q]];
-        if (alloc_hit[q]) begin
-          tail_q[q] <= alloc_entry_q;
-          if (refill[q]) head_q[q] <= alloc_entry_q;
-        end
-
-        // send order, rewound to the oldest record by a failed write
-        if (fail_hit[q]) begin
-          send_q[q]   <= head_q[q];
-          unsent_q[q] <= count_q[q] + CNT_W'(alloc_hit[q]);
-        end else begin
-          unsent_q[q] <= unsent_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(table_fire[q]);
-          if (table_fire[q]) send_q[q] <= next_q[send_q[q]];
-          if (send_refill[q]) send_q[q] <= alloc_entry_q;
-        end
+      // send order, rewound to the oldest record by a failed write
+      send_d[q] = send_q[q];
+      if (fail_hit[q]) begin
+        send_d[q]   = head_q[q];
+        unsent_d[q] = count_q[q] + CNT_W'(alloc_hit[q]);
+      end else begin
+        unsent_d[q] = unsent_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(table_fire[q]);
+        if (table_fire[q]) send_d[q] = next_q[send_q[q]];
+        if (send_refill[q]) send_d[q] = alloc_entry_q;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_q && !refill[alloc_queue_q]) next_q[tail_q[alloc_queue_q]] <= alloc_entry_q;
+  logic [NQ-1:0] head_upset;
+  logic [NQ-1:0] tail_upset;
+  logic [NQ-1:0] send_upset;
+  logic [NQ-1:0] count_upset;
+  logic [NQ-1:0] unsent_upset;
+  logic [NQ-1:0] flight_upset;
+  logic [JE-1:0] next_upset;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    mrn_tmr_reg #(
+      .WIDTH       (JW),
+      .RESET_VALUE ('0)
+    ) u_head (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (head_d[q]),
+      .q_o    (head_q[q]),
+      .upset_o(head_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (JW),
+      .RESET_VALUE ('0)
+    ) u_tail (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (tail_d[q]),
+      .q_o    (tail_q[q]),
+      .upset_o(tail_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (JW),
+      .RESET_VALUE ('0)
+    ) u_send (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (send_d[q]),
+      .q_o    (send_q[q]),
+      .upset_o(send_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (CNT_W),
+      .RESET_VALUE ('0)
+    ) u_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (count_d[q]),
+      .q_o    (count_q[q]),
+      .upset_o(count_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (CNT_W),
+      .RESET_VALUE ('0)
+    ) u_unsent (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (unsent_d[q]),
+      .q_o    (unsent_q[q]),
+      .upset_o(unsent_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (RIDX_W),
+      .RESET_VALUE ('0)
+    ) u_flight (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (flight_d[q]),
+      .q_o    (flight_q[q]),
+      .upset_o(flight_upset[q])
+    );
+  end
+
+  // links, written at the tail of the allocating queue
+  always_comb begin
+    for (int unsigned e = 0; e < JE; e++) begin
+      next_write[e] = alloc_q && !refill[alloc_queue_q] && (tail_q[alloc_queue_q] == JW'(e));
+    end
+  end
+
+  for (genvar e = 0; e < JE; e++) begin : g_link
+    mrn_tmr_reg #(
+      .WIDTH     (JW),
+      .HAS_RESET (1'b0)
+    ) u_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (next_write[e]),
+      .d_i    (alloc_entry_q),
+      .q_o    (next_q[e]),
+      .upset_o(next_upset[e])
+    );
   end
 
   // a job still counts while its allocation waits in the input register
@@ -308,26 +433,85 @@ module mrn_sched_retire
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cand_q        <= '0;
-      cand_share_q  <= '0;
-      chain_q       <= 1'b0;
-      chain_share_q <= '0;
-      chain_queue_q <= '0;
-    end else begin
-      cand_q       <= offer;
-      cand_share_q <= share_pick & ~table_offer;
-      if (take_pick) begin
-        chain_q       <= ((fire_share & share_joined_i) != '0);
-        chain_share_q <= fire_share & share_joined_i;
-        chain_queue_q <= grant;
-      end
-    end
-  end
+  logic          cand_upset;
+  logic          cand_share_upset;
+  logic          chain_upset;
+  logic          chain_share_upset;
+  logic          chain_queue_upset;
+  logic [NQ-1:0] cand_index_upset;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned q = 0; q < NQ; q++) cand_index_q[q] <= share_index[q];
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_cand (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (offer),
+    .q_o    (cand_q),
+    .upset_o(cand_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_cand_share (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (share_pick & ~table_offer),
+    .q_o    (cand_share_q),
+    .upset_o(cand_share_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_chain (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (take_pick),
+    .d_i    ((fire_share & share_joined_i) != '0),
+    .q_o    (chain_q),
+    .upset_o(chain_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (SH),
+    .RESET_VALUE ('0)
+  ) u_chain_share (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (take_pick),
+    .d_i    (fire_share & share_joined_i),
+    .q_o    (chain_share_q),
+    .upset_o(chain_share_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_chain_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (take_pick),
+    .d_i    (grant),
+    .q_o    (chain_queue_q),
+    .upset_o(chain_queue_upset)
+  );
+
+  for (genvar q = 0; q < NQ; q++) begin : g_cand_index
+    mrn_tmr_reg #(
+      .WIDTH     (SW),
+      .HAS_RESET (1'b0)
+    ) u_cand_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (share_index[q]),
+      .q_o    (cand_index_q[q]),
+      .upset_o(cand_index_upset[q])
+    );
   end
 
   assign share_busy_o = fire_share | (chain_q ? chain_share_q : '0);
@@ -418,36 +602,123 @@ module mrn_sched_retire
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      mask_q       <= '1;
-      pick_valid_q <= 1'b0;
-      pick_tag_q   <= 1'b0;
-      rec_valid_q  <= 1'b0;
-    end else begin
-      if (take_pick) begin
-        pick_valid_q <= pick;
-        if (pick) begin
-          mask_q     <= at_or_above(grant) & ~grant;
-          pick_tag_q <= pick_share;
-        end
-      end
-      if (take_rec) rec_valid_q <= pick_valid_q;
-    end
-  end
+  logic mask_upset;
+  logic pick_valid_upset;
+  logic pick_tag_upset;
+  logic pick_entry_upset;
+  logic rec_valid_upset;
+  logic rec_tag_upset;
+  logic rec_entry_upset;
+  logic rec_group_upset;
+  logic rec_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (pick) pick_entry_q <= pick_entry;
-  end
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('1)
+  ) u_mask (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (pick),
+    .d_i    (at_or_above(grant) & ~grant),
+    .q_o    (mask_q),
+    .upset_o(mask_upset)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (hand) begin
-      rec_tag_q   <= pick_tag_q;
-      rec_entry_q <= pick_entry_q;
-      rec_group_q <= ent_group_i[pick_entry_q];
-      rec_q       <= ent_rec_i[pick_entry_q];
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_pick_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (take_pick),
+    .d_i    (pick),
+    .q_o    (pick_valid_q),
+    .upset_o(pick_valid_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_pick_tag (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (pick),
+    .d_i    (pick_share),
+    .q_o    (pick_tag_q),
+    .upset_o(pick_tag_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_rec_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (take_rec),
+    .d_i    (pick_valid_q),
+    .q_o    (rec_valid_q),
+    .upset_o(rec_valid_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (JW),
+    .HAS_RESET (1'b0)
+  ) u_pick_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (pick),
+    .d_i    (pick_entry),
+    .q_o    (pick_entry_q),
+    .upset_o(pick_entry_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (1),
+    .HAS_RESET (1'b0)
+  ) u_rec_tag (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand),
+    .d_i    (pick_tag_q),
+    .q_o    (rec_tag_q),
+    .upset_o(rec_tag_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (JW),
+    .HAS_RESET (1'b0)
+  ) u_rec_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand),
+    .d_i    (pick_entry_q),
+    .q_o    (rec_entry_q),
+    .upset_o(rec_entry_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (GRP_W),
+    .HAS_RESET (1'b0)
+  ) u_rec_group (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand),
+    .d_i    (ent_group_i[pick_entry_q]),
+    .q_o    (rec_group_q),
+    .upset_o(rec_group_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     ($bits(cpl_rec_t)),
+    .HAS_RESET (1'b0)
+  ) u_rec (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand),
+    .d_i    (ent_rec_i[pick_entry_q]),
+    .q_o    (rec_q),
+    .upset_o(rec_upset)
+  );
 
   assign send_o       = hand && !pick_tag_q;
   assign send_entry_o = pick_entry_q;
@@ -475,32 +746,77 @@ module mrn_sched_retire
 
   assign stop_o = fail_hit & ~failed_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      failed_q <= '0;
-    end else begin
-      failed_q <= (failed_q & ~queue_fire) | fail_hit;
-    end
-  end
+  logic failed_upset;
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_failed (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    ((failed_q & ~queue_fire) | fail_hit),
+    .q_o    (failed_q),
+    .upset_o(failed_upset)
+  );
 
   // The job table takes the results a cycle late. A freed entry is
   // allocated no earlier, and a rewound record is not offered before its
   // entry is DONE again.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      done_ok_o    <= 1'b0;
-      done_err_o   <= 1'b0;
-      done_entry_o <= '0;
-    end else begin
-      done_ok_o    <= cpl_done_i && !done_tag && !cpl_done_err_i;
-      done_err_o   <= cpl_done_i && !done_tag && cpl_done_err_i;
-      done_entry_o <= done_entry;
-    end
-  end
+  logic done_ok_upset;
+  logic done_err_upset;
+  logic done_entry_upset;
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_done_ok (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cpl_done_i && !done_tag && !cpl_done_err_i),
+    .q_o    (done_ok_o),
+    .upset_o(done_ok_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_done_err (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cpl_done_i && !done_tag && cpl_done_err_i),
+    .q_o    (done_err_o),
+    .upset_o(done_err_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (JW),
+    .RESET_VALUE ('0)
+  ) u_done_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (done_entry),
+    .q_o    (done_entry_o),
+    .upset_o(done_entry_upset)
+  );
 
   assign tag_ok_o       = cpl_done_i && done_tag && !cpl_done_err_i;
   assign tag_ok_queue_o = done_entry[QW-1:0];
 
-  assign upset_o = 1'b0;
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+  assign upset_o = alloc_upset || alloc_queue_upset || alloc_entry_upset ||
+                   (head_upset != '0) || (tail_upset != '0) || (send_upset != '0) ||
+                   (count_upset != '0) || (unsent_upset != '0) || (flight_upset != '0) ||
+                   (next_upset != '0) || cand_upset || cand_share_upset || chain_upset ||
+                   chain_share_upset || chain_queue_upset || (cand_index_upset != '0) ||
+                   mask_upset || pick_valid_upset || pick_tag_upset || pick_entry_upset ||
+                   rec_valid_upset || rec_tag_upset || rec_entry_upset || rec_group_upset ||
+                   rec_upset || failed_upset || done_ok_upset || done_err_upset ||
+                   done_entry_upset;
 
 endmodule
