@@ -92,20 +92,33 @@ module mrn_sched_tag
   // before_q[q][p] is set when the abort of queue p was written before that
   // of queue q. A command to a queue that already aborts keeps its place.
   logic [NQ-1:0] abort_start;
+  logic [NQ-1:0] before_d [NQ];
+  logic [NQ-1:0] before_upset;
 
   assign abort_start = abort_cmd_i & ~aborting_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned q = 0; q < NQ; q++) before_q[q] <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        for (int unsigned p = 0; p < NQ; p++) begin
-          if (abort_start[q]) before_q[q][p] <= aborting_i[p] || (abort_start[p] && p < q);
-          else if (abort_start[p]) before_q[q][p] <= 1'b0;
-        end
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      before_d[q] = before_q[q];
+      for (int unsigned p = 0; p < NQ; p++) begin
+        if (abort_start[q]) before_d[q][p] = aborting_i[p] || (abort_start[p] && p < q);
+        else if (abort_start[p]) before_d[q][p] = 1'b0;
       end
     end
+  end
+
+  for (genvar q = 0; q < NQ; q++) begin : g_order
+    mrn_tmr_reg #(
+      .WIDTH       (NQ),
+      .RESET_VALUE ('0)
+    ) u_before (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (before_d[q]),
+      .q_o    (before_q[q]),
+      .upset_o(before_upset[q])
+    );
   end
 
   // ===========================================================================
@@ -187,48 +200,159 @@ module mrn_sched_tag
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < SHARES; s++) begin
-        live_q[s]  <= 1'b0;
-        drop_q[s]  <= 1'b0;
-        owner_q[s] <= '0;
-        alloc_q[s] <= '0;
-        fill_q[s]  <= '0;
-        whole_q[s] <= '0;
-        rd_q[s]    <= '0;
-        free_q[s]  <= '0;
-      end
-    end else begin
-      for (int unsigned s = 0; s < SHARES; s++) begin
-        logic [DW:0] fill_next;
-        fill_next = fill_q[s] + (DW + 1)'(fill_hit[s]);
+  // verilog_format: off
+  logic              live_d   [SHARES];
+  logic              drop_d   [SHARES];
+  logic [QW-1:0]     owner_d  [SHARES];
+  logic [DW:0]       alloc_d  [SHARES];
+  logic [DW:0]       fill_d   [SHARES];
+  logic [DW:0]       whole_d  [SHARES];
+  logic [DW:0]       rd_d     [SHARES];
+  logic [DW:0]       free_d   [SHARES];
+  // verilog_format: on
 
-        if (assign_oh[s]) begin
-          live_q[s]  <= 1'b1;
-          drop_q[s]  <= 1'b0;
-          owner_q[s] <= assign_queue;
-          alloc_q[s] <= '0;
-          fill_q[s]  <= '0;
-          whole_q[s] <= '0;
-          rd_q[s]    <= '0;
-          free_q[s]  <= '0;
+  always_comb begin
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      logic [DW:0] fill_next;
+      fill_next = fill_q[s] + (DW + 1)'(fill_hit[s]);
+
+      live_d[s]  = live_q[s];
+      drop_d[s]  = drop_q[s];
+      owner_d[s] = owner_q[s];
+      alloc_d[s] = alloc_q[s];
+      whole_d[s] = whole_q[s];
+
+      if (assign_oh[s]) begin
+        live_d[s]  = 1'b1;
+        drop_d[s]  = 1'b0;
+        owner_d[s] = assign_queue;
+        alloc_d[s] = '0;
+        fill_d[s]  = '0;
+        whole_d[s] = '0;
+        rd_d[s]    = '0;
+        free_d[s]  = '0;
+      end else begin
+        if (release_share[s]) live_d[s] = 1'b0;
+        if (drop_now[s]) drop_d[s] = 1'b1;
+        if (alloc_hit[s]) alloc_d[s] = alloc_q[s] + 1'b1;
+        fill_d[s]  = fill_next;
+        free_d[s]  = free_q[s] + (DW + 1)'(hand_hit[s]);
+        if (drop_q[s] || drop_now[s]) begin
+          whole_d[s] = fill_next;
+          rd_d[s]    = fill_next;
         end else begin
-          if (release_share[s]) live_q[s] <= 1'b0;
-          if (drop_now[s]) drop_q[s] <= 1'b1;
-          if (alloc_hit[s]) alloc_q[s] <= alloc_q[s] + 1'b1;
-          fill_q[s]  <= fill_next;
-          free_q[s]  <= free_q[s] + (DW + 1)'(hand_hit[s]);
-          if (drop_q[s] || drop_now[s]) begin
-            whole_q[s] <= fill_next;
-            rd_q[s]    <= fill_next;
-          end else begin
-            if (fill_hit[s] && fill_last_i) whole_q[s] <= fill_next;
-            rd_q[s] <= rd_q[s] + (DW + 1)'(fire_i[s]);
-          end
+          if (fill_hit[s] && fill_last_i) whole_d[s] = fill_next;
+          rd_d[s] = rd_q[s] + (DW + 1)'(fire_i[s]);
         end
       end
     end
+  end
+
+  logic [SHARES-1:0] live_upset;
+  logic [SHARES-1:0] drop_upset;
+  logic [SHARES-1:0] owner_upset;
+  logic [SHARES-1:0] alloc_upset;
+  logic [SHARES-1:0] fill_upset;
+  logic [SHARES-1:0] whole_upset;
+  logic [SHARES-1:0] rd_upset;
+  logic [SHARES-1:0] free_upset;
+
+  for (genvar s = 0; s < SHARES; s++) begin : g_share
+    mrn_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0)
+    ) u_live (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (live_d[s]),
+      .q_o    (live_q[s]),
+      .upset_o(live_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0)
+    ) u_drop (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (drop_d[s]),
+      .q_o    (drop_q[s]),
+      .upset_o(drop_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (QW),
+      .RESET_VALUE ('0)
+    ) u_owner (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (owner_d[s]),
+      .q_o    (owner_q[s]),
+      .upset_o(owner_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (DW + 1),
+      .RESET_VALUE ('0)
+    ) u_alloc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (alloc_d[s]),
+      .q_o    (alloc_q[s]),
+      .upset_o(alloc_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (DW + 1),
+      .RESET_VALUE ('0)
+    ) u_fill (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (fill_d[s]),
+      .q_o    (fill_q[s]),
+      .upset_o(fill_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (DW + 1),
+      .RESET_VALUE ('0)
+    ) u_whole (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (whole_d[s]),
+      .q_o    (whole_q[s]),
+      .upset_o(whole_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (DW + 1),
+      .RESET_VALUE ('0)
+    ) u_rd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (rd_d[s]),
+      .q_o    (rd_q[s]),
+      .upset_o(rd_upset[s])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (DW + 1),
+      .RESET_VALUE ('0)
+    ) u_free (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (free_d[s]),
+      .q_o    (free_q[s]),
+      .upset_o(free_upset[s])
+    );
   end
 
   // Room is registered per queue with this cycle's allocation and hand-off
@@ -239,29 +363,49 @@ module mrn_sched_tag
   // share that is not dropped, which keeps drop_q and the owners out of the
   // fetch pick. It is cleared by a stopped stream already, which reads
   // nothing, so the retire point's pick stays out of it.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      room_q     <= '0;
-      room_two_q <= '0;
-    end else begin
-      logic [NQ-1:0] room_one;
-      logic [NQ-1:0] room_two;
-      room_one = '0;
-      room_two = '0;
-      for (int unsigned s = 0; s < SHARES; s++) begin
-        logic [DW:0]   used;
-        logic          usable;
-        logic [QW-1:0] owner;
-        used   = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]) + (DW + 1)'(alloc_hit[s]);
-        usable = live_q[s] && !drop_q[s] && !stopped_i[owner_q[s]] && !release_share[s];
-        owner  = assign_oh[s] ? assign_queue : owner_q[s];
-        if (assign_oh[s] || (usable && (32'(used) < SHARE_DEPTH))) room_one[owner] = 1'b1;
-        if (assign_oh[s] || (usable && (32'(used) + 1 < SHARE_DEPTH))) room_two[owner] = 1'b1;
-      end
-      room_q     <= room_one;
-      room_two_q <= room_two;
+  logic [NQ-1:0] room_d;
+  logic [NQ-1:0] room_two_d;
+  logic          room_upset;
+  logic          room_two_upset;
+
+  always_comb begin
+    room_d     = '0;
+    room_two_d = '0;
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      logic [DW:0]   used;
+      logic          usable;
+      logic [QW-1:0] owner;
+      used   = alloc_q[s] - free_q[s] - (DW + 1)'(hand_hit[s]) + (DW + 1)'(alloc_hit[s]);
+      usable = live_q[s] && !drop_q[s] && !stopped_i[owner_q[s]] && !release_share[s];
+      owner  = assign_oh[s] ? assign_queue : owner_q[s];
+      if (assign_oh[s] || (usable && (32'(used) < SHARE_DEPTH))) room_d[owner] = 1'b1;
+      if (assign_oh[s] || (usable && (32'(used) + 1 < SHARE_DEPTH))) room_two_d[owner] = 1'b1;
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_room (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (room_d),
+    .q_o    (room_q),
+    .upset_o(room_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_room_two (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (room_two_d),
+    .q_o    (room_two_q),
+    .upset_o(room_two_upset)
+  );
 
   logic [NQ-1:0] alloc_queue;
 
@@ -284,6 +428,7 @@ module mrn_sched_tag
   logic              comb_fill;
   logic              first_fill;
   logic              raised;
+  logic              entries_upset;
 
   always_comb begin
     fill_addr = '0;
@@ -303,18 +448,20 @@ module mrn_sched_tag
     fill_entry.tag      = fill_job_i.tag;
   end
 
-  mrn_ram_1r1w #(
+  mrn_tmr_ram #(
     .WIDTH (ENTRY_W),
     .DEPTH (TE)
   ) u_entries (
     .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .we_i    (fill_we),
     .waddr_i (fill_addr),
     .wdata_i (fill_entry),
     .wmask_i ({ENTRY_W{1'b1}}),
     .re_i    (hand_i),
     .raddr_i (hand_addr_q),
-    .rdata_o (hand_entry)
+    .rdata_o (hand_entry),
+    .upset_o (entries_upset)
   );
 
   // ===========================================================================
@@ -339,31 +486,81 @@ module mrn_sched_tag
   logic [RAISE_SPAN-1:0] raised_q     [NQ];
   logic                  hand_read_q;
   logic                  hand_raised_q;
+  logic [RIDX_W-1:0]     mark_d       [NQ];
+  logic [NQ-1:0]         mark_valid_d;
+  logic [RAISE_SPAN-1:0] raised_d     [NQ];
+  logic [NQ-1:0]         mark_upset;
+  logic                  mark_valid_upset;
+  logic [NQ-1:0]         raised_upset;
+  logic                  hand_read_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      hand_read_q  <= 1'b0;
-      mark_valid_q <= '0;
-      for (int unsigned q = 0; q < NQ; q++) begin
-        mark_q[q]   <= '0;
-        raised_q[q] <= '0;
-      end
-    end else begin
-      hand_read_q <= hand_i;
-      for (int unsigned q = 0; q < NQ; q++) begin
-        logic [RIDX_W-1:0] ahead;
-        ahead = hand_entry.ring_idx - mark_q[q];
-        if (abort_start[q]) begin
-          mark_valid_q[q] <= 1'b0;
-        end else if (hand_read_q && (hand_entry.qid == QW'(q))) begin
-          raised_q[q][hand_entry.ring_idx[RAISE_W-1:0]] <= hand_raised_q;
-          if (!mark_valid_q[q] || !ahead[RIDX_W-1]) begin
-            mark_valid_q[q] <= 1'b1;
-            mark_q[q]       <= hand_entry.ring_idx + 1'b1;
-          end
+  always_comb begin
+    mark_d       = mark_q;
+    mark_valid_d = mark_valid_q;
+    raised_d     = raised_q;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      logic [RIDX_W-1:0] ahead;
+      ahead = hand_entry.ring_idx - mark_q[q];
+      if (abort_start[q]) begin
+        mark_valid_d[q] = 1'b0;
+      end else if (hand_read_q && (hand_entry.qid == QW'(q))) begin
+        raised_d[q][hand_entry.ring_idx[RAISE_W-1:0]] = hand_raised_q;
+        if (!mark_valid_q[q] || !ahead[RIDX_W-1]) begin
+          mark_valid_d[q] = 1'b1;
+          mark_d[q]       = hand_entry.ring_idx + 1'b1;
         end
       end
     end
+  end
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_hand_read (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (hand_i),
+    .q_o    (hand_read_q),
+    .upset_o(hand_read_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (NQ),
+    .RESET_VALUE ('0)
+  ) u_mark_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (mark_valid_d),
+    .q_o    (mark_valid_q),
+    .upset_o(mark_valid_upset)
+  );
+
+  for (genvar q = 0; q < NQ; q++) begin : g_mark
+    mrn_tmr_reg #(
+      .WIDTH       (RIDX_W),
+      .RESET_VALUE ('0)
+    ) u_mark (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (mark_d[q]),
+      .q_o    (mark_q[q]),
+      .upset_o(mark_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH       (RAISE_SPAN),
+      .RESET_VALUE ('0)
+    ) u_raised (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (raised_d[q]),
+      .q_o    (raised_q[q]),
+      .upset_o(raised_upset[q])
+    );
   end
 
   // Combining fields in flip-flops, read at hand-off for the clear and for
@@ -381,15 +578,88 @@ module mrn_sched_tag
     first_fill = comb_fill && fill_job_i.comb_first;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fill_we) begin
-      last_q[fill_addr]     <= fill_last_i;
-      comb_q[fill_addr]     <= comb_fill;
-      first_q[fill_addr]    <= first_fill;
-      clear_q[fill_addr]    <= first_fill && !raised;
-      raised_e_q[fill_addr] <= first_fill || raised;
-      cbuf_q[fill_addr]     <= fill_job_i.comb_buf;
-    end
+  logic [TE-1:0] entry_write;
+  logic [TE-1:0] last_upset;
+  logic [TE-1:0] comb_upset;
+  logic [TE-1:0] first_upset;
+  logic [TE-1:0] clear_upset;
+  logic [TE-1:0] raised_e_upset;
+  logic [TE-1:0] cbuf_upset;
+
+  for (genvar e = 0; e < TE; e++) begin : g_entry
+    assign entry_write[e] = fill_we && (fill_addr == AW'(e));
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_last (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (fill_last_i),
+      .q_o    (last_q[e]),
+      .upset_o(last_upset[e])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_comb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (comb_fill),
+      .q_o    (comb_q[e]),
+      .upset_o(comb_upset[e])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (first_fill),
+      .q_o    (first_q[e]),
+      .upset_o(first_upset[e])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_clear (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (first_fill && !raised),
+      .q_o    (clear_q[e]),
+      .upset_o(clear_upset[e])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (1),
+      .HAS_RESET (1'b0)
+    ) u_raised_e (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (first_fill || raised),
+      .q_o    (raised_e_q[e]),
+      .upset_o(raised_e_upset[e])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     (CBUF_W),
+      .HAS_RESET (1'b0)
+    ) u_cbuf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (entry_write[e]),
+      .d_i    (fill_job_i.comb_buf),
+      .q_o    (cbuf_q[e]),
+      .upset_o(cbuf_upset[e])
+    );
   end
 
   // ===========================================================================
@@ -406,25 +676,65 @@ module mrn_sched_tag
 
   // The picked entry's address is registered, so the entry read is a stage
   // of its own.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      hand_pend_q  <= 1'b0;
-      hand_share_q <= '0;
-      hand_addr_q  <= '0;
-    end else begin
-      if (fire_i != '0) begin
-        hand_pend_q <= 1'b1;
-        for (int unsigned s = 0; s < SHARES; s++) begin
-          if (fire_i[s]) begin
-            hand_share_q <= SW'(s);
-            hand_addr_q  <= {SW'(s), rd_q[s][DW-1:0]};
-          end
+  logic          hand_pend_d;
+  logic [SW-1:0] hand_share_d;
+  logic [AW-1:0] hand_addr_d;
+  logic          hand_pend_upset;
+  logic          hand_share_upset;
+  logic          hand_addr_upset;
+
+  always_comb begin
+    hand_pend_d  = hand_pend_q;
+    hand_share_d = hand_share_q;
+    hand_addr_d  = hand_addr_q;
+    if (fire_i != '0) begin
+      hand_pend_d = 1'b1;
+      for (int unsigned s = 0; s < SHARES; s++) begin
+        if (fire_i[s]) begin
+          hand_share_d = SW'(s);
+          hand_addr_d  = {SW'(s), rd_q[s][DW-1:0]};
         end
-      end else if (hand_i) begin
-        hand_pend_q <= 1'b0;
       end
+    end else if (hand_i) begin
+      hand_pend_d = 1'b0;
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_hand_pend (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (hand_pend_d),
+    .q_o    (hand_pend_q),
+    .upset_o(hand_pend_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (SW),
+    .RESET_VALUE ('0)
+  ) u_hand_share (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (hand_share_d),
+    .q_o    (hand_share_q),
+    .upset_o(hand_share_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (AW),
+    .RESET_VALUE ('0)
+  ) u_hand_addr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (hand_addr_d),
+    .q_o    (hand_addr_q),
+    .upset_o(hand_addr_upset)
+  );
 
   assign inv_valid_o = hand_i && clear_q[hand_addr_q];
   assign inv_buf_o   = cbuf_q[hand_addr_q];
@@ -434,14 +744,45 @@ module mrn_sched_tag
   // again and raised no clear.
   logic joined_q;
   logic comb_valid_q;
+  logic joined_upset;
+  logic hand_raised_upset;
+  logic comb_valid_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (hand_i) begin
-      joined_q      <= !last_q[hand_addr_q];
-      hand_raised_q <= raised_e_q[hand_addr_q];
-      comb_valid_q  <= comb_q[hand_addr_q] && !first_q[hand_addr_q] && valid_after_i;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH     (1),
+    .HAS_RESET (1'b0)
+  ) u_joined (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand_i),
+    .d_i    (!last_q[hand_addr_q]),
+    .q_o    (joined_q),
+    .upset_o(joined_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (1),
+    .HAS_RESET (1'b0)
+  ) u_hand_raised (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand_i),
+    .d_i    (raised_e_q[hand_addr_q]),
+    .q_o    (hand_raised_q),
+    .upset_o(hand_raised_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (1),
+    .HAS_RESET (1'b0)
+  ) u_comb_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (hand_i),
+    .d_i    (comb_q[hand_addr_q] && !first_q[hand_addr_q] && valid_after_i),
+    .q_o    (comb_valid_q),
+    .upset_o(comb_valid_upset)
+  );
 
   always_comb begin
     rec_o                   = '0;
@@ -462,6 +803,17 @@ module mrn_sched_tag
                         fill_job_i.in_addr, fill_job_i.out_addr, fill_job_i.comb_last,
                         fill_job_i.ctx, fill_job_i.engine, fill_job_i.ibuf};
 
-  assign upset_o = 1'b0;
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+  assign upset_o = (before_upset != '0) || (live_upset != '0) || (drop_upset != '0) ||
+                   (owner_upset != '0) || (alloc_upset != '0) || (fill_upset != '0) ||
+                   (whole_upset != '0) || (rd_upset != '0) || (free_upset != '0) ||
+                   room_upset || room_two_upset || entries_upset || (last_upset != '0) ||
+                   (comb_upset != '0) || (first_upset != '0) || (clear_upset != '0) ||
+                   (raised_e_upset != '0) || (cbuf_upset != '0) || hand_read_upset ||
+                   mark_valid_upset || (mark_upset != '0) || (raised_upset != '0) ||
+                   hand_pend_upset || hand_share_upset || hand_addr_upset || joined_upset ||
+                   hand_raised_upset || comb_valid_upset;
 
 endmodule
