@@ -351,6 +351,8 @@ module mrn_sched_retire
   logic [NQ-1:0]    table_ok;
   logic [NQ-1:0]    table_offer_fired;
   logic [NQ-1:0]    table_offer_idle;
+  logic [JE-1:0]    owner_entry [SH];
+  logic [SH-1:0]    owner_done;
   logic [SH-1:0]    share_fail;
   logic [SH-1:0]    share_base;
   logic [SH-1:0]    share_offer_fired;
@@ -408,11 +410,16 @@ module mrn_sched_retire
 
     // Share offers, fired and not fired. A failed write rewinds the owner's
     // table records, so it is compared with each share's owner here rather
-    // than taken through the per-queue decode and the owner select.
+    // than taken through the per-queue decode and the owner select. The
+    // entries of each owner are matched ahead from registered state, which
+    // leaves one bit select on the write result's path instead of the queue
+    // select and its compare.
     for (int unsigned s = 0; s < SH; s++) begin
       logic [QW-1:0] owner;
       owner                = share_queue_i[s];
-      share_fail[s]        = cpl_done_i && cpl_done_err_i && (done_queue == owner);
+      for (int unsigned e = 0; e < JE; e++) owner_entry[s][e] = (ent_queue_i[e] == owner);
+      owner_done[s]        = done_tag ? (done_entry[QW-1:0] == owner) : owner_entry[s][done_entry];
+      share_fail[s]        = cpl_done_i && cpl_done_err_i && owner_done[s];
       share_base[s]        = share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner] &&
                              !share_fail[s];
       share_offer_fired[s] = share_joined_i[s] || (share_base[s] && (share_avail_i[s] > (DW + 1)'(1)));
