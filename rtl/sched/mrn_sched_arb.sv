@@ -60,6 +60,16 @@ module mrn_sched_arb
   logic [1:0]    grant_level_q;
   logic [QW-1:0] grant_queue;
 
+  logic [15:0]   age_d      [NQ];
+  logic [NQ-1:0] promoted_d;
+  logic [NQ-1:0] older_d    [NQ];
+  logic [QW-1:0] rr_ptr_d;
+
+  logic [5:0]            upset;
+  logic [NQ-1:0]         age_upset;
+  logic [NQ-1:0]         older_upset;
+  logic [NUM_LEVELS-1:0] rr_ptr_upset;
+
   // ---------------------------------------------------------------------------
   // Search helpers, built as trees
   // ---------------------------------------------------------------------------
@@ -144,21 +154,61 @@ module mrn_sched_arb
   // is updated from this register in the next cycle. The index and the
   // class are formed from the registered one-hot grant, the class from the
   // classes of the pick cycle.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      grant_valid_q    <= 1'b0;
-      grant_oh_q       <= '0;
-      class_q          <= '0;
-      grant_promoted_q <= 1'b0;
-      grant_level_q    <= '0;
-    end else begin
-      grant_valid_q    <= pick;
-      grant_oh_q       <= pick ? grant_oh : '0;
-      class_q          <= class_i;
-      grant_promoted_q <= pick_promoted;
-      grant_level_q    <= top_level;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_grant_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (pick),
+    .q_o    (grant_valid_q),
+    .upset_o(upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_grant_oh (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (pick ? grant_oh : '0),
+    .q_o    (grant_oh_q),
+    .upset_o(upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_class (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (class_i),
+    .q_o    (class_q),
+    .upset_o(upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_grant_promoted (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (pick_promoted),
+    .q_o    (grant_promoted_q),
+    .upset_o(upset[3])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (2)
+  ) u_grant_level (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (top_level),
+    .q_o    (grant_level_q),
+    .upset_o(upset[4])
+  );
 
   assign grant_queue   = encode(grant_oh_q);
   assign grant_valid_o = grant_valid_q;
@@ -170,43 +220,81 @@ module mrn_sched_arb
   // Age counters and promotion order
   // ---------------------------------------------------------------------------
   // older_q[b][a] is set when queue a was promoted before queue b.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      promoted_q <= '0;
-      for (int unsigned q = 0; q < NQ; q++) begin
-        age_q[q]   <= '0;
-        older_q[q] <= '0;
-      end
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        if (grant_oh_q[q] || !waiting_i[q]) begin
-          age_q[q]      <= '0;
-          promoted_q[q] <= 1'b0;
-        end else begin
-          if (age_q[q] != '1) age_q[q] <= age_q[q] + 16'd1;
-          if (promote_now[q]) promoted_q[q] <= 1'b1;
-        end
-      end
-      for (int unsigned b = 0; b < NQ; b++) begin
-        for (int unsigned a = 0; a < NQ; a++) begin
-          if (promote_now[b]) older_q[b][a] <= promoted_q[a] || (promote_now[a] && a < b);
-          else if (promote_now[a]) older_q[b][a] <= 1'b0;
-        end
+  always_comb begin
+    promoted_d = promoted_q;
+    age_d      = age_q;
+    older_d    = older_q;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (grant_oh_q[q] || !waiting_i[q]) begin
+        age_d[q]      = '0;
+        promoted_d[q] = 1'b0;
+      end else begin
+        if (age_q[q] != '1) age_d[q] = age_q[q] + 16'd1;
+        if (promote_now[q]) promoted_d[q] = 1'b1;
       end
     end
+    for (int unsigned b = 0; b < NQ; b++) begin
+      for (int unsigned a = 0; a < NQ; a++) begin
+        if (promote_now[b]) older_d[b][a] = promoted_q[a] || (promote_now[a] && a < b);
+        else if (promote_now[a]) older_d[b][a] = 1'b0;
+      end
+    end
+  end
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_promoted (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (promoted_d),
+    .q_o    (promoted_q),
+    .upset_o(upset[5])
+  );
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    mrn_tmr_reg #(
+      .WIDTH (16)
+    ) u_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (age_d[q]),
+      .q_o    (age_q[q]),
+      .upset_o(age_upset[q])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH (NQ)
+    ) u_older (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (older_d[q]),
+      .q_o    (older_q[q]),
+      .upset_o(older_upset[q])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Round-robin pointers
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned l = 0; l < NUM_LEVELS; l++) rr_ptr_q[l] <= '0;
-    end else if (grant_valid_q && !grant_promoted_q) begin
-      rr_ptr_q[grant_level_q] <= (32'(grant_queue) == NQ - 1) ? '0 : grant_queue + 1'b1;
-    end
+  assign rr_ptr_d = (32'(grant_queue) == NQ - 1) ? '0 : grant_queue + 1'b1;
+
+  for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
+    mrn_tmr_reg #(
+      .WIDTH (QW)
+    ) u_rr_ptr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (grant_valid_q && !grant_promoted_q && (grant_level_q == 2'(l))),
+      .d_i    (rr_ptr_d),
+      .q_o    (rr_ptr_q[l]),
+      .upset_o(rr_ptr_upset[l])
+    );
   end
 
-  assign upset_o = 1'b0;
+  assign upset_o = (upset != '0) || (age_upset != '0) || (older_upset != '0) ||
+                   (rr_ptr_upset != '0);
 
 endmodule

@@ -11,7 +11,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_sched_arb.sv mutant.sv miter.sv --top miter
+read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_tmr_copy.sv mrn_tmr_reg.sv mrn_sched_arb.sv mutant.sv miter.sv --top miter
 prep -top miter
 flatten
 memory_map
@@ -23,6 +23,8 @@ zinit -all
 
 [files]
 $MRN_ROOT/rtl/pkg/mrn_cfg_pkg.sv
+$MRN_ROOT/rtl/common/mrn_tmr_copy.sv
+$MRN_ROOT/rtl/common/mrn_tmr_reg.sv
 $MRN_ROOT/rtl/sched/mrn_sched_arb.sv
 mutant.sv $MRN_MUTANT
 $MRN_ROOT/dv/mutants/equiv/165/miter.sv
