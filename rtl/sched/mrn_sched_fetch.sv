@@ -66,6 +66,7 @@ module mrn_sched_fetch
 
   localparam int unsigned PEND_W   = QW + 1 + JOB_ID_W + RIDX_W + AXI_ADDR_W;
   localparam int unsigned GROUP_W  = $clog2(GROUP_MAX + 1);
+  localparam int unsigned PTR_W    = (FETCH_DEPTH > 1) ? $clog2(FETCH_DEPTH) : 1;
 
   // A tag read carries its tag-buffer share in place of a job-table entry.
   typedef struct packed {
@@ -84,12 +85,22 @@ module mrn_sched_fetch
   logic                  group_on;
   logic                  ring_end;
   logic                  beat_odd_q;
+  logic                  req_valid_d;
+  logic [AXI_ADDR_W-1:0] req_addr_d;
+  logic [GROUP_W-1:0]    req_count_d;
+  logic                  group_d;
 
   pend_t                 pend_in;
   pend_t                 head;
   logic                  fifo_ready;
   logic                  fifo_valid;
   logic [CNT_W-1:0]      fifo_count;
+  pend_t                 pend_q [FETCH_DEPTH];
+  logic [PTR_W-1:0]      pend_wr_q;
+  logic [PTR_W-1:0]      pend_rd_q;
+  logic [CNT_W-1:0]      pend_count_q;
+  logic                  pend_push;
+  logic                  pend_pop;
 
   logic [AXI_DATA_W-1:0] low_beat_q;
   logic                  beat_err_q;
@@ -104,8 +115,13 @@ module mrn_sched_fetch
 
   err_entry_t            err_entry_q;
   logic                  err_valid_q;
+  err_entry_t            err_entry_d;
+  logic                  err_valid_d;
   logic                  unused_fifo;
   logic                  unused_desc;
+
+  logic [11:0]            upset;
+  logic [FETCH_DEPTH-1:0] pend_upset;
 
   // ===========================================================================
   // Request register
@@ -129,33 +145,77 @@ module mrn_sched_fetch
   assign req_addr_o  = req_addr_q;
   assign req_len_o   = 16'(32'(req_count_q) * DESC_BYTES);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_addr_q  <= '0;
-      req_count_q <= '0;
-      group_q     <= 1'b0;
-    end else if (pick_valid_i) begin
+  always_comb begin
+    req_valid_d = req_valid_q;
+    req_addr_d  = req_addr_q;
+    req_count_d = req_count_q;
+    group_d     = group_q;
+    if (pick_valid_i) begin
       if (group_q) begin
-        req_count_q <= req_count_q + 1'b1;
+        req_count_d = req_count_q + 1'b1;
       end else begin
-        req_addr_q  <= pick_addr_i;
-        req_count_q <= GROUP_W'(1);
+        req_addr_d  = pick_addr_i;
+        req_count_d = GROUP_W'(1);
       end
       if (group_on) begin
-        group_q     <= 1'b1;
-        req_valid_q <= 1'b0;
+        group_d     = 1'b1;
+        req_valid_d = 1'b0;
       end else begin
-        group_q     <= 1'b0;
-        req_valid_q <= 1'b1;
+        group_d     = 1'b0;
+        req_valid_d = 1'b1;
       end
     end else if (group_q) begin
-      group_q     <= 1'b0;
-      req_valid_q <= 1'b1;
+      group_d     = 1'b0;
+      req_valid_d = 1'b1;
     end else if (req_ready_i) begin
-      req_valid_q <= 1'b0;
+      req_valid_d = 1'b0;
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_req_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (req_valid_d),
+    .q_o    (req_valid_q),
+    .upset_o(upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (AXI_ADDR_W)
+  ) u_req_addr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (req_addr_d),
+    .q_o    (req_addr_q),
+    .upset_o(upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (GROUP_W)
+  ) u_req_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (req_count_d),
+    .q_o    (req_count_q),
+    .upset_o(upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0)
+  ) u_group (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (group_d),
+    .q_o    (group_q),
+    .upset_o(upset[3])
+  );
 
   // ===========================================================================
   // Reads in flight, in request order
@@ -175,21 +235,66 @@ module mrn_sched_fetch
   // the read channel returns only what was asked for
   assign unused_fifo = fifo_valid ^ fifo_ready;
 
-  mrn_fifo #(
-    .WIDTH (PEND_W),
-    .DEPTH (FETCH_DEPTH)
-  ) u_pend_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (pick_valid_i),
-    .in_ready_o  (fifo_ready),
-    .in_data_i   (pend_in),
-    .out_valid_o (fifo_valid),
-    .out_ready_i (last_beat),
-    .out_data_o  (head),
-    .count_o     (fifo_count)
+  // The FIFO is built here rather than from mrn_fifo, so that its pointers
+  // and entries are voted registers on the large build.
+  assign fifo_ready = (pend_count_q != CNT_W'(FETCH_DEPTH));
+  assign fifo_valid = (pend_count_q != '0);
+  assign fifo_count = pend_count_q;
+  assign pend_push  = pick_valid_i && fifo_ready;
+  assign pend_pop   = fifo_valid && last_beat;
+
+  function automatic logic [PTR_W-1:0] next_slot(logic [PTR_W-1:0] slot);
+    return (slot == PTR_W'(FETCH_DEPTH - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  mrn_tmr_reg #(
+    .WIDTH (PTR_W)
+  ) u_pend_wr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (pend_push),
+    .d_i    (next_slot(pend_wr_q)),
+    .q_o    (pend_wr_q),
+    .upset_o(upset[4])
   );
+
+  mrn_tmr_reg #(
+    .WIDTH (PTR_W)
+  ) u_pend_rd (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (pend_pop),
+    .d_i    (next_slot(pend_rd_q)),
+    .q_o    (pend_rd_q),
+    .upset_o(upset[5])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (CNT_W)
+  ) u_pend_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (pend_count_q + CNT_W'(pend_push) - CNT_W'(pend_pop)),
+    .q_o    (pend_count_q),
+    .upset_o(upset[6])
+  );
+
+  for (genvar i = 0; i < FETCH_DEPTH; i++) begin : g_pend
+    mrn_tmr_reg #(
+      .WIDTH     (PEND_W),
+      .HAS_RESET (1'b0)
+    ) u_pend (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (pend_push && (pend_wr_q == PTR_W'(i))),
+      .d_i    (pend_in),
+      .q_o    (pend_q[i]),
+      .upset_o(pend_upset[i])
+    );
+  end
+
+  assign head = pend_q[pend_rd_q];
 
   // ===========================================================================
   // Descriptor beats
@@ -198,19 +303,39 @@ module mrn_sched_fetch
   // beat ends it.
   assign last_beat = dat_valid_i && beat_odd_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      beat_err_q <= 1'b0;
-      beat_odd_q <= 1'b0;
-    end else if (dat_valid_i) begin
-      beat_err_q <= beat_odd_q ? 1'b0 : (beat_err_q || dat_err_i);
-      beat_odd_q <= !beat_odd_q && !dat_last_i;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_beat_err (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (dat_valid_i),
+    .d_i    (beat_odd_q ? 1'b0 : (beat_err_q || dat_err_i)),
+    .q_o    (beat_err_q),
+    .upset_o(upset[7])
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (dat_valid_i && !beat_odd_q) low_beat_q <= dat_data_i;
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_beat_odd (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (dat_valid_i),
+    .d_i    (!beat_odd_q && !dat_last_i),
+    .q_o    (beat_odd_q),
+    .upset_o(upset[8])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (AXI_DATA_W),
+    .HAS_RESET (1'b0)
+  ) u_low_beat (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (dat_valid_i && !beat_odd_q),
+    .d_i    (dat_data_i),
+    .q_o    (low_beat_q),
+    .upset_o(upset[9])
+  );
 
   assign desc     = desc_t'({dat_data_i, low_beat_q});
   assign read_err = beat_err_q || dat_err_i;
@@ -249,6 +374,9 @@ module mrn_sched_fetch
   cap_stage_t cap;
   logic       cap_fire;
 
+  logic [CAP_STAGES-1:0] cap_valid_upset;
+  logic [CAP_STAGES-1:0] cap_stage_upset;
+
   always_comb begin
     cap_in                    = '0;
     cap_in.head               = head;
@@ -272,20 +400,40 @@ module mrn_sched_fetch
     cap_in.job.comb_buf       = desc.comb_buf;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned k = 0; k < CAP_STAGES; k++) cap_valid_q[k] <= 1'b0;
-    end else begin
-      cap_valid_q[0] <= last_beat;
-      for (int unsigned k = 1; k < CAP_STAGES; k++) cap_valid_q[k] <= cap_valid_q[k-1];
-    end
-  end
+  for (genvar k = 0; k < CAP_STAGES; k++) begin : g_cap
+    logic       valid_in;
+    cap_stage_t stage_in;
 
-  always_ff @(posedge clk_i) begin
-    if (last_beat) cap_stage_q[0] <= cap_in;
-    for (int unsigned k = 1; k < CAP_STAGES; k++) begin
-      if (cap_valid_q[k-1]) cap_stage_q[k] <= cap_stage_q[k-1];
+    if (k == 0) begin : g_first
+      assign valid_in = last_beat;
+      assign stage_in = cap_in;
+    end else begin : g_next
+      assign valid_in = cap_valid_q[k-1];
+      assign stage_in = cap_stage_q[k-1];
     end
+
+    mrn_tmr_reg #(
+      .WIDTH (1)
+    ) u_cap_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (valid_in),
+      .q_o    (cap_valid_q[k]),
+      .upset_o(cap_valid_upset[k])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH     ($bits(cap_stage_t)),
+      .HAS_RESET (1'b0)
+    ) u_cap_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (valid_in),
+      .d_i    (stage_in),
+      .q_o    (cap_stage_q[k]),
+      .upset_o(cap_stage_upset[k])
+    );
   end
 
   assign cap      = cap_stage_q[CAP_STAGES-1];
@@ -334,28 +482,44 @@ module mrn_sched_fetch
   // ===========================================================================
   // A failed read is logged by mrn_dma with its address, so only descriptor
   // faults are logged here.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= cap_fire && !cap.read_err && !abort_read && bad;
-    end
+  assign err_valid_d = cap_fire && !cap.read_err && !abort_read && bad;
+
+  always_comb begin
+    err_entry_d.code  = rule_fail[2] ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
+    err_entry_d.queue = '0;
+    err_entry_d.queue[QW-1:0] = cap.head.qid;
+    err_entry_d.rsvd  = '0;
+    err_entry_d.info  = cap.job.tag;
+    err_entry_d.addr  = cap.head.addr;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cap_fire) begin
-      err_entry_q.code  <= rule_fail[2] ? ERR_ECC_DOUBLE : ERR_BAD_DESC;
-      err_entry_q.queue <= '0;
-      err_entry_q.queue[QW-1:0] <= cap.head.qid;
-      err_entry_q.rsvd  <= '0;
-      err_entry_q.info  <= cap.job.tag;
-      err_entry_q.addr  <= cap.head.addr;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_err_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (err_valid_d),
+    .q_o    (err_valid_q),
+    .upset_o(upset[10])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     ($bits(err_entry_t)),
+    .HAS_RESET (1'b0)
+  ) u_err_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (cap_fire),
+    .d_i    (err_entry_d),
+    .q_o    (err_entry_q),
+    .upset_o(upset[11])
+  );
 
   assign err_valid_o = err_valid_q;
   assign err_entry_o = err_entry_q;
 
-  assign upset_o = 1'b0;
+  assign upset_o = (upset != '0) || (pend_upset != '0) || (cap_valid_upset != '0) ||
+                   (cap_stage_upset != '0);
 
 endmodule

@@ -360,7 +360,7 @@ module miter
     for (genvar i = 0; i < FETCH_DEPTH; i++) begin : g_slot
       logic [PEND_W-1:0] slot;
 
-      assign slot = u_gold.u_fetch.u_pend_fifo.g_high.high_q[i];
+      assign slot = u_gold.u_fetch.pend_q[i];
 
       always_comb begin
         if (!init_q && slot[PEND_W-QID_W-1] && (slot[PEND_W-1-:QID_W] == QID_W'(q))) begin
