@@ -23,12 +23,13 @@ module mrn_sched
   mrn_err_if.src    err
 );
 
-  // sub-unit disagreements
-  logic arb_upset;
-  logic fetch_upset;
-  logic table_upset;
-  logic tag_upset;
-  logic retire_upset;
+  // own and sub-unit disagreements
+  logic [15:0] upset;
+  logic        arb_upset;
+  logic        fetch_upset;
+  logic        table_upset;
+  logic        tag_upset;
+  logic        retire_upset;
 
   localparam int unsigned NQ     = NUM_QUEUES;
   localparam int unsigned NE     = NUM_ENGINES;
@@ -174,15 +175,27 @@ module mrn_sched
   logic [NQ-1:0] tag_keep;
   logic [NQ-1:0] tag_room;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      abort_hold_q <= 1'b0;
-      pick_abort_q <= 1'b0;
-    end else begin
-      abort_hold_q <= (abort_read != '0);
-      pick_abort_q <= abort_hold_q;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_abort_hold (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (abort_read != '0),
+    .q_o    (abort_hold_q),
+    .upset_o(upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_pick_abort (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (abort_hold_q),
+    .q_o    (pick_abort_q),
+    .upset_o(upset[1])
+  );
 
   // Descriptors waiting, from registered SQ_PROD compares that keep the
   // doorbell register off the pick path. A doorbell is seen one cycle later.
@@ -197,22 +210,53 @@ module mrn_sched
   logic [NQ-1:0]     has_two_q;
   logic [NQ-1:0]     ring_on_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      has_desc_q <= '0;
-      has_two_q  <= '0;
-      ring_on_q  <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        logic [RIDX_W-1:0] cons_step;
-        cons_step = sq_cons_next[q] + 1'b1;
-        ring_on_q[q]  <= (qctl.ring_log2[q] != '0);
-        has_desc_q[q] <= !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]);
-        has_two_q[q]  <= !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]) &&
-                         (qctl.sq_prod[q] != cons_step);
-      end
+  logic [NQ-1:0]     has_desc_d;
+  logic [NQ-1:0]     has_two_d;
+  logic [NQ-1:0]     ring_on_d;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      logic [RIDX_W-1:0] cons_step;
+      cons_step = sq_cons_next[q] + 1'b1;
+      ring_on_d[q]  = (qctl.ring_log2[q] != '0);
+      has_desc_d[q] = !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]);
+      has_two_d[q]  = !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]) &&
+                      (qctl.sq_prod[q] != cons_step);
     end
   end
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_has_desc (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (has_desc_d),
+    .q_o    (has_desc_q),
+    .upset_o(upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_has_two (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (has_two_d),
+    .q_o    (has_two_q),
+    .upset_o(upset[3])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_ring_on (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ring_on_d),
+    .q_o    (ring_on_q),
+    .upset_o(upset[4])
+  );
 
   logic [NQ-1:0] q_decode;
 
@@ -279,22 +323,34 @@ module mrn_sched
   logic [AXI_ADDR_W-1:5] desc_addr_q [NQ];
   logic [AXI_ADDR_W-1:0] pick_addr;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned q = 0; q < NQ; q++) desc_addr_q[q] <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        logic [5:0] mask;
-        logic [5:0] slot;
-        mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
-        slot = sq_cons_q[q][5:0] & mask;
-        if (pick && grant_oh[q]) begin
-          desc_addr_q[q] <= (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
-        end else begin
-          desc_addr_q[q] <= qctl.sq_base[q][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot);
-        end
+  logic [AXI_ADDR_W-1:5] desc_addr_d [NQ];
+  logic [NQ-1:0]         desc_addr_upset;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NQ; q++) begin
+      logic [5:0] mask;
+      logic [5:0] slot;
+      mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
+      slot = sq_cons_q[q][5:0] & mask;
+      if (pick && grant_oh[q]) begin
+        desc_addr_d[q] = (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
+      end else begin
+        desc_addr_d[q] = qctl.sq_base[q][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot);
       end
     end
+  end
+
+  for (genvar q = 0; q < NQ; q++) begin : g_desc_addr
+    mrn_tmr_reg #(
+      .WIDTH (AXI_ADDR_W - 5)
+    ) u_desc_addr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (desc_addr_d[q]),
+      .q_o    (desc_addr_q[q]),
+      .upset_o(desc_addr_upset[q])
+    );
   end
 
   // selected by the one-hot grant with AND-OR, not by its index
@@ -491,32 +547,102 @@ module mrn_sched
   assign rule8_queue = ent_queue[bad_log_entry];
   assign rule8_addr  = {rule8_base_q + (AXI_ADDR_W - 5)'(rule8_slot_q), 5'd0};
 
-  always_ff @(posedge clk_i) begin
-    rule8_queue_q <= rule8_queue;
-    rule8_tag_q   <= ent_rec[bad_log_entry].tag;
-    rule8_slot_q  <= ent_rec[bad_log_entry].ring_idx[5:0] &
-                     6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
-    rule8_base_q  <= qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5];
+  logic [5:0]            rule8_slot;
+  err_entry_t            rule8_next;
+
+  assign rule8_slot = ent_rec[bad_log_entry].ring_idx[5:0] &
+                      6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
+
+  always_comb begin
+    rule8_next       = '0;
+    rule8_next.code  = ERR_BAD_DESC;
+    rule8_next.queue[QW-1:0] = rule8_queue_q;
+    rule8_next.info  = rule8_tag_q;
+    rule8_next.addr  = rule8_addr;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rule8_valid_q <= 1'b0;
-    end else if (bad_log) begin
-      rule8_valid_q <= 1'b1;
-    end else if (!fetch_err_valid) begin
-      rule8_valid_q <= 1'b0;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH     (QW),
+    .HAS_RESET (1'b0)
+  ) u_rule8_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (rule8_queue),
+    .q_o    (rule8_queue_q),
+    .upset_o(upset[5])
+  );
 
-  always_ff @(posedge clk_i) begin
-    rule8_next_q       <= '0;
-    rule8_next_q.code  <= ERR_BAD_DESC;
-    rule8_next_q.queue[QW-1:0] <= rule8_queue_q;
-    rule8_next_q.info  <= rule8_tag_q;
-    rule8_next_q.addr  <= rule8_addr;
-    if (bad_log) rule8_entry_q <= rule8_next_q;
-  end
+  mrn_tmr_reg #(
+    .WIDTH     (TAG_W),
+    .HAS_RESET (1'b0)
+  ) u_rule8_tag (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ent_rec[bad_log_entry].tag),
+    .q_o    (rule8_tag_q),
+    .upset_o(upset[6])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (6),
+    .HAS_RESET (1'b0)
+  ) u_rule8_slot (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (rule8_slot),
+    .q_o    (rule8_slot_q),
+    .upset_o(upset[7])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     (AXI_ADDR_W - 5),
+    .HAS_RESET (1'b0)
+  ) u_rule8_base (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5]),
+    .q_o    (rule8_base_q),
+    .upset_o(upset[8])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_rule8_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (bad_log || !fetch_err_valid),
+    .d_i    (bad_log),
+    .q_o    (rule8_valid_q),
+    .upset_o(upset[9])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     ($bits(err_entry_t)),
+    .HAS_RESET (1'b0)
+  ) u_rule8_next (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (rule8_next),
+    .q_o    (rule8_next_q),
+    .upset_o(upset[10])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH     ($bits(err_entry_t)),
+    .HAS_RESET (1'b0)
+  ) u_rule8_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (bad_log),
+    .d_i    (rule8_next_q),
+    .q_o    (rule8_entry_q),
+    .upset_o(upset[11])
+  );
 
   assign err.valid = fetch_err_valid || rule8_valid_q;
   assign err.entry = fetch_err_valid ? fetch_err_entry : rule8_entry_q;
@@ -673,49 +799,119 @@ module mrn_sched
   // After a stop the tag reads wait for the resume and for every record of
   // the queue in flight to come back. Meanwhile SQ_CONS is held at the base,
   // so the descriptors of failed and dropped tag records are read again.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tag_hold_q <= '0;
-      for (int unsigned q = 0; q < NQ; q++) tag_base_q[q] <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        if (stop[q]) tag_hold_q[q] <= 1'b1;
-        else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_q[q] <= 1'b0;
+  logic [NQ-1:0]     tag_hold_d;
+  logic [RIDX_W-1:0] tag_base_d [NQ];
+  logic [NQ-1:0]     tag_base_upset;
 
-        if (qctl.ring_clear[q]) tag_base_q[q] <= '0;
-        else if (!aborting_q[q] || table_step[q]) tag_base_q[q] <= sq_cons_next[q];
-        else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_q[q] <= tag_base_q[q] + 1'b1;
-      end
+  always_comb begin
+    tag_hold_d = tag_hold_q;
+    tag_base_d = tag_base_q;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (stop[q]) tag_hold_d[q] = 1'b1;
+      else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_d[q] = 1'b0;
+
+      if (qctl.ring_clear[q]) tag_base_d[q] = '0;
+      else if (!aborting_q[q] || table_step[q]) tag_base_d[q] = sq_cons_next[q];
+      else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_d[q] = tag_base_q[q] + 1'b1;
     end
+  end
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_tag_hold (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (tag_hold_d),
+    .q_o    (tag_hold_q),
+    .upset_o(upset[12])
+  );
+
+  for (genvar q = 0; q < NQ; q++) begin : g_tag_base
+    mrn_tmr_reg #(
+      .WIDTH (RIDX_W)
+    ) u_tag_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (tag_base_d[q]),
+      .q_o    (tag_base_q[q]),
+      .upset_o(tag_base_upset[q])
+    );
   end
 
   // Pause and resume of one queue in the same cycle leave it paused. A resume
   // during an abort restarts a stopped completion stream but leaves the queue
   // paused, because an abort always ends paused.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      paused_q      <= '0;
-      cpl_stopped_q <= '0;
-      aborting_q    <= '0;
-      for (int unsigned q = 0; q < NQ; q++) sq_cons_q[q] <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        sq_cons_q[q] <= sq_cons_next[q];
+  logic [NQ-1:0] paused_d;
+  logic [NQ-1:0] cpl_stopped_d;
+  logic [NQ-1:0] aborting_d;
+  logic [NQ-1:0] sq_cons_upset;
 
-        if (qctl.cmd_abort[q]) aborting_q[q] <= 1'b1;
-        else if (abort_end[q]) aborting_q[q] <= 1'b0;
+  always_comb begin
+    paused_d      = paused_q;
+    cpl_stopped_d = cpl_stopped_q;
+    aborting_d    = aborting_q;
+    for (int unsigned q = 0; q < NQ; q++) begin
+      if (qctl.cmd_abort[q]) aborting_d[q] = 1'b1;
+      else if (abort_end[q]) aborting_d[q] = 1'b0;
 
-        if (qctl.cmd_pause[q] || qctl.cmd_abort[q] || stop[q] ||
-            (cap_pause && (cap_job.queue == QW'(q)))) begin
-          paused_q[q] <= 1'b1;
-        end else if (qctl.cmd_resume[q] && !aborting_q[q]) begin
-          paused_q[q] <= 1'b0;
-        end
-
-        if (stop[q]) cpl_stopped_q[q] <= 1'b1;
-        else if (qctl.cmd_resume[q]) cpl_stopped_q[q] <= 1'b0;
+      if (qctl.cmd_pause[q] || qctl.cmd_abort[q] || stop[q] ||
+          (cap_pause && (cap_job.queue == QW'(q)))) begin
+        paused_d[q] = 1'b1;
+      end else if (qctl.cmd_resume[q] && !aborting_q[q]) begin
+        paused_d[q] = 1'b0;
       end
+
+      if (stop[q]) cpl_stopped_d[q] = 1'b1;
+      else if (qctl.cmd_resume[q]) cpl_stopped_d[q] = 1'b0;
     end
+  end
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_paused (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (paused_d),
+    .q_o    (paused_q),
+    .upset_o(upset[13])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_cpl_stopped (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cpl_stopped_d),
+    .q_o    (cpl_stopped_q),
+    .upset_o(upset[14])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (NQ)
+  ) u_aborting (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (aborting_d),
+    .q_o    (aborting_q),
+    .upset_o(upset[15])
+  );
+
+  for (genvar q = 0; q < NQ; q++) begin : g_sq_cons
+    mrn_tmr_reg #(
+      .WIDTH (RIDX_W)
+    ) u_sq_cons (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (sq_cons_next[q]),
+      .q_o    (sq_cons_q[q]),
+      .upset_o(sq_cons_upset[q])
+    );
   end
 
   // A queue granted in this cycle steps SQ_CONS at its end, so it is not
@@ -744,7 +940,8 @@ module mrn_sched
   logic flag_upset;
   logic upset_q;
 
-  assign own_upset = 1'b0;
+  assign own_upset = (upset != '0) || (desc_addr_upset != '0) || (tag_base_upset != '0) ||
+                     (sq_cons_upset != '0);
 
   mrn_tmr_reg #(
     .WIDTH (1)
