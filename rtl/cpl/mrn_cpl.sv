@@ -503,7 +503,8 @@ module mrn_cpl
     .axi_rd_err_i (axi_rd_err),
     .axi_wr_err_i (axi_wr_err),
     .axi_cpl_err_i(axi_cpl_err),
-    .clear_i      (cq.stat_clear[2:0]),
+    .upset_i      (cq.upset),
+    .clear_i      (cq.stat_clear),
     .rd_i         (cq.stat_rd),
     .addr_i       (cq.stat_addr),
     .rdata_o      (cq.stat_rdata)
@@ -513,8 +514,7 @@ module mrn_cpl
   always_comb begin
     unused_cq = 1'b0;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) unused_cq = unused_cq ^ (^cq.cq_cons[q]);
-    unused_cq = unused_cq ^ (^cpl.rec.ring_idx[RIDX_W-1:SLOT_W]) ^ (^cpl.rec.queue) ^ cq.upset ^
-                cq.stat_clear[3];
+    unused_cq = unused_cq ^ (^cpl.rec.ring_idx[RIDX_W-1:SLOT_W]) ^ (^cpl.rec.queue);
   end
 
 endmodule

@@ -24,9 +24,10 @@ module mrn_cpl_stat
   input logic                   axi_rd_err_i,
   input logic                   axi_wr_err_i,
   input logic                   axi_cpl_err_i,
+  input logic                   upset_i,
 
   // register access
-  input  logic [ 2:0] clear_i,
+  input  logic [ 3:0] clear_i,
   input  logic        rd_i,
   input  logic [ 9:0] addr_i,
   output logic [31:0] rdata_o
@@ -41,9 +42,11 @@ module mrn_cpl_stat
   localparam int unsigned CLR_CPL     = 0;
   localparam int unsigned CLR_BUSY    = 1;
   localparam int unsigned CLR_AXI     = 2;
+  localparam int unsigned CLR_UPSET   = 3;
   localparam logic [7:0]  W_AXI_RD    = 8'h10;
   localparam logic [7:0]  W_AXI_WR    = 8'h11;
   localparam logic [7:0]  W_AXI_CPL   = 8'h12;
+  localparam logic [7:0]  W_UPSET     = 8'h13;
   // verilog_format: on
 
   // The upper half is selected between itself and its increment by the
@@ -204,6 +207,19 @@ module mrn_cpl_stat
   end
 
   // ===========================================================================
+  // Upsets of triplicated registers
+  // ===========================================================================
+  logic [CNT_W-1:0] upset_q;
+  logic [CNT_W-1:0] upset_kept;
+
+  assign upset_kept = sat_add(upset_q, BURST_W'(upset_i));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) upset_q <= '0;
+    else upset_q <= clear_i[CLR_UPSET] ? CNT_W'(upset_i) : upset_kept;
+  end
+
+  // ===========================================================================
   // Read port
   // ===========================================================================
   // Word address bits [9:8] select the block: 2'b10 completions (0x800),
@@ -231,6 +247,7 @@ module mrn_cpl_stat
       if (read_word == W_AXI_RD) read_value = axi_q[0];
       if (read_word == W_AXI_WR) read_value = axi_q[1];
       if (read_word == W_AXI_CPL) read_value = axi_q[2];
+      if (read_word == W_UPSET) read_value = upset_q;
     end
   end
 

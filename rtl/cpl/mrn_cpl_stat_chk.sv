@@ -19,11 +19,13 @@ module mrn_cpl_stat_chk
   input logic [    BURST_W-1:0] cpl_count_i [   STATUSES],
   input logic [NUM_ENGINES-1:0] eng_report_i,
   input logic [    CYCLE_W-1:0] eng_cycles_i[NUM_ENGINES],
-  input logic [            2:0] clear_i,
+  input logic [            3:0] clear_i,
   input logic [            2:0] axi_event,
+  input logic                   upset_i,
   input logic [      CNT_W-1:0] cpl_bank_q  [ NUM_QUEUES][STATUSES],
   input logic [     BUSY_W-1:0] busy_q      [NUM_ENGINES],
-  input logic [      CNT_W-1:0] axi_q       [          3]
+  input logic [      CNT_W-1:0] axi_q       [          3],
+  input logic [      CNT_W-1:0] upset_q
 );
 
   // Expected values are registered here rather than taken with $past, and are
@@ -101,6 +103,16 @@ module mrn_cpl_stat_chk
     a_axi_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> {1'b0, value} == next_q);
   end
+
+  logic [CNT_W:0] upset_next;
+  logic [CNT_W:0] upset_next_q;
+
+  assign upset_next = expected(upset_q, clear_i[3], BURST_W'(upset_i));
+
+  always_ff @(posedge clk_i) upset_next_q <= upset_next;
+
+  a_upset_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> {1'b0, upset_q} == upset_next_q);
 
 endmodule
 
