@@ -140,6 +140,15 @@ saturating adders serve every queue, and the 2,560 bits of the large build
 stay below the size that needs a RAM macro. The three AXI error counters
 count the DMA's log pushes by code.
 
+The upset counter (STAT_UPSET, word 0x13 of the 0xC00 block) is a 32-bit
+saturating counter that adds one at the end of every cycle in which
+``cq.upset`` is high. The scheduler and the register block register the
+upset flag before it reaches ``cq.upset``, so the counter adds no stage of
+its own and counts an upset of cycle t at the end of cycle t + 2. Its clear
+is ``cq.stat_clear[3]`` and behaves like the clear of the AXI counters. The
+registers of ``mrn_cpl`` are plain registers on both builds, because the
+completion writer is outside the upset protection.
+
 The busy counters are 48 bits, one per engine, and add the cycle count of
 every job report of the engine (``stat.eng_report[e]`` with
 ``stat.eng_cycles[e]``), whatever the job's status and whether or not it
@@ -215,6 +224,8 @@ a_busy_count          a busy counter reads a reference count of its engine's
                       registered reports, from 0 after a clear, that
                       saturates, one cycle late
 a_axi_count           an AXI error counter takes exactly its log pushes
+a_upset_count         the upset counter takes exactly the cycles with
+                      ``cq.upset``, from 0 after a clear, and saturates
 ===================== =====================================================
 
 9. Verification status
@@ -238,6 +249,10 @@ records, interrupt clear and reset in mid-traffic. The random job reports
 carry 32-bit cycle counts, so the busy counters pass 2^32 and the high-word
 snapshot is read with a non-zero value. No formal proof has been run on this
 unit.
+
+The register block holds ``cq.upset`` low at this revision, so the
+testbench reads STAT_UPSET only as 0 and no upset has been counted in it.
+``a_upset_count`` is bound in every run.
 
 The unit testbench drives ``cpl.joined`` low, so the joined runs are tested
 only at the top level, where ``abort_burst`` checks every burst of tag

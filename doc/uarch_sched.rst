@@ -1018,3 +1018,110 @@ build and ``desc_addr_q`` on the small build. The merged block was not
 synthesized at this revision, so the path from ``rst_ni`` into
 ``u_retire/rec_q`` that the layout estimate of the large build's merged run
 reported was not timed again.
+
+10. Upset protection
+====================
+
+10.1 Voted registers
+--------------------
+
+On the large build every register of ``mrn_sched``, ``mrn_sched_arb`` and
+``mrn_sched_fetch`` is an instance of ``mrn_tmr_reg`` with three copies. The
+copies load the same next value, the logic reads their majority, and a held
+register reloads the majority, so an upset copy is repaired at the next
+edge. The small build instantiates the same primitive with one copy, which
+is a plain register with the same enable and reset. Both builds therefore
+keep the cycle timing of sections 3 to 7.
+
+Each register keeps its name for the voted value (``sq_cons_q``,
+``grant_oh_q``, ``cap_stage_q``), and its next value is formed in a
+combinational block named after it with ``_d``. An array of registers has
+one instance per element. The table below lists the instances of the three
+modules.
+
+================= ============================================ ===============
+Module            Instances                                    Reset
+================= ============================================ ===============
+mrn_sched         ``u_paused``, ``u_cpl_stopped``,             yes
+                  ``u_aborting``, ``u_tag_hold``,
+                  ``u_has_desc``, ``u_has_two``, ``u_ring_on``,
+                  ``u_abort_hold``, ``u_pick_abort``,
+                  ``u_rule8_valid``, ``u_sq_cons`` and
+                  ``u_tag_base`` and ``u_desc_addr`` per queue
+mrn_sched         ``u_rule8_queue``, ``u_rule8_tag``,          no
+                  ``u_rule8_slot``, ``u_rule8_base``,
+                  ``u_rule8_next``, ``u_rule8_entry``
+mrn_sched_arb     ``u_grant_valid``, ``u_grant_oh``,           yes
+                  ``u_class``, ``u_grant_promoted``,
+                  ``u_grant_level``, ``u_promoted``,
+                  ``u_age`` and ``u_older`` per queue,
+                  ``u_rr_ptr`` per level
+mrn_sched_fetch   ``u_req_valid``, ``u_req_addr``,             yes
+                  ``u_req_count``, ``u_group``,
+                  ``u_pend_wr``, ``u_pend_rd``,
+                  ``u_pend_count``, ``u_beat_err``,
+                  ``u_beat_odd``, ``u_cap_valid`` per stage,
+                  ``u_err_valid``
+mrn_sched_fetch   ``u_pend`` per pending read, ``u_low_beat``, no
+                  ``u_cap_stage`` per stage, ``u_err_entry``
+================= ============================================ ===============
+
+A register without a functional reset keeps its copies reset on the large
+build, so their compare is known from the first cycle after reset. The
+FIFO of pending reads (3.3) is built in ``mrn_sched_fetch`` rather than from
+``mrn_fifo``, from a write pointer, a read pointer, a count and one voted
+register per entry, with the behaviour and timing of the shared FIFO.
+
+10.2 Upset flag
+---------------
+
+Every instance reports through ``upset_o`` that its copies differ in the
+current cycle. Each module ORs its instances into its own ``upset_o``
+(``own_upset`` at the top level). The top level ORs its own flag with those
+of the five blocks into the voted register ``u_upset``, which drives
+``qctl.upset`` one cycle after the upset. The register block and the
+statistics counter add the further stages of section 19 of the interface
+specification. The small build never raises the flag.
+
+10.3 Synthesis
+--------------
+
+``make synth-unit SYNTH_BUILDS=large SYNTH_UNITS=mrn_sched`` and the same
+for the small build were run before and after the change. The table below
+gives the registers of the netlist that belong to the top level, the arbiter
+and the fetch path (the instances of 10.1, ``u_arb``, ``u_fetch`` and
+``u_upset``), and the registers of the whole unit.
+
+============ ============= ============= ============= =============
+Build        Own, before   Own, after    Unit, before  Unit, after
+============ ============= ============= ============= =============
+large        2,702         9,054         13,132        19,484
+small        1,598         1,904         8,019         8,325
+============ ============= ============= ============= =============
+
+No copy was merged or removed. Each copy is kept whole by synthesis, so
+bits that are constant (the low address bits of a pending read, the
+reserved fields of a log entry) are no longer removed. This adds 306
+registers on the small build, and 948 registers above three times the
+count before on the large build.
+
+The table below gives the worst setup slack in ns of the same runs, for the
+whole unit and for the paths that start or end in a register of the top
+level, the arbiter or the fetch path. The second figure was read from the
+netlist with the timing of the synthesis run, by path groups from and to
+those registers.
+
+============ ============ ============ ======================================
+Build        Unit         Own paths    Worst own path
+============ ============ ============ ======================================
+large        -0.008       0.427        ``qctl.ring_log2`` to ``desc_addr_q``
+small        1.161        1.161        ``qctl.ring_log2`` to ``desc_addr_q``
+============ ============ ============ ======================================
+
+Every path that starts or ends in these modules meets the clock on both
+builds, and the fetch pick is not among the ten worst paths of either
+build. The worst path that starts at a voted register of these modules has 1.677 ns of
+slack on the large build (``sq_cons_q`` to ``desc_addr_q``). The large
+build misses by 0.008 ns on one path that lies wholly in the job table, from
+``eng[0].rel_buf`` to ``u_table/q_pend_q``, which had 0.880 ns of slack
+before the change.
