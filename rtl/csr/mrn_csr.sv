@@ -34,22 +34,25 @@ module mrn_csr
 
   // global registers, word index within 0x000-0x3FC
   // verilog_format: off
-  localparam logic [7:0] G_ID         = 8'h00;
-  localparam logic [7:0] G_ENG_CTRL   = 8'h01;
-  localparam logic [7:0] G_ENG_STATUS = 8'h02;
-  localparam logic [7:0] G_AGE_LIMIT  = 8'h03;
-  localparam logic [7:0] G_COMB_BASE  = 8'h04;
-  localparam logic [7:0] G_COMB_INV   = 8'h05;
-  localparam logic [7:0] G_ECC_INJECT = 8'h06;
-  localparam logic [7:0] G_ECC_COUNT  = 8'h07;
-  localparam logic [7:0] G_IRQ_STATUS = 8'h08;
-  localparam logic [7:0] G_IRQ_ENABLE = 8'h09;
-  localparam logic [7:0] G_LOG_STATUS = 8'h0A;
-  localparam logic [7:0] G_LOG_INFO   = 8'h0B;
-  localparam logic [7:0] G_LOG_ADDR   = 8'h0C;
-  localparam logic [7:0] G_LOG_POP    = 8'h0D;
-  localparam logic [7:0] G_VERSION    = 8'h0E;
-  localparam logic [7:0] G_COAL       = 8'h10;
+  localparam logic [7:0] G_ID           = 8'h00;
+  localparam logic [7:0] G_ENG_CTRL     = 8'h01;
+  localparam logic [7:0] G_ENG_STATUS   = 8'h02;
+  localparam logic [7:0] G_AGE_LIMIT    = 8'h03;
+  localparam logic [7:0] G_COMB_BASE    = 8'h04;
+  localparam logic [7:0] G_COMB_INV     = 8'h05;
+  localparam logic [7:0] G_ECC_INJECT   = 8'h06;
+  localparam logic [7:0] G_ECC_COUNT    = 8'h07;
+  localparam logic [7:0] G_IRQ_STATUS   = 8'h08;
+  localparam logic [7:0] G_IRQ_ENABLE   = 8'h09;
+  localparam logic [7:0] G_LOG_STATUS   = 8'h0A;
+  localparam logic [7:0] G_LOG_INFO     = 8'h0B;
+  localparam logic [7:0] G_LOG_ADDR     = 8'h0C;
+  localparam logic [7:0] G_LOG_POP      = 8'h0D;
+  localparam logic [7:0] G_VERSION      = 8'h0E;
+  localparam logic [7:0] G_COAL         = 8'h10;
+  localparam logic [7:0] G_SCRUB_PERIOD = 8'h18;
+  localparam logic [7:0] G_SCRUB_COUNT  = 8'h19;
+  localparam logic [7:0] G_UPSET_STATUS = 8'h1A;
   // verilog_format: on
 
   // STAT_CLEAR, the only writable statistics address
@@ -91,6 +94,7 @@ module mrn_csr
   localparam int unsigned OFFLINE_LSB  = 8;
   localparam int unsigned FLIGHT_LSB   = 8;
   localparam int unsigned ECC_CNT_W    = 16;
+  localparam int unsigned SCRUB_PER_W  = 16;
   // verilog_format: on
 
   localparam logic [15:0] AGE_LIMIT_RESET = 16'd2048;
@@ -123,7 +127,9 @@ module mrn_csr
   logic             stat_wait_q;
   logic             setup;
   logic             read_stat_q;
+  logic             read_stat_d;
   logic [      9:0] read_addr_q;
+  logic [      3:0] apb_upset;
 
   assign access         = psel_i && penable_i;
   assign setup          = psel_i && !penable_i;
@@ -140,17 +146,35 @@ module mrn_csr
   // phase, and the read multiplexer and PREADY take them from there, so no
   // path runs from the APB address to prdata_o or pready_o. The address only
   // selects data and is loaded before every access, so it has no reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_stat_q <= 1'b0;
-    end else if (setup) begin
-      read_stat_q <= !pwrite_i && is_stat;
+  always_comb begin
+    read_stat_d = read_stat_q;
+    if (setup) begin
+      read_stat_d = !pwrite_i && is_stat;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (setup) read_addr_q <= paddr_i[11:2];
-  end
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_read_stat (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (read_stat_d),
+    .q_o    (read_stat_q),
+    .upset_o(apb_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (10),
+    .HAS_RESET(1'b0)
+  ) u_read_addr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (setup),
+    .d_i    (paddr_i[11:2]),
+    .q_o    (read_addr_q),
+    .upset_o(apb_upset[1])
+  );
 
   // A statistics read sends a registered strobe in its second cycle and
   // completes in its third, when the counter RAM's data is back. The write
@@ -162,15 +186,27 @@ module mrn_csr
   assign access_done    = access && !(stat_read && !stat_wait_q);
   assign write_done     = access_done && pwrite_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stat_rd_q   <= 1'b0;
-      stat_wait_q <= 1'b0;
-    end else begin
-      stat_rd_q   <= stat_start;
-      stat_wait_q <= stat_rd_q;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_stat_rd (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (stat_start),
+    .q_o    (stat_rd_q),
+    .upset_o(apb_upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_stat_wait (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (stat_rd_q),
+    .q_o    (stat_wait_q),
+    .upset_o(apb_upset[3])
+  );
 
   assign cq.stat_rd   = stat_rd_q;
   assign cq.stat_addr = read_addr_q;
@@ -310,6 +346,7 @@ module mrn_csr
   logic [CTX_WORD_W-1:0] commit_word_q;
   logic [           1:0] commit_prio_q;
   logic                  commit_decode_q;
+  logic [           2:0] commit_upset;
 
   assign commit = wr_cmd && pwdata_i[CMD_COMMIT];
 
@@ -321,11 +358,41 @@ module mrn_csr
   assign commit_word = commit_code ^ ecc_inject_q;
 
   // data registers load in every cycle, qualified by commit_q
-  always_ff @(posedge clk_i) begin
-    commit_word_q   <= commit_word;
-    commit_prio_q   <= shadow_q[queue_sel][8:7];
-    commit_decode_q <= shadow_q[queue_sel][0];
-  end
+  mrn_tmr_reg #(
+    .WIDTH    (CTX_WORD_W),
+    .HAS_RESET(1'b0)
+  ) u_commit_word (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (commit_word),
+    .q_o    (commit_word_q),
+    .upset_o(commit_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (2),
+    .HAS_RESET(1'b0)
+  ) u_commit_prio (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (shadow_q[queue_sel][8:7]),
+    .q_o    (commit_prio_q),
+    .upset_o(commit_upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (1),
+    .HAS_RESET(1'b0)
+  ) u_commit_decode (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (shadow_q[queue_sel][0]),
+    .q_o    (commit_decode_q),
+    .upset_o(commit_upset[2])
+  );
 
   // ===========================================================================
   // Capture
@@ -335,6 +402,7 @@ module mrn_csr
   logic                  cap_read_q;
   logic                  cap_bypass;
   logic [CTX_WORD_W-1:0] cap_word_q;
+  logic [CTX_WORD_W-1:0] cap_word_d;
   logic [     GEN_W-1:0] cap_read_gen_q;
   logic [     CTX_W-1:0] cap_data;
   logic                  cap_single;
@@ -346,24 +414,57 @@ module mrn_csr
   logic                  cap_double_q;
   logic                  count_single;
   logic                  count_double;
+  logic [           7:0] cap_upset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cap_read_q  <= 1'b0;
-      cap_check_q <= 1'b0;
-    end else begin
-      cap_read_q  <= qctl.cap_valid;
-      cap_check_q <= cap_read_q;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_cap_read (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (qctl.cap_valid),
+    .q_o    (cap_read_q),
+    .upset_o(cap_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_cap_check (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_read_q),
+    .q_o    (cap_check_q),
+    .upset_o(cap_upset[1])
+  );
 
   // data stages load in every cycle
   assign cap_bypass = commit_q[qctl.cap_queue];
+  assign cap_word_d = cap_bypass ? commit_word_q : active_q[qctl.cap_queue];
 
-  always_ff @(posedge clk_i) begin
-    cap_word_q     <= cap_bypass ? commit_word_q : active_q[qctl.cap_queue];
-    cap_read_gen_q <= gen_q[qctl.cap_queue] + GEN_W'(cap_bypass);
-  end
+  mrn_tmr_reg #(
+    .WIDTH    (CTX_WORD_W),
+    .HAS_RESET(1'b0)
+  ) u_cap_word (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_word_d),
+    .q_o    (cap_word_q),
+    .upset_o(cap_upset[2])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (GEN_W),
+    .HAS_RESET(1'b0)
+  ) u_cap_read_gen (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (gen_q[qctl.cap_queue] + GEN_W'(cap_bypass)),
+    .q_o    (cap_read_gen_q),
+    .upset_o(cap_upset[3])
+  );
 
   mrn_csr_secded_dec u_cap_dec (
     .word_i  (cap_word_q),
@@ -372,12 +473,53 @@ module mrn_csr
     .double_o(cap_double)
   );
 
-  always_ff @(posedge clk_i) begin
-    cap_ctx_q    <= cap_data;
-    cap_gen_q    <= cap_read_gen_q;
-    cap_single_q <= cap_single;
-    cap_double_q <= cap_double;
-  end
+  mrn_tmr_reg #(
+    .WIDTH    (CTX_W),
+    .HAS_RESET(1'b0)
+  ) u_cap_ctx (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_data),
+    .q_o    (cap_ctx_q),
+    .upset_o(cap_upset[4])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (GEN_W),
+    .HAS_RESET(1'b0)
+  ) u_cap_gen (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_read_gen_q),
+    .q_o    (cap_gen_q),
+    .upset_o(cap_upset[5])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (1),
+    .HAS_RESET(1'b0)
+  ) u_cap_single (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_single),
+    .q_o    (cap_single_q),
+    .upset_o(cap_upset[6])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH    (1),
+    .HAS_RESET(1'b0)
+  ) u_cap_double (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (cap_double),
+    .q_o    (cap_double_q),
+    .upset_o(cap_upset[7])
+  );
 
   assign qctl.cap_ctx     = ctx_t'(cap_ctx_q);
   assign qctl.cap_gen     = cap_gen_q;
@@ -387,83 +529,286 @@ module mrn_csr
   assign count_double     = cap_check_q && cap_double_q;
 
   // ===========================================================================
+  // Scrubber
+  // ===========================================================================
+  logic                   scrub_period_write;
+  logic                   scrub_count_clear;
+  logic [SCRUB_PER_W-1:0] scrub_period;
+  logic [ APB_DATA_W-1:0] scrub_count;
+  logic [ NUM_QUEUES-1:0] scrub_fix;
+  logic [ CTX_WORD_W-1:0] scrub_fix_word;
+  logic                   scrub_report;
+  logic [      QID_W-1:0] scrub_report_queue;
+  logic                   scrub_upset;
+
+  assign scrub_period_write = global_write && (global_word == G_SCRUB_PERIOD);
+  assign scrub_count_clear  = global_write && (global_word == G_SCRUB_COUNT);
+
+  if (SCRUB_CONTEXT) begin : g_scrub
+    mrn_csr_scrub u_scrub (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .period_write_i(scrub_period_write),
+      .period_i      (pwdata_i[SCRUB_PER_W-1:0]),
+      .count_clear_i (scrub_count_clear),
+      .active_i      (active_q),
+      .commit_i      (commit_q),
+      .doorbell_log_i(db_refused),
+      .period_o      (scrub_period),
+      .count_o       (scrub_count),
+      .fix_o         (scrub_fix),
+      .fix_word_o    (scrub_fix_word),
+      .report_o      (scrub_report),
+      .report_queue_o(scrub_report_queue),
+      .upset_o       (scrub_upset)
+    );
+  end else begin : g_no_scrub
+    assign scrub_period       = '0;
+    assign scrub_count        = '0;
+    assign scrub_fix          = '0;
+    assign scrub_fix_word     = '0;
+    assign scrub_report       = 1'b0;
+    assign scrub_report_queue = '0;
+    assign scrub_upset        = 1'b0;
+  end
+
+  // ===========================================================================
   // Queue registers
   // ===========================================================================
+  // The active words are the only registers held in one copy on every build,
+  // because SECDED and the scrubber protect them.
+  localparam int unsigned QUEUE_REGS = 15;
+
   logic [NUM_QUEUES-1:0] ring_clear;
   logic [NUM_QUEUES-1:0] commit_pulse;
   logic [NUM_QUEUES-1:0] ring_clear_q;
   logic [           2:0] ring_size_q;
+  logic [NUM_QUEUES-1:0] queue_upset;
+  logic [           2:0] ring_upset;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    logic selected;
+    logic                  selected;
+    logic [QUEUE_REGS-1:0] reg_upset;
+    logic [    RIDX_W-1:0] sq_prod_d;
+    logic [    RIDX_W-1:0] cq_cons_d;
+    logic                  db_refused_d;
+    logic                  stopped_d;
+    logic                  active_en;
+    logic [CTX_WORD_W-1:0] active_d;
 
     assign selected        = (queue_sel == QID_W'(unsigned'(q)));
     assign ring_clear[q]   = wr_ring_size && selected;
     assign commit_pulse[q] = commit && selected;
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        sq_base_q[q]    <= '0;
-        cq_base_q[q]    <= '0;
-        ring_log2_q[q]  <= '0;
-        sq_prod_q[q]    <= '0;
-        cq_cons_q[q]    <= '0;
-        shadow_q[q]     <= '0;
-        active_q[q]     <= '0;
-        gen_q[q]        <= '0;
-        prio_q[q]       <= '0;
-        is_decode_q[q]  <= 1'b0;
-        db_refused_q[q] <= 1'b0;
-        stopped_q[q]    <= 1'b0;
-        cmd_pause_q[q]  <= 1'b0;
-        cmd_resume_q[q] <= 1'b0;
-        cmd_abort_q[q]  <= 1'b0;
-      end else begin
-        cmd_pause_q[q]  <= wr_cmd && selected && pwdata_i[CMD_PAUSE];
-        cmd_resume_q[q] <= wr_cmd && selected && pwdata_i[CMD_RESUME];
-        cmd_abort_q[q]  <= wr_cmd && selected && pwdata_i[CMD_ABORT];
+    // bases and shadow context
+    mrn_tmr_reg #(
+      .WIDTH(AXI_ADDR_W - SQ_BASE_LSB)
+    ) u_sq_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (wr_sq_base && selected),
+      .d_i    (pwdata_i[AXI_ADDR_W-1:SQ_BASE_LSB]),
+      .q_o    (sq_base_q[q]),
+      .upset_o(reg_upset[0])
+    );
 
-        if (wr_sq_base && selected) sq_base_q[q] <= pwdata_i[AXI_ADDR_W-1:SQ_BASE_LSB];
-        if (wr_cq_base && selected) cq_base_q[q] <= pwdata_i[AXI_ADDR_W-1:CQ_BASE_LSB];
-        if (wr_shadow && selected) shadow_q[q] <= pwdata_i[CTX_W-1:0];
+    mrn_tmr_reg #(
+      .WIDTH(AXI_ADDR_W - CQ_BASE_LSB)
+    ) u_cq_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (wr_cq_base && selected),
+      .d_i    (pwdata_i[AXI_ADDR_W-1:CQ_BASE_LSB]),
+      .q_o    (cq_base_q[q]),
+      .upset_o(reg_upset[1])
+    );
 
-        // The ring takes its new size in the cycle of the registered clear,
-        // together with SQ_CONS and CQ_PROD in the other units.
-        if (ring_clear_q[q]) begin
-          ring_log2_q[q] <= ring_size_q;
-          sq_prod_q[q]   <= '0;
-          cq_cons_q[q]   <= '0;
-        end
+    mrn_tmr_reg #(
+      .WIDTH(CTX_W)
+    ) u_shadow (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (wr_shadow && selected),
+      .d_i    (pwdata_i[CTX_W-1:0]),
+      .q_o    (shadow_q[q]),
+      .upset_o(reg_upset[2])
+    );
 
-        // the checks are applied per queue, off the select path
-        if (wr_sq_prod && selected && db_ok_vec[q] && !qctl.q_aborting[q]) begin
-          sq_prod_q[q] <= write_index;
-        end
-        if (wr_cq_cons && selected && cons_ok_vec[q]) cq_cons_q[q] <= write_index;
+    // The ring takes its new size in the cycle of the registered clear,
+    // together with SQ_CONS and CQ_PROD in the other units.
+    mrn_tmr_reg #(
+      .WIDTH(3)
+    ) u_ring_log2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ring_clear_q[q]),
+      .d_i    (ring_size_q),
+      .q_o    (ring_log2_q[q]),
+      .upset_o(reg_upset[3])
+    );
 
-        // commit
-        if (commit_q[q]) begin
-          active_q[q]    <= commit_word_q;
-          gen_q[q]       <= gen_q[q] + 1'b1;
-          prio_q[q]      <= commit_prio_q;
-          is_decode_q[q] <= commit_decode_q;
-        end
+    // the checks are applied per queue, off the select path
+    always_comb begin
+      sq_prod_d = sq_prod_q[q];
+      cq_cons_d = cq_cons_q[q];
+      if (ring_clear_q[q]) begin
+        sq_prod_d = '0;
+        cq_cons_d = '0;
+      end
+      if (wr_sq_prod && selected && db_ok_vec[q] && !qctl.q_aborting[q]) begin
+        sq_prod_d = write_index;
+      end
+      if (wr_cq_cons && selected && cons_ok_vec[q]) cq_cons_d = write_index;
+    end
 
-        // doorbell refusal flag
-        if (db_refused && selected) begin
-          db_refused_q[q] <= 1'b1;
-        end else if (wr_cmd && selected && pwdata_i[CMD_CLEAR_DB]) begin
-          db_refused_q[q] <= 1'b0;
-        end
+    mrn_tmr_reg #(
+      .WIDTH(RIDX_W)
+    ) u_sq_prod (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (sq_prod_d),
+      .q_o    (sq_prod_q[q]),
+      .upset_o(reg_upset[4])
+    );
 
-        // fetch stop requested by pause or abort
-        if (wr_cmd && selected && (pwdata_i[CMD_PAUSE] || pwdata_i[CMD_ABORT])) begin
-          stopped_q[q] <= 1'b1;
-        end else if (wr_cmd && selected && pwdata_i[CMD_RESUME]) begin
-          stopped_q[q] <= 1'b0;
-        end
+    mrn_tmr_reg #(
+      .WIDTH(RIDX_W)
+    ) u_cq_cons (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (cq_cons_d),
+      .q_o    (cq_cons_q[q]),
+      .upset_o(reg_upset[5])
+    );
+
+    // commit, or the scrubber's write-back of a corrected word
+    assign active_en = commit_q[q] || scrub_fix[q];
+    assign active_d  = commit_q[q] ? commit_word_q : scrub_fix_word;
+
+    mrn_tmr_reg #(
+      .WIDTH (CTX_WORD_W),
+      .TRIPLE(1'b0)
+    ) u_active (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (active_en),
+      .d_i    (active_d),
+      .q_o    (active_q[q]),
+      .upset_o(reg_upset[6])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(GEN_W)
+    ) u_gen (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (commit_q[q]),
+      .d_i    (gen_q[q] + 1'b1),
+      .q_o    (gen_q[q]),
+      .upset_o(reg_upset[7])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(2)
+    ) u_prio (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (commit_q[q]),
+      .d_i    (commit_prio_q),
+      .q_o    (prio_q[q]),
+      .upset_o(reg_upset[8])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_is_decode (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (commit_q[q]),
+      .d_i    (commit_decode_q),
+      .q_o    (is_decode_q[q]),
+      .upset_o(reg_upset[9])
+    );
+
+    // doorbell refusal flag
+    always_comb begin
+      db_refused_d = db_refused_q[q];
+      if (db_refused && selected) begin
+        db_refused_d = 1'b1;
+      end else if (wr_cmd && selected && pwdata_i[CMD_CLEAR_DB]) begin
+        db_refused_d = 1'b0;
       end
     end
+
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_db_refused (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (db_refused_d),
+      .q_o    (db_refused_q[q]),
+      .upset_o(reg_upset[10])
+    );
+
+    // fetch stop requested by pause or abort
+    always_comb begin
+      stopped_d = stopped_q[q];
+      if (wr_cmd && selected && (pwdata_i[CMD_PAUSE] || pwdata_i[CMD_ABORT])) begin
+        stopped_d = 1'b1;
+      end else if (wr_cmd && selected && pwdata_i[CMD_RESUME]) begin
+        stopped_d = 1'b0;
+      end
+    end
+
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_stopped (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (stopped_d),
+      .q_o    (stopped_q[q]),
+      .upset_o(reg_upset[11])
+    );
+
+    // command pulses
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_cmd_pause (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (wr_cmd && selected && pwdata_i[CMD_PAUSE]),
+      .q_o    (cmd_pause_q[q]),
+      .upset_o(reg_upset[12])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_cmd_resume (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (wr_cmd && selected && pwdata_i[CMD_RESUME]),
+      .q_o    (cmd_resume_q[q]),
+      .upset_o(reg_upset[13])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(1)
+    ) u_cmd_abort (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .d_i    (wr_cmd && selected && pwdata_i[CMD_ABORT]),
+      .q_o    (cmd_abort_q[q]),
+      .upset_o(reg_upset[14])
+    );
+
+    assign queue_upset[q]      = |reg_upset;
 
     assign qctl.sq_base[q]     = {sq_base_q[q], SQ_BASE_LSB'(0)};
     assign qctl.ring_log2[q]   = ring_log2_q[q];
@@ -475,20 +820,40 @@ module mrn_csr
     assign cq.cq_cons[q]       = cq_cons_q[q];
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ring_clear_q <= '0;
-      commit_q     <= '0;
-    end else begin
-      ring_clear_q <= ring_clear;
-      commit_q     <= commit_pulse;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH(NUM_QUEUES)
+  ) u_ring_clear (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ring_clear),
+    .q_o    (ring_clear_q),
+    .upset_o(ring_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(NUM_QUEUES)
+  ) u_commit (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (commit_pulse),
+    .q_o    (commit_q),
+    .upset_o(ring_upset[1])
+  );
 
   // values above 6 disable the queue
-  always_ff @(posedge clk_i) begin
-    ring_size_q <= (32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0];
-  end
+  mrn_tmr_reg #(
+    .WIDTH    (3),
+    .HAS_RESET(1'b0)
+  ) u_ring_size (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    ((32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0]),
+    .q_o    (ring_size_q),
+    .upset_o(ring_upset[2])
+  );
 
   assign qctl.ring_clear = ring_clear_q;
   assign qctl.cmd_commit = commit_q;
@@ -500,63 +865,166 @@ module mrn_csr
   // ===========================================================================
   // Global registers
   // ===========================================================================
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      eng_offline_q    <= '0;
-      age_limit_q      <= AGE_LIMIT_RESET;
-      comb_base_q      <= '0;
-      comb_inv_q       <= 1'b0;
-      comb_inv_buf_q   <= '0;
-      ecc_inject_q     <= '0;
-      irq_enable_q     <= '0;
-      err_irq_enable_q <= 1'b0;
-      log_pop_q        <= 1'b0;
-      log_clear_ovf_q  <= 1'b0;
-    end else begin
-      if (global_write && global_word == G_ENG_CTRL) eng_offline_q <= pwdata_i[NUM_ENGINES-1:0];
-      if (global_write && global_word == G_AGE_LIMIT) age_limit_q <= pwdata_i[15:0];
-      if (global_write && global_word == G_COMB_BASE) begin
-        comb_base_q <= pwdata_i[AXI_ADDR_W-1:COMB_LSB];
-      end
+  logic [           9:0] global_upset;
+  logic [CTX_WORD_W-1:0] ecc_inject_d;
 
-      // buffers at or above the build's count are ignored
-      comb_inv_q     <= global_write && (global_word == G_COMB_INV) &&
-                        (32'(pwdata_i[CBUF_W-1:0]) < NUM_COMB_BUFS);
-      comb_inv_buf_q <= pwdata_i[CBUF_W-1:0];
+  mrn_tmr_reg #(
+    .WIDTH(NUM_ENGINES)
+  ) u_eng_offline (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (global_write && global_word == G_ENG_CTRL),
+    .d_i    (pwdata_i[NUM_ENGINES-1:0]),
+    .q_o    (eng_offline_q),
+    .upset_o(global_upset[0])
+  );
 
-      // injection mask is consumed by the next commit
-      if (global_write && global_word == G_ECC_INJECT) begin
-        ecc_inject_q <= pwdata_i[CTX_WORD_W-1:0];
-      end else if (commit) begin
-        ecc_inject_q <= '0;
-      end
+  mrn_tmr_reg #(
+    .WIDTH      (16),
+    .RESET_VALUE(AGE_LIMIT_RESET)
+  ) u_age_limit (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (global_write && global_word == G_AGE_LIMIT),
+    .d_i    (pwdata_i[15:0]),
+    .q_o    (age_limit_q),
+    .upset_o(global_upset[1])
+  );
 
-      if (global_write && global_word == G_IRQ_ENABLE) begin
-        irq_enable_q     <= pwdata_i[IRQ_GROUPS-1:0];
-        err_irq_enable_q <= pwdata_i[ERR_IRQ_BIT];
-      end
+  mrn_tmr_reg #(
+    .WIDTH(AXI_ADDR_W - COMB_LSB)
+  ) u_comb_base (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (global_write && global_word == G_COMB_BASE),
+    .d_i    (pwdata_i[AXI_ADDR_W-1:COMB_LSB]),
+    .q_o    (comb_base_q),
+    .upset_o(global_upset[2])
+  );
 
-      // single-cycle pulses to mrn_cpl
-      log_pop_q <= global_write && (global_word == G_LOG_POP);
-      log_clear_ovf_q <= global_write && (global_word == G_LOG_STATUS) && pwdata_i[LOG_OVF_BIT];
+  // buffers at or above the build's count are ignored
+  logic comb_inv_d;
+
+  assign comb_inv_d = global_write && (global_word == G_COMB_INV) &&
+                      (32'(pwdata_i[CBUF_W-1:0]) < NUM_COMB_BUFS);
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_comb_inv (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (comb_inv_d),
+    .q_o    (comb_inv_q),
+    .upset_o(global_upset[3])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(CBUF_W)
+  ) u_comb_inv_buf (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (pwdata_i[CBUF_W-1:0]),
+    .q_o    (comb_inv_buf_q),
+    .upset_o(global_upset[4])
+  );
+
+  // injection mask is consumed by the next commit
+  always_comb begin
+    ecc_inject_d = ecc_inject_q;
+    if (global_write && global_word == G_ECC_INJECT) begin
+      ecc_inject_d = pwdata_i[CTX_WORD_W-1:0];
+    end else if (commit) begin
+      ecc_inject_d = '0;
     end
   end
 
+  mrn_tmr_reg #(
+    .WIDTH(CTX_WORD_W)
+  ) u_ecc_inject (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ecc_inject_d),
+    .q_o    (ecc_inject_q),
+    .upset_o(global_upset[5])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(IRQ_GROUPS)
+  ) u_irq_enable (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (global_write && global_word == G_IRQ_ENABLE),
+    .d_i    (pwdata_i[IRQ_GROUPS-1:0]),
+    .q_o    (irq_enable_q),
+    .upset_o(global_upset[6])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_err_irq_enable (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (global_write && global_word == G_IRQ_ENABLE),
+    .d_i    (pwdata_i[ERR_IRQ_BIT]),
+    .q_o    (err_irq_enable_q),
+    .upset_o(global_upset[7])
+  );
+
+  // single-cycle pulses to mrn_cpl
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_log_pop (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (global_write && (global_word == G_LOG_POP)),
+    .q_o    (log_pop_q),
+    .upset_o(global_upset[8])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_log_clear_ovf (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (global_write && (global_word == G_LOG_STATUS) && pwdata_i[LOG_OVF_BIT]),
+    .q_o    (log_clear_ovf_q),
+    .upset_o(global_upset[9])
+  );
+
   // coalescing settings, stored for mrn_cpl
+  logic [IRQ_GROUPS-1:0] group_upset;
+
   for (genvar g = 0; g < IRQ_GROUPS; g++) begin : g_group
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        coal_count_q[g] <= '0;
-        coal_timer_q[g] <= '0;
-      end else begin
-        if (global_write && global_word == G_COAL + 8'(unsigned'(2 * g))) begin
-          coal_count_q[g] <= pwdata_i[7:0];
-        end
-        if (global_write && global_word == G_COAL + 8'(unsigned'(2 * g + 1))) begin
-          coal_timer_q[g] <= pwdata_i[15:0];
-        end
-      end
-    end
+    logic [1:0] reg_upset;
+
+    mrn_tmr_reg #(
+      .WIDTH(8)
+    ) u_coal_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (global_write && global_word == G_COAL + 8'(unsigned'(2 * g))),
+      .d_i    (pwdata_i[7:0]),
+      .q_o    (coal_count_q[g]),
+      .upset_o(reg_upset[0])
+    );
+
+    mrn_tmr_reg #(
+      .WIDTH(16)
+    ) u_coal_timer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (global_write && global_word == G_COAL + 8'(unsigned'(2 * g + 1))),
+      .d_i    (pwdata_i[15:0]),
+      .q_o    (coal_timer_q[g]),
+      .upset_o(reg_upset[1])
+    );
+
+    assign group_upset[g]   = |reg_upset;
 
     assign cq.coal_count[g] = coal_count_q[g];
     assign cq.coal_timer[g] = coal_timer_q[g];
@@ -568,35 +1036,86 @@ module mrn_csr
   logic [ECC_CNT_W-1:0] ecc_single_next;
   logic [ECC_CNT_W-1:0] ecc_double_next;
   logic                 ecc_count_clear;
+  logic [          1:0] ecc_upset;
 
   assign ecc_count_clear = global_write && (global_word == G_ECC_COUNT);
   assign ecc_single_next = ecc_single_q + ECC_CNT_W'(count_single && !(&ecc_single_q));
   assign ecc_double_next = ecc_double_q + ECC_CNT_W'(count_double && !(&ecc_double_q));
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ecc_single_q <= '0;
-      ecc_double_q <= '0;
+  mrn_tmr_reg #(
+    .WIDTH(ECC_CNT_W)
+  ) u_ecc_single (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ecc_count_clear ? ECC_CNT_W'(count_single) : ecc_single_next),
+    .q_o    (ecc_single_q),
+    .upset_o(ecc_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(ECC_CNT_W)
+  ) u_ecc_double (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (ecc_count_clear ? ECC_CNT_W'(count_double) : ecc_double_next),
+    .q_o    (ecc_double_q),
+    .upset_o(ecc_upset[1])
+  );
+
+  // Error log entries. A refused doorbell takes the port, and a scrubber
+  // report in the same cycle has already held itself back. The address and
+  // reserved fields are always 0 and are not stored.
+  typedef struct packed {
+    logic [15:0] info;
+    logic [3:0]  queue_index;
+    err_code_e   code;
+  } err_stored_t;
+
+  err_stored_t err_stored_d;
+  err_stored_t err_stored_q;
+  logic [1:0]  err_upset;
+
+  always_comb begin
+    err_stored_d = '0;
+    if (db_refused) begin
+      err_stored_d.code                   = ERR_DOORBELL;
+      err_stored_d.queue_index[QID_W-1:0] = queue_sel;
+      err_stored_d.info                   = 16'(write_index);
     end else begin
-      ecc_single_q <= ecc_count_clear ? ECC_CNT_W'(count_single) : ecc_single_next;
-      ecc_double_q <= ecc_count_clear ? ECC_CNT_W'(count_double) : ecc_double_next;
+      err_stored_d.code                   = ERR_SCRUB;
+      err_stored_d.queue_index[QID_W-1:0] = scrub_report_queue;
     end
   end
 
-  // refused doorbell log entry
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_entry_q <= '0;
-    end else begin
-      err_valid_q <= db_refused;
-      if (db_refused) begin
-        err_entry_q                  <= '0;
-        err_entry_q.code             <= ERR_DOORBELL;
-        err_entry_q.queue[QID_W-1:0] <= queue_sel;
-        err_entry_q.info             <= 16'(write_index);
-      end
-    end
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_err_valid (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (db_refused || scrub_report),
+    .q_o    (err_valid_q),
+    .upset_o(err_upset[0])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH($bits(err_stored_t))
+  ) u_err_entry (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (db_refused || scrub_report),
+    .d_i    (err_stored_d),
+    .q_o    (err_stored_q),
+    .upset_o(err_upset[1])
+  );
+
+  always_comb begin
+    err_entry_q       = '0;
+    err_entry_q.code  = err_stored_q.code;
+    err_entry_q.queue = err_stored_q.queue_index;
+    err_entry_q.info  = err_stored_q.info;
   end
 
   assign err.valid             = err_valid_q;
@@ -617,26 +1136,112 @@ module mrn_csr
   logic [IRQ_GROUPS-1:0] irq_clear_q;
   logic                  err_irq_clear_q;
   logic [           3:0] stat_clear_q;
+  logic [           2:0] clear_upset;
 
   assign irq_status_write = global_write && (global_word == G_IRQ_STATUS);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      irq_clear_q     <= '0;
-      err_irq_clear_q <= 1'b0;
-      stat_clear_q    <= '0;
-    end else begin
-      irq_clear_q     <= irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0;
-      err_irq_clear_q <= irq_status_write && pwdata_i[ERR_IRQ_BIT];
-      stat_clear_q    <= (write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[3:0] : '0;
-    end
-  end
+  mrn_tmr_reg #(
+    .WIDTH(IRQ_GROUPS)
+  ) u_irq_clear (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (irq_status_write ? pwdata_i[IRQ_GROUPS-1:0] : '0),
+    .q_o    (irq_clear_q),
+    .upset_o(clear_upset[0])
+  );
 
-  assign cq.upset         = 1'b0;
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_err_irq_clear (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (irq_status_write && pwdata_i[ERR_IRQ_BIT]),
+    .q_o    (err_irq_clear_q),
+    .upset_o(clear_upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(4)
+  ) u_stat_clear (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    ((write_done && paddr_i == STAT_CLEAR_ADDR) ? pwdata_i[3:0] : '0),
+    .q_o    (stat_clear_q),
+    .upset_o(clear_upset[2])
+  );
+
   assign cq.irq_clear     = irq_clear_q;
   assign cq.err_irq_clear = err_irq_clear_q;
   assign cq.stat_clear    = stat_clear_q;
   assign cq.log_pop       = log_pop_q;
+
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+  // An upset in cycle t, here or in mrn_sched, reaches upset_q in t + 2. The
+  // flags of this section report into own_upset, so that their own upsets
+  // keep the same delay.
+  logic own_upset;
+  logic own_upset_q;
+  logic own_flag_upset;
+  logic upset_q;
+  logic upset_status_q;
+  logic upset_ack_q;
+  logic [2:0] status_upset;
+
+  assign own_upset = (|apb_upset) || (|commit_upset) || (|cap_upset) || scrub_upset ||
+                     (|queue_upset) || (|ring_upset) || (|global_upset) || (|group_upset) ||
+                     (|ecc_upset) || (|err_upset) || (|clear_upset) || (|status_upset);
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_own_upset (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (own_upset || own_flag_upset),
+    .q_o    (own_upset_q),
+    .upset_o(own_flag_upset)
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_upset (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (own_upset_q || qctl.upset),
+    .q_o    (upset_q),
+    .upset_o(status_upset[0])
+  );
+
+  // UPSET_STATUS clears at the end of w + 1 unless an upset sets it then
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_upset_ack (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (global_write && (global_word == G_UPSET_STATUS) && pwdata_i[0]),
+    .q_o    (upset_ack_q),
+    .upset_o(status_upset[1])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_upset_status (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (upset_q || (upset_status_q && !upset_ack_q)),
+    .q_o    (upset_status_q),
+    .upset_o(status_upset[2])
+  );
+
+  assign cq.upset = upset_q;
 
   // ===========================================================================
   // Read data
@@ -688,15 +1293,15 @@ module mrn_csr
           read_data[30]    = SCRUB_CONTEXT;
           read_data[31]    = TRIPLE_STATE;
         end
-        G_ENG_CTRL:   read_data[NUM_ENGINES-1:0] = eng_offline_q;
+        G_ENG_CTRL:     read_data[NUM_ENGINES-1:0] = eng_offline_q;
         G_ENG_STATUS: begin
           read_data[NUM_ENGINES-1:0]          = qctl.eng_busy;
           read_data[OFFLINE_LSB+:NUM_ENGINES] = eng_offline_q & qctl.eng_idle;
         end
-        G_AGE_LIMIT:  read_data[15:0] = age_limit_q;
-        G_COMB_BASE:  read_data = {comb_base_q, COMB_LSB'(0)};
-        G_ECC_INJECT: read_data[CTX_WORD_W-1:0] = ecc_inject_q;
-        G_ECC_COUNT:  read_data = {ecc_double_q, ecc_single_q};
+        G_AGE_LIMIT:    read_data[15:0] = age_limit_q;
+        G_COMB_BASE:    read_data = {comb_base_q, COMB_LSB'(0)};
+        G_ECC_INJECT:   read_data[CTX_WORD_W-1:0] = ecc_inject_q;
+        G_ECC_COUNT:    read_data = {ecc_double_q, ecc_single_q};
         G_IRQ_STATUS: begin
           read_data[IRQ_GROUPS-1:0] = cq.irq_pending;
           read_data[ERR_IRQ_BIT]    = cq.err_irq_pending;
@@ -712,8 +1317,11 @@ module mrn_csr
         G_LOG_INFO: begin
           if (cq.log_valid) read_data = cq.log_head[31:0];
         end
-        G_LOG_ADDR:   read_data = cq.log_valid ? cq.log_head.addr : '0;
-        G_VERSION:    read_data[15:0] = {VERSION_MAJOR, VERSION_MINOR};
+        G_LOG_ADDR:     read_data = cq.log_valid ? cq.log_head.addr : '0;
+        G_VERSION:      read_data[15:0] = {VERSION_MAJOR, VERSION_MINOR};
+        G_SCRUB_PERIOD: read_data[SCRUB_PER_W-1:0] = scrub_period;
+        G_SCRUB_COUNT:  read_data = scrub_count;
+        G_UPSET_STATUS: read_data[0] = upset_status_q;
         default: begin
           for (int unsigned g = 0; g < IRQ_GROUPS; g++) begin
             if (read_word == G_COAL + 8'(unsigned'(2 * g))) read_data[7:0] = coal_count_q[g];
@@ -755,6 +1363,6 @@ module mrn_csr
   // Strobes and protection are ignored by the register map, and the read-port
   // error flags are not needed because ACTIVE_CTX shows the corrected data.
   logic unused_inputs;
-  assign unused_inputs = ^{pstrb_i, pprot_i, paddr_i[1:0], read_single, read_double, qctl.upset};
+  assign unused_inputs = ^{pstrb_i, pprot_i, paddr_i[1:0], read_single, read_double};
 
 endmodule
