@@ -19,6 +19,7 @@ bind mrn_csr mrn_csr_ctx_prop u_ctx_prop (
   .cap_gen     (qctl.cap_gen),
   .cap_ecc_dbl (qctl.cap_ecc_dbl),
   .cmd_commit  (qctl.cmd_commit),
+  .scrub_fix   (scrub_fix),
   .state_shadow(shadow_q),
   .state_active(active_q),
   .state_gen   (gen_q),

@@ -28,6 +28,7 @@ module mrn_csr_ctx_prop
   input logic [GEN_W-1:0]      cap_gen,
   input logic                  cap_ecc_dbl,
   input logic [NUM_QUEUES-1:0] cmd_commit,
+  input logic [NUM_QUEUES-1:0] scrub_fix,
 
   // stored state, for the invariants that close the proof
   input logic [CTX_W-1:0]      state_shadow [NUM_QUEUES],
@@ -118,6 +119,10 @@ module mrn_csr_ctx_prop
       pend_queue_q <= reg_queue[QID_W-1:0];
       pend_ctx_q   <= shadow_ref[reg_queue[QID_W-1:0]];
       pend_mask_q  <= inject_ref;
+      // a scrubber write-back leaves the word without its flipped bit
+      for (int q = 0; q < NQ; q++) begin
+        if (scrub_fix[q]) mask_ref[q] <= '0;
+      end
       if (pend_valid_q) begin
         active_ref[pend_queue_q] <= pend_ctx_q;
         gen_ref[pend_queue_q]    <= gen_ref[pend_queue_q] + 1'b1;
@@ -229,6 +234,19 @@ module mrn_csr_ctx_prop
     a_ctx_gen_state : assert property (@(posedge clk_i) !rst_ni || (gen_now == gen_held));
 
     a_ctx_mask_state : assert property (@(posedge clk_i) !rst_ni || ($countones(active_mask) <= 2));
+
+    // The scrubber writes back a word with one flipped bit only, and never in
+    // the cycle in which a commit of the queue takes effect.
+    logic fix_now;
+    logic commit_now;
+
+    assign fix_now    = scrub_fix[q];
+    assign commit_now = pend_valid_q && (pend_queue_q == QID_W'(q));
+
+    a_ctx_scrub_single : assert property (@(posedge clk_i)
+      !rst_ni || !fix_now || ($countones(active_mask) == 1));
+
+    a_ctx_scrub_commit : assert property (@(posedge clk_i) !rst_ni || !fix_now || !commit_now);
   end
 
   a_ctx_inject_state : assert property (@(posedge clk_i) !rst_ni || (state_inject == inject_ref));
