@@ -15,4 +15,6 @@ dv/coverage/mrn_cov_burst.sv
 dv/coverage/mrn_cov_top.sv
 dv/coverage/mrn_cov_sel.sv
 dv/coverage/mrn_cov_bind.sv
+dv/coverage/mrn_cov_scrub.sv
+dv/coverage/mrn_cov_scrub_bind.sv
 dv/tb/tb_top.sv
