@@ -132,6 +132,7 @@ module tb_csrcpl;
     qctl.q_cpl_stopped = '0;
     qctl.eng_idle      = '1;
     qctl.eng_busy      = '0;
+    qctl.upset         = 1'b0;
     err_sched.valid    = 1'b0;
     err_sched.entry    = '0;
     err_dma.valid      = 1'b0;
@@ -872,6 +873,328 @@ module tb_csrcpl;
   endtask
 
   // ===========================================================================
+  // Scrubber and upset status
+  // ===========================================================================
+  // verilog_format: off
+  localparam logic [11:0] R_SCRUB_PERIOD = 12'h060;
+  localparam logic [11:0] R_SCRUB_COUNT  = 12'h064;
+  localparam logic [11:0] R_UPSET_STATUS = 12'h068;
+  localparam int unsigned SCRUB_P        = 32;
+  // verilog_format: on
+
+  typedef struct {
+    int unsigned cycle;
+    err_entry_t  entry;
+  } log_seen_t;
+
+  int unsigned last_write_cycle;
+  log_seen_t   csr_entries[$];
+  int unsigned upset_seen[$];
+
+  // Cycle numbers: an access completes in the cycle whose closing edge
+  // samples PREADY, and that cycle carries the value of cycle before the edge.
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready && pwrite) last_write_cycle = cycle;
+    if (rst_n && err_csr.valid) csr_entries.push_back('{cycle, err_csr.entry});
+    if (rst_n && cq.upset) upset_seen.push_back(cycle);
+  end
+
+  // Returns just after the edge that opens cycle n, so that an access
+  // started there completes in cycle n + 1.
+  task automatic wait_to(input string what, input int unsigned n);
+    @(posedge clk);
+    #1;
+    if (cycle > n) begin
+      $error("%s: cycle %0d already passed, now %0d", what, n, cycle);
+      errors++;
+    end
+    while (cycle < n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // k-th scrubber read after a SCRUB_PERIOD write in cycle w
+  function automatic int unsigned scrub_read_cycle(int unsigned w, int unsigned period, int k);
+    return w + (k + 1) * period;
+  endfunction
+
+  // first read of queue q after a write in cycle w
+  function automatic int unsigned scrub_first_read(int unsigned w, int q);
+    return scrub_read_cycle(w, SCRUB_P, q);
+  endfunction
+
+  // first read of queue q in cycle from or later
+  function automatic int unsigned scrub_next_read(int unsigned w, int q, int unsigned from);
+    int k;
+    k = q;
+    while (scrub_read_cycle(w, SCRUB_P, k) < from) k += NUM_QUEUES;
+    return scrub_read_cycle(w, SCRUB_P, k);
+  endfunction
+
+  // SECDED word of queue q with the given flips, by commit
+  task automatic store_ctx(input int q, input logic [15:0] ctx, input logic [21:0] flips);
+    wr_reg(qreg(q, Q_SHADOW), 32'(ctx));
+    if (flips != '0) wr_reg(R_ECC_INJECT, 32'(flips));
+    wr_reg(qreg(q, Q_CMD), 32'h1);
+  endtask
+
+  task automatic start_scrub(output int unsigned w);
+    wr_reg(R_SCRUB_PERIOD, 32'(SCRUB_P));
+    w = last_write_cycle;
+  endtask
+
+  task automatic check_entries(input string what, input int unsigned from, input int unsigned to,
+                               input int exp_count, input err_code_e exp_code,
+                               input int exp_queue, input int unsigned exp_cycle = 0);
+    int count;
+    count = 0;
+    foreach (csr_entries[i]) begin
+      if (csr_entries[i].cycle < from || csr_entries[i].cycle > to) continue;
+      count++;
+      if (csr_entries[i].entry.code !== exp_code ||
+          csr_entries[i].entry.queue !== 4'(exp_queue) ||
+          (exp_code == ERR_SCRUB && (csr_entries[i].entry.info !== '0 ||
+                                     csr_entries[i].entry.addr !== '0)) ||
+          (exp_cycle != 0 && csr_entries[i].cycle != exp_cycle)) begin
+        $error("%s: entry code %0d queue %0d info %h in cycle %0d, expected code %0d queue %0d%s",
+               what, csr_entries[i].entry.code, csr_entries[i].entry.queue,
+               csr_entries[i].entry.info, csr_entries[i].cycle, exp_code, exp_queue,
+               (exp_cycle != 0) ? $sformatf(" in cycle %0d", exp_cycle) : "");
+        errors++;
+      end
+    end
+    if (count != exp_count) begin
+      $error("%s: %0d entries from the register block in cycles %0d to %0d, expected %0d", what,
+             count, from, to, exp_count);
+      errors++;
+    end
+  endtask
+
+  task automatic scrub_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    csr_entries.delete();
+    upset_seen.delete();
+  endtask
+
+  task automatic scrub_tests();
+    int unsigned w;
+    int unsigned r;
+    int unsigned pass;
+    int          q;
+
+    q    = 1;
+    pass = NUM_QUEUES * SCRUB_P;
+    scrub_reset();
+    check_read("SCRUB_PERIOD reset", R_SCRUB_PERIOD, 32'h0);
+    check_read("SCRUB_COUNT reset", R_SCRUB_COUNT, 32'h0);
+    check_read("UPSET_STATUS reset", R_UPSET_STATUS, 32'h0);
+    wr_reg(R_SCRUB_PERIOD, 32'hABCD_0000 | 32'(SCRUB_P));
+    check_read("SCRUB_PERIOD", R_SCRUB_PERIOD, 32'(SCRUB_P));
+    wr_reg(R_SCRUB_PERIOD, 32'h0);
+
+    // A stopped scrubber leaves a single error for the capture to correct.
+    store_ctx(q, 16'h1234, 22'h000008);
+    repeat (3 * NUM_QUEUES * SCRUB_P) @(negedge clk);
+    check_read("SCRUB_COUNT at period 0", R_SCRUB_COUNT, 32'h0);
+    capture(q);
+    if (cap_ctx_seen !== ctx_t'(16'h1234) || cap_dbl_seen !== 1'b0) begin
+      $error("period 0: capture %h double %b, expected 1234 and no double", cap_ctx_seen,
+             cap_dbl_seen);
+      errors++;
+    end
+    check_read("ECC_COUNT at period 0", R_ECC_COUNT, 32'h0000_0001);
+    wr_reg(R_ECC_COUNT, 32'h0);
+
+    // Single error: written back with fresh check bits and counted. An
+    // armed ECC_INJECT mask must not touch the write-back.
+    wr_reg(R_ECC_INJECT, 32'h0000_0300);
+    start_scrub(w);
+    r = scrub_first_read(w, q);
+    wait_to("single write-back", r + 3);
+    check_read("SCRUB_COUNT single", R_SCRUB_COUNT, 32'h0000_0001);
+    check_read("ECC_INJECT kept by the write-back", R_ECC_INJECT, 32'h0000_0300);
+    check_read("ACTIVE_CTX after write-back", qreg(q, Q_ACTIVE), 32'h1234);
+    capture(q);
+    check_read("ECC_COUNT after write-back", R_ECC_COUNT, 32'h0);
+    if (cap_ctx_seen !== ctx_t'(16'h1234)) begin
+      $error("capture after write-back: %h, expected 1234", cap_ctx_seen);
+      errors++;
+    end
+    wait_to("single error fixed once", r + 2 * pass + 3);
+    check_read("SCRUB_COUNT after two more passes", R_SCRUB_COUNT, 32'h0000_0001);
+    check_entries("single error", 0, cycle, 0, ERR_SCRUB, q);
+    wr_reg(R_SCRUB_PERIOD, 32'h0);
+    wr_reg(R_ECC_INJECT, 32'h0);
+    wr_reg(R_SCRUB_COUNT, 32'h0);
+    check_read("SCRUB_COUNT cleared", R_SCRUB_COUNT, 32'h0);
+
+    // Double error: one entry, one count and the error interrupt, then held
+    // back by the report flag until a commit of the word.
+    store_ctx(q, 16'h5678, 22'h000003);
+    csr_entries.delete();
+    start_scrub(w);
+    r = scrub_first_read(w, q);
+    wait_to("double report", r + 2);
+    check_read("IRQ_STATUS error from r + 3", R_IRQ_STATUS, 32'h1_0000);
+    check_entries("double reported", 0, cycle, 1, ERR_SCRUB, q, r + 2);
+    check_read("SCRUB_COUNT double", R_SCRUB_COUNT, 32'h0001_0000);
+    check_read("LOG_STATUS double", R_LOG_STATUS, 32'd1);
+    check_read("LOG_INFO double", R_LOG_INFO, 32'(ERR_SCRUB) | 32'(q << 4));
+    check_read("LOG_ADDR double", R_LOG_ADDR, 32'h0);
+    check_read("ECC_COUNT untouched by the scrubber", R_ECC_COUNT, 32'h0);
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(R_IRQ_STATUS, 32'h1_0000);
+    wait_to("double held by the flag", r + 2 * pass + 3);
+    check_entries("double held by the flag", 0, cycle, 1, ERR_SCRUB, q);
+    check_read("SCRUB_COUNT held by the flag", R_SCRUB_COUNT, 32'h0001_0000);
+    check_read("IRQ_STATUS held by the flag", R_IRQ_STATUS, 32'h0);
+    capture(q);
+    if (cap_dbl_seen !== 1'b1) begin
+      $error("capture after the held reports: no double error, the word must be left as it is");
+      errors++;
+    end
+    wr_reg(R_ECC_COUNT, 32'h0);
+
+    // a commit clears the flag, and the new fault is reported again
+    store_ctx(q, 16'h5679, 22'h000180);
+    r = scrub_next_read(w, q, last_write_cycle + 2);
+    csr_entries.delete();
+    wait_to("double after a commit", r + 3);
+    check_entries("double after a commit", 0, cycle, 1, ERR_SCRUB, q, r + 2);
+    check_read("SCRUB_COUNT after a commit", R_SCRUB_COUNT, 32'h0002_0000);
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(R_IRQ_STATUS, 32'h1_0000);
+
+    // A refused doorbell offered in r + 2 takes the port, and the word is
+    // reported at the next read.
+    store_ctx(q, 16'h567A, 22'h000300);
+    r = scrub_next_read(w, q, last_write_cycle + 2);
+    csr_entries.delete();
+    wait_to("doorbell in the report cycle", r);
+    wr_reg(qreg(0, Q_SQ_PROD), 32'd5);
+    if (last_write_cycle != r + 1) begin
+      $error("doorbell completed in cycle %0d, expected %0d", last_write_cycle, r + 1);
+      errors++;
+    end
+    wait_to("doorbell pass", r + pass - 1);
+    check_entries("doorbell in the report cycle", r, r + pass - 1, 1, ERR_DOORBELL, 0, r + 2);
+    check_read("SCRUB_COUNT held by a doorbell", R_SCRUB_COUNT, 32'h0002_0000);
+    wait_to("report after the doorbell", r + pass + 3);
+    check_entries("report after the doorbell", r + pass, cycle, 1, ERR_SCRUB, q, r + pass + 2);
+    check_read("SCRUB_COUNT after the doorbell", R_SCRUB_COUNT, 32'h0003_0000);
+    check_read("LOG_STATUS after the doorbell", R_LOG_STATUS, 32'd2);
+    check_read("LOG_INFO doorbell first", R_LOG_INFO, 32'h0005_0001);
+    wr_reg(R_LOG_POP, 32'h0);
+    check_read("LOG_INFO scrub second", R_LOG_INFO, 32'(ERR_SCRUB) | 32'(q << 4));
+    wr_reg(R_LOG_POP, 32'h0);
+    wr_reg(R_IRQ_STATUS, 32'h1_0000);
+    wr_reg(qreg(0, Q_CMD), 32'h10);
+    wr_reg(R_SCRUB_PERIOD, 32'h0);
+
+    // Commits that take effect in cycle r + d of a read: d = -1 gives the
+    // read the new word, 0 and 1 cancel it, 2 comes after its action.
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int d = -1; d <= 2; d++) begin
+        string       what;
+        logic [15:0] old_ctx;
+        logic [15:0] new_ctx;
+        logic [31:0] gen_before;
+        int          acted;
+        what    = $sformatf("%s error, commit at r %s %0d", (kind == 0) ? "single" : "double",
+                            (d < 0) ? "-" : "+", (d < 0) ? -d : d);
+        old_ctx = 16'hA000 + 16'(16 * kind + d + 1);
+        new_ctx = 16'hB000 + 16'(16 * kind + d + 1);
+        acted   = (d == 2) ? 1 : 0;
+        store_ctx(q, old_ctx, (kind == 0) ? 22'h000040 : 22'h000041);
+        wr_reg(qreg(q, Q_SHADOW), 32'(new_ctx));
+        apb(1'b0, qreg(q, Q_GEN), '0);
+        gen_before = rd;
+        wr_reg(R_SCRUB_COUNT, 32'h0);
+        csr_entries.delete();
+        start_scrub(w);
+        r = scrub_first_read(w, q);
+        wait_to(what, r + d - 2);
+        wr_reg(qreg(q, Q_CMD), 32'h1);
+        if (last_write_cycle != r + d - 1) begin
+          $error("%s: commit completed in cycle %0d, expected %0d", what, last_write_cycle,
+                 r + d - 1);
+          errors++;
+        end
+        wait_to(what, r + 4);
+        wr_reg(R_SCRUB_PERIOD, 32'h0);
+        check_read({what, ": SCRUB_COUNT"}, R_SCRUB_COUNT,
+                   (kind == 0) ? 32'(acted) : 32'(acted) << 16);
+        check_entries(what, 0, cycle, (kind == 1) ? acted : 0, ERR_SCRUB, q);
+        check_read({what, ": ACTIVE_CTX"}, qreg(q, Q_ACTIVE), 32'(new_ctx));
+        check_read({what, ": GEN"}, qreg(q, Q_GEN), gen_before + 1);
+        wr_reg(R_ECC_COUNT, 32'h0);
+        capture(q);
+        if (cap_ctx_seen !== ctx_t'(new_ctx) || cap_dbl_seen !== 1'b0 ||
+            cap_gen_seen !== 16'(gen_before + 1)) begin
+          $error("%s: capture %h gen %h double %b, expected %h gen %h", what, cap_ctx_seen,
+                 cap_gen_seen, cap_dbl_seen, new_ctx, 16'(gen_before + 1));
+          errors++;
+        end
+        check_read({what, ": ECC_COUNT"}, R_ECC_COUNT, 32'h0);
+        if (kind == 1 && acted != 0) begin
+          wr_reg(R_LOG_POP, 32'h0);
+          wr_reg(R_IRQ_STATUS, 32'h1_0000);
+        end
+      end
+    end
+    check_read("LOG_STATUS after the cancel cases", R_LOG_STATUS, 32'd0);
+  endtask
+
+  // qctl.upset stands for the scheduler's registered flag. An upset seen
+  // there in cycle u sets UPSET_STATUS at the end of u + 1.
+  task automatic upset_tests();
+    int unsigned u;
+    scrub_reset();
+    qctl.upset = 1'b0;
+    check_read("UPSET_STATUS clear", R_UPSET_STATUS, 32'h0);
+
+    wait_to("upset", cycle + 2);
+    u = cycle;
+    qctl.upset = 1'b1;
+    @(posedge clk);
+    #1;
+    qctl.upset = 1'b0;
+    check_read("UPSET_STATUS read in u + 2", R_UPSET_STATUS, 32'h1);
+    if (upset_seen.size() != 1 || upset_seen[0] != u + 1) begin
+      $error("cq.upset in %0d cycles, first %0d, expected one in cycle %0d", upset_seen.size(),
+             (upset_seen.size() != 0) ? upset_seen[0] : 0, u + 1);
+      errors++;
+    end
+    wr_reg(R_UPSET_STATUS, 32'h0);
+    check_read("UPSET_STATUS kept by a write of 0", R_UPSET_STATUS, 32'h1);
+    wr_reg(R_UPSET_STATUS, 32'h1);
+    check_read("UPSET_STATUS acknowledged", R_UPSET_STATUS, 32'h0);
+
+    // an upset that sets the bit in w + 1 of an acknowledge keeps it set
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = R_UPSET_STATUS;
+    pwdata  = 32'h1;
+    @(negedge clk);
+    penable    = 1'b1;
+    qctl.upset = 1'b1;
+    @(posedge clk);
+    #1;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    qctl.upset = 1'b0;
+    check_read("UPSET_STATUS set in w + 1 of its acknowledge", R_UPSET_STATUS, 32'h1);
+    wr_reg(R_UPSET_STATUS, 32'h1);
+    check_read("UPSET_STATUS acknowledged again", R_UPSET_STATUS, 32'h0);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -894,14 +1217,15 @@ module tb_csrcpl;
 
     // first access right after reset, then identification and reset values
     check_read("ID", R_ID, {
-               8'(JOB_ENTRIES), 8'(PE_PER_PATH), 4'(MAX_L), 4'(NUM_ENGINES), 8'(NUM_QUEUES)});
+               TRIPLE_STATE, SCRUB_CONTEXT, 6'(JOB_ENTRIES), 8'(PE_PER_PATH), 4'(MAX_L),
+               4'(NUM_ENGINES), 8'(NUM_QUEUES)});
     check_read("AGE_LIMIT reset", R_AGE_LIMIT, 32'd2048);
     check_read("unused", 12'h3F0, 32'h0);
 
-    // release 1.0, read-only
-    check_read("VERSION", R_VERSION, 32'h0000_0101);
+    // release 1.2, read-only
+    check_read("VERSION", R_VERSION, 32'h0000_0102);
     check_write("VERSION write", R_VERSION, 32'hFFFF_FFFF, 1'b0);
-    check_read("VERSION after write", R_VERSION, 32'h0000_0101);
+    check_read("VERSION after write", R_VERSION, 32'h0000_0102);
 
     // plain registers
     wr_reg(R_AGE_LIMIT, 32'hFFFF_1234);
@@ -1431,6 +1755,9 @@ module tb_csrcpl;
     while (wait_bursts.size() < 2 || cycle < wait_bursts[1].due) @(negedge clk);
     hold_rsp = 1'b0;
     wait_done(posted);
+
+    scrub_tests();
+    upset_tests();
     repeat (10) @(negedge clk);
     if (errors == 0) $display("csr tb: done");
     else $error("tb_csrcpl: %0d errors", errors);

@@ -7,7 +7,7 @@ CSR_BUILD := $(BUILD_DIR)/csr
 CSR_FILES := dv/unit/csr/tb.f
 
 # Lint of the RTL runs in its own target, so the testbench build waives it.
-CSR_VLT := verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 0
+CSR_VLT := verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2
 
 UNIT_TESTS += test-unit-csr
 
