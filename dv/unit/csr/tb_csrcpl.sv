@@ -1149,6 +1149,51 @@ module tb_csrcpl;
     check_read("LOG_STATUS after the cancel cases", R_LOG_STATUS, 32'd0);
   endtask
 
+`ifdef MRN_UPSET_COPY
+  // One copy of a voted register differs in cycle t. UPSET_STATUS reads 1
+  // from t + 3, cq.upset is high in t + 2 alone, and nothing else changes.
+  task automatic copy_upset(input string what, input int unsigned which);
+    int unsigned t;
+    upset_seen.delete();
+    wait_to(what, cycle + 2);
+    case (which)
+      0: u_csr.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = 7'h04;
+      1: u_csr.u_age_limit.g_triple.g_copy[2].u_copy.flip = 16'h8000;
+      default: u_csr.u_upset.g_triple.g_copy[1].u_copy.flip = 1'b1;
+    endcase
+    @(posedge clk);
+    #1;
+    t = cycle;
+    case (which)
+      0: u_csr.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = '0;
+      1: u_csr.u_age_limit.g_triple.g_copy[2].u_copy.flip = '0;
+      default: u_csr.u_upset.g_triple.g_copy[1].u_copy.flip = '0;
+    endcase
+    check_read({what, ": UPSET_STATUS in t + 1"}, R_UPSET_STATUS, 32'h0);
+    check_read({what, ": UPSET_STATUS in t + 3"}, R_UPSET_STATUS, 32'h1);
+    if (upset_seen.size() != 1 || upset_seen[0] != t + 2) begin
+      $error("%s: cq.upset in %0d cycles, first %0d, expected one in cycle %0d", what,
+             upset_seen.size(), (upset_seen.size() != 0) ? upset_seen[0] : 0, t + 2);
+      errors++;
+    end
+    wr_reg(R_UPSET_STATUS, 32'h1);
+    check_read({what, ": UPSET_STATUS acknowledged"}, R_UPSET_STATUS, 32'h0);
+  endtask
+
+  task automatic copy_upset_tests();
+    scrub_reset();
+    check_write("RING_SIZE for the upsets", qreg(1, Q_RING_SIZE), 32'd3, 1'b0);
+    repeat (2) @(negedge clk);
+    check_write("doorbell for the upsets", qreg(1, Q_SQ_PROD), 32'd5, 1'b0);
+    copy_upset("SQ_PROD copy", 0);
+    check_read("SQ_PROD after its upset", qreg(1, Q_SQ_PROD), 32'd5);
+    check_read("STATUS after the upset", qreg(1, Q_STATUS), 32'h0);
+    copy_upset("AGE_LIMIT copy", 1);
+    check_read("AGE_LIMIT after its upset", R_AGE_LIMIT, 32'd2048);
+    copy_upset("upset flag copy", 2);
+  endtask
+`endif
+
   // qctl.upset stands for the scheduler's registered flag. An upset seen
   // there in cycle u sets UPSET_STATUS at the end of u + 1.
   task automatic upset_tests();
@@ -1758,6 +1803,9 @@ module tb_csrcpl;
 
     scrub_tests();
     upset_tests();
+`ifdef MRN_UPSET_COPY
+    copy_upset_tests();
+`endif
     repeat (10) @(negedge clk);
     if (errors == 0) $display("csr tb: done");
     else $error("tb_csrcpl: %0d errors", errors);
