@@ -28,6 +28,9 @@
 #define MRN_REG_VERSION             0x038u
 #define MRN_REG_COAL_COUNT(g)       (0x040u + 8u * (uint32_t)(g))
 #define MRN_REG_COAL_TIMER(g)       (0x044u + 8u * (uint32_t)(g))
+#define MRN_REG_SCRUB_PERIOD        0x060u
+#define MRN_REG_SCRUB_COUNT         0x064u
+#define MRN_REG_UPSET_STATUS        0x068u
 
 /* ID */
 #define MRN_ID_NQ_SHIFT             0u
@@ -39,7 +42,9 @@
 #define MRN_ID_PE_SHIFT             16u
 #define MRN_ID_PE_MASK              0x00FF0000u
 #define MRN_ID_JOBS_SHIFT           24u
-#define MRN_ID_JOBS_MASK            0xFF000000u
+#define MRN_ID_JOBS_MASK            0x3F000000u
+#define MRN_ID_SCRUB                (1u << 30)
+#define MRN_ID_TRIPLE               (1u << 31)
 
 /* ENG_CTRL and ENG_STATUS */
 #define MRN_ENG_CTRL_OFFLINE(e)     (1u << (e))
@@ -84,7 +89,7 @@
 #define MRN_VERSION_MINOR_MASK      0x000000FFu
 #define MRN_VERSION_MAJOR_SHIFT     8u
 #define MRN_VERSION_MAJOR_MASK      0x0000FF00u
-#define MRN_VERSION_RELEASE         0x00000101u
+#define MRN_VERSION_RELEASE         0x00000102u
 
 /* error log codes */
 #define MRN_ERR_DOORBELL            1u
@@ -93,11 +98,21 @@
 #define MRN_ERR_AXI_WRITE           4u
 #define MRN_ERR_CPL_WRITE           5u
 #define MRN_ERR_BAD_DESC            6u
+#define MRN_ERR_SCRUB               7u
 
 /* COAL_COUNT and COAL_TIMER, 0 in COAL_COUNT means every completion */
 #define MRN_COAL_COUNT_MASK         0x000000FFu
 #define MRN_COAL_TIMER_MASK         0x0000FFFFu
 #define MRN_COAL_TIMER_OFF          0u
+
+/* SCRUB_PERIOD, SCRUB_COUNT and UPSET_STATUS */
+#define MRN_SCRUB_PERIOD_MASK       0x0000FFFFu
+#define MRN_SCRUB_PERIOD_OFF        0u
+#define MRN_SCRUB_SINGLE_SHIFT      0u
+#define MRN_SCRUB_SINGLE_MASK       0x0000FFFFu
+#define MRN_SCRUB_DOUBLE_SHIFT      16u
+#define MRN_SCRUB_DOUBLE_MASK       0xFFFF0000u
+#define MRN_UPSET_STATUS_SEEN       (1u << 0)
 
 /* -----------------------------------------------------------------------------
  * Queue registers
@@ -182,6 +197,7 @@
 #define MRN_REG_STAT_AXI_RD         0xC40u
 #define MRN_REG_STAT_AXI_WR         0xC44u
 #define MRN_REG_STAT_AXI_CPL        0xC48u
+#define MRN_REG_STAT_UPSET          0xC4Cu
 #define MRN_REG_STAT_CLEAR          0xC80u
 
 /* STAT_BUSY_HI holds bits 47:32 captured by the last STAT_BUSY_LO read */
@@ -192,6 +208,7 @@
 #define MRN_STAT_CLEAR_CPL          (1u << 0)
 #define MRN_STAT_CLEAR_BUSY         (1u << 1)
 #define MRN_STAT_CLEAR_AXI          (1u << 2)
+#define MRN_STAT_CLEAR_UPSET        (1u << 3)
 
 /* -----------------------------------------------------------------------------
  * Descriptor, 32 bytes, 32-byte aligned slots, little-endian words
