@@ -22,7 +22,13 @@ input reaches another unit's state through logic.
 
 The active contexts are held in a flip-flop array of 22-bit SECDED words. The
 capture reads it through two register stages, the read and the check. The
-generation counters are plain 16-bit registers outside that array.
+generation counters are plain 16-bit registers outside that array. A
+scrubber in ``mrn_csr_scrub`` reads the array in the background through a
+read port of its own (section 6).
+
+On the large build every other flip-flop of the unit is held in three voted
+copies (section 7). The small build runs the same RTL with one copy of each
+register.
 
 2. Ports
 ========
@@ -38,7 +44,7 @@ psel_i ...    APB4 slave         Flat APB4 signals of section 3 of the interface
 qctl          mrn_qctl_if.csr    Rings, contexts, capture port, commands, queue status
 cq            mrn_cq_if.csr      Completion rings, interrupts, error log, statistics
 comb          mrn_comb_if.csr    Combining base and invalidate
-err           mrn_err_if.src     Refused-doorbell log entries
+err           mrn_err_if.src     DOORBELL and SCRUB log entries
 ============= ================== =============================================
 
 3. APB access
@@ -59,7 +65,7 @@ held through a reset. ``cq.stat_addr`` is ``read_addr_q``.
 
 Writes decode ``paddr_i`` in the access cycle, because their targets are
 registers. Writes to 0x800 to 0xFFF complete without a wait state. A write
-to 0xC80 (STAT_CLEAR) drives its bits [2:0] on ``cq.stat_clear`` in the
+to 0xC80 (STAT_CLEAR) drives its bits [3:0] on ``cq.stat_clear`` in the
 cycle after it completes, and other writes there are ignored. A statistics
 read runs as shown below.
 
@@ -80,8 +86,9 @@ rule. A queue is busy when ``qctl.q_idle`` is low or any two of its four
 indexes differ, which covers a job in flight and an unconsumed record.
 
 ID and VERSION are constants of the read multiplexer. VERSION gives the
-release as major and minor numbers, 1 and 0 for this release, and a write
-to it is ignored without ``pslverr_o``.
+release as major and minor numbers, 1 and 2 for this release, and a write
+to it is ignored without ``pslverr_o``. ID[30] is SCRUB_CONTEXT and ID[31]
+is TRIPLE_STATE of the build.
 
 4. Rings
 ========
@@ -159,7 +166,122 @@ the data bits whose position has bit i set, and check bit 5 is the parity of
 all 21 other bits. A non-zero syndrome with even overall parity, or a
 syndrome that names no bit, is an uncorrectable error.
 
-6. Commands and status
+6. Context scrubber
+===================
+
+``mrn_csr_scrub`` walks the active words in queue order as section 7.4 of the
+interface specification gives it. It is present when SCRUB_CONTEXT is set,
+which holds for both builds. A SCRUB_PERIOD write that completes in cycle w
+loads the period P, loads a timer with P - 1 and sets the next queue to 0.
+The timer counts down in every cycle, and a read is taken in the cycle in
+which it is 0 and P is not 0, so the k-th read falls in cycle
+w + (k + 1) * P. A read reloads the timer with P - 1 and moves to the next
+queue. In cycle w itself the old period still applies, so a read that the
+old period places in cycle w is taken and completes normally.
+
+The scrubber has its own read multiplexer on the active array and its own
+decoder and encoder instances. It never stalls the capture, a commit or an
+APB access. With r the cycle of a read, the steps are as listed below.
+
+======= ========================================================================
+Cycle   Step
+======= ========================================================================
+r       The word and queue are loaded into the read stage, together with a
+        flag that a commit of that queue takes effect in cycle r.
+r + 1   The word is decoded. Unless the flag is set or a commit of the queue
+        takes effect in cycle r + 1, a single error writes the corrected data
+        with fresh check bits back to the array and a double error is
+        reported, both at the end of the cycle.
+r + 2   A reported double error is offered on ``err`` as a SCRUB entry
+        (queue, information and address 0).
+======= ========================================================================
+
+The write-back uses the commit's write port of the active word. The two
+never write one word in the same cycle, because a commit that takes effect
+in cycle r + 1 cancels the write-back. ECC_INJECT is applied on the commit path only. A double
+error is reported when the queue's report flag is clear and no doorbell is
+refused in cycle r + 1, because the refused doorbell's DOORBELL entry takes
+the ``err`` port in cycle r + 2. A report sets the flag, and a commit of the
+queue clears it in the cycle in which it takes effect. SCRUB_COUNT counts
+write-backs in bits [15:0] and reports in bits [31:16]. Both halves saturate,
+and a count in the cycle of a clearing write leaves a count of 1.
+
+The scrubber names its per-cycle outcomes as signals, which the cover module
+``mrn_cov_scrub`` samples. They are listed below.
+
+======================== ======================================================
+Signal                   Asserted in cycle r + 1 when
+======================== ======================================================
+scrub_cancel             a commit of the queue takes effect in cycle r or r + 1
+scrub_clean              the word has no error and the read is not cancelled
+scrub_single             a single error is written back
+scrub_double             a double error is found and the read is not cancelled
+scrub_report             the double error is reported
+scrub_held_by_flag       the double error is held back by the report flag
+scrub_held_by_doorbell   the double error is held back by a refused doorbell
+======================== ======================================================
+
+The write-back path runs from the read stage through the decoder, the
+encoder and the write multiplexer of the active word in one cycle. The
+report waits for the doorbell check of the APB write in cycle r + 1, so the
+SCRUB_COUNT increments are formed from the counters alone and the report
+only selects them.
+
+7. Upset protection
+===================
+
+Every register of the unit is an instance of ``mrn_tmr_reg``, named
+``u_`` and the register's name, whose voted output keeps the register's
+``_q`` name. The next value of a register with several sources is formed in
+an ``always_comb`` block as ``_d``. On the large build (TRIPLE_STATE set) each
+instance holds three copies, on the small build one. The active words are
+instances with TRIPLE cleared on both builds, because SECDED and the
+scrubber protect them. Registers that only carry data (the capture and
+commit stages, the read address and the scrubber's word) have no functional
+reset, but their copies are reset on the large build so that the copies
+compare equal from reset. The read address is the exception among them. Its
+copies are reset only in reset cycles without a setup phase, so that an
+access whose setup phase falls in the last reset cycle still reads its own
+register, as it did with one copy.
+
+The disagreement flags of all instances are ORed into ``own_upset``. An
+upset in cycle t reaches UPSET_STATUS and ``cq.upset`` as listed below, and
+an upset in ``mrn_sched`` in cycle t follows the same cycles through
+``qctl.upset``.
+
+======= ========================================================================
+Cycle   Step
+======= ========================================================================
+t       ``own_upset`` is high, and ``mrn_sched`` registers its own upsets.
+t + 1   ``own_upset_q`` or ``qctl.upset`` is high.
+t + 2   ``upset_q`` and ``cq.upset`` are high, and ``mrn_cpl`` counts
+        STAT_UPSET. UPSET_STATUS[0] is set at the end of the cycle.
+======= ========================================================================
+
+The upset flags of ``u_upset``, ``u_upset_ack`` and ``u_upset_status`` are
+part of ``own_upset``, and the flag of ``u_own_upset`` is ORed into its own
+input, so an upset of any of them keeps the same delay. An UPSET_STATUS
+write of 1 that completes in cycle w is registered and clears the bit at the
+end of cycle w + 1, unless ``upset_q`` sets it in that cycle.
+
+The register counts and worst setup slack of the unit at 80 MHz are listed
+below, as measured by ``make synth-unit SYNTH_BUILDS="large small"
+SYNTH_UNITS=mrn_csr`` before and after this change. Every register of the
+large build other than the 352 bits of active words appears in three
+copies (2,299 each), and no copy was merged.
+
+======= ================= ================ =============== ==============
+Build   Registers before  Registers after  Slack before    Slack after
+======= ================= ================ =============== ==============
+large   2,523             7,249            +1.267 ns       +0.792 ns
+small   836               950              +2.399 ns       +1.939 ns
+======= ================= ================ =============== ==============
+
+On both builds the worst path starts at ``pwdata_i`` and runs through the
+doorbell check. It ends in the error log entry register on the large build
+and in SCRUB_COUNT[31:16] on the small build.
+
+8. Commands and status
 ======================
 
 Every pulse below is registered, so it reaches its unit in the cycle after
@@ -193,7 +315,7 @@ No signal tells whether an engine is decoding, so ENG_STATUS[e] reads as the
 inverse of ``qctl.eng_idle[e]``, which is also high while a job waits in the
 engine's input buffer. ENG_STATUS[8+e] is ENG_CTRL[e] and ``qctl.eng_idle[e]``.
 
-7. Assertions
+9. Assertions
 =============
 
 ``mrn_csr_chk`` is bound into every instance. Its properties are listed
@@ -213,17 +335,33 @@ a_irq_clear          ``cq.irq_clear`` equals the data of an IRQ_STATUS write of 
 a_err_irq_clear      ``cq.err_irq_clear`` likewise for IRQ_STATUS[16]
 a_stat_clear         ``cq.stat_clear`` equals the data of a STAT_CLEAR write of the cycle before, else 0
 a_apb_held           a waiting access keeps its address, direction and data
-a_err_pulse          a log push lasts one cycle
+a_err_pulse          a DOORBELL entry lasts one cycle
 a_inv_pulse          an invalidate lasts one cycle
 a_cap_gen            two cycles after a capture, ``cap_gen`` equals GEN of the capture cycle
 a_gen_step           GEN moves by one in the cycle of its queue's commit pulse and never otherwise
 a_db_aborting        SQ_PROD keeps its value while the queue is aborting
 a_ring_order         CQ_CONS, CQ_PROD, SQ_CONS and SQ_PROD are in ring order within S
 a_cmd_pulse          pause, resume and abort pulses last one cycle
+a_scrub_fix_read     a write-back falls in cycle r + 1 of a read of its queue, uncancelled
+a_scrub_fix_single   a write-back happens exactly when that read finds a single error
+a_scrub_cancel       a commit of the queue in cycle r or r + 1 stops the write-back and report
+a_scrub_fix_clean    the written word decodes without error to the read's corrected data
+a_scrub_report_read  a report follows an uncancelled read with a double error of its queue
+a_scrub_report_once  no second report of a queue before its next commit
+a_scrub_report_held  a double error not reported meets the flag or a DOORBELL entry in r + 2
+a_scrub_entry        a report is followed by a SCRUB entry of its queue with information 0
+a_scrub_stopped      no write-back and no report while SCRUB_PERIOD is 0
+a_upset_status       UPSET_STATUS follows ``cq.upset`` and the acknowledge rule
+a_upset_sched        ``qctl.upset`` reaches ``cq.upset`` one cycle later
+a_upset_one_copy     with one copy, ``cq.upset`` is ``qctl.upset`` one cycle later
 ==================== ======================================================
 
-8. Verification status
-======================
+The scrubber properties take the read schedule from the SCRUB_PERIOD writes
+and a cycle count of their own, and check the read with their own decoder,
+so they do not depend on the scrubber's timer.
+
+10. Verification status
+=======================
 
 The directed testbench in ``dv/unit/csr`` drives ``mrn_csr`` and ``mrn_cpl``
 together with a scheduler and memory stand-in. It runs on both builds, from
@@ -257,3 +395,50 @@ bounded proofs ``ctx`` and ``ctx_inject``, and in the top-level tests
 reg_version, irq, irq_coal, stat_counters, ecc_inject, gen_capture and
 commit_isolation on both builds in the simulator, which all passed. The line
 coverage figure was not read after the change.
+
+The scrubber and upset cases of the unit test start from a reset. Their
+expected cycles come from section 7.4 and section 19 of the interface
+specification, counted by the testbench from the completion cycle of each
+APB write. The cases are listed below.
+
+============================== =================================================================
+Case                           Expected
+============================== =================================================================
+Period 0                       no read in three passes, a capture corrects and counts the error
+Single error                   written back in r + 1, SCRUB_COUNT[15:0] is 1, a later capture
+                               counts nothing, an armed ECC_INJECT is kept
+Double error                   one SCRUB entry in r + 2, IRQ_STATUS[16] from r + 3, no entry in
+                               two more passes, one more entry after a commit
+Doorbell in the report cycle   DOORBELL entry in r + 2, the SCRUB entry one pass later
+Commit at r - 1 to r + 2       for both error kinds, count and entry only at r + 2, the commit's
+                               context and GEN in ACTIVE_CTX, GEN and a capture
+Upset status                   ``qctl.upset`` in cycle u gives ``cq.upset`` in u + 1 and a set
+                               UPSET_STATUS[0] from u + 2, a write of 0 keeps it, a write of 1
+                               clears it, an upset in w + 1 of the acknowledge keeps it set
+Copy upsets (large build)      one copy of SQ_PROD, AGE_LIMIT or the upset flag differs in cycle
+                               t, ``cq.upset`` is high in t + 2 alone, UPSET_STATUS[0] reads 0 in
+                               t + 1 and 1 in t + 3, and the register keeps its value
+============================== =================================================================
+
+The copy upsets run in a fifth simulator run of ``make test-unit-csr``, whose
+file list replaces ``mrn_tmr_copy`` with a version in ``dv/unit/csr`` that the
+testbench can flip. The shipped vote and rewrite run unchanged.
+
+The runs after this change are listed below. All passed.
+
+================================================= ===============================================
+Command                                           Result
+================================================= ===============================================
+``make lint``                                     Verilator and slang clean on both builds
+``make elab``                                     no latch, loop, undriven or multiply driven net
+``make test-unit-csr``                            five simulator runs and the Verilator run passed
+``make formal-ctx``                               16-cycle bounded proof passed in 79 s
+``make formal-ctx_inject``                        7-cycle bounded proof passed in 36 s
+``make synth-unit`` (both builds)                 figures of section 7
+================================================= ===============================================
+
+Seven cycles are too few for an injection, a commit and a scrubber read, so
+the write-back of the context properties runs in simulation only. Random
+upsets under traffic are left to the top level. The six cover points of
+``mrn_cov_scrub`` are counted at the top level, where no test programs
+SCRUB_PERIOD yet, so they are expected to be missed there.
