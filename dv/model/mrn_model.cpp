@@ -792,3 +792,276 @@ DecodeResult decode(const Code& code, const std::vector<int>& mother, int rnti) 
 }
 
 }  // namespace mrn_model
+
+namespace mrn_model {
+
+// -----------------------------------------------------------------------------
+// Builds and the ID register
+// -----------------------------------------------------------------------------
+bool build_of(int queues, Build* build) {
+  Build large;
+  large.queues = 16;
+  large.engines = 2;
+  large.max_list = 8;
+  large.pe_per_path = 32;
+  large.job_entries = 16;
+  large.scrubber = true;
+  large.triplicated = true;
+
+  Build small;
+  small.queues = 4;
+  small.engines = 1;
+  small.max_list = 4;
+  small.pe_per_path = 16;
+  small.job_entries = 8;
+  small.scrubber = true;
+  small.triplicated = false;
+
+  if (queues == large.queues) *build = large;
+  else if (queues == small.queues) *build = small;
+  else return false;
+  return true;
+}
+
+uint32_t id_of(const Build& build) {
+  uint32_t id = static_cast<uint32_t>(build.queues) & 0xFFu;
+  id |= (static_cast<uint32_t>(build.engines) & 0xFu) << 8;
+  id |= (static_cast<uint32_t>(build.max_list) & 0xFu) << 12;
+  id |= (static_cast<uint32_t>(build.pe_per_path) & 0xFFu) << 16;
+  id |= (static_cast<uint32_t>(build.job_entries) & 0x3Fu) << 24;
+  id |= (build.scrubber ? 1u : 0u) << 30;
+  id |= (build.triplicated ? 1u : 0u) << 31;
+  return id;
+}
+
+int ctx_error(uint32_t flips) {
+  int weight = popcount(static_cast<int>(flips & ((1u << kCtxBits) - 1)));
+  return weight >= kWorseError ? kWorseError : weight;
+}
+
+// -----------------------------------------------------------------------------
+// Context store events
+// -----------------------------------------------------------------------------
+namespace {
+
+constexpr uint32_t kCount16 = 0xFFFF;
+constexpr uint32_t kCount32 = 0xFFFFFFFFu;
+
+void count(uint32_t* counter, uint32_t limit) {
+  if (*counter < limit) (*counter)++;
+}
+
+struct PendingRead {
+  long cycle;
+  int queue;
+  ContextStore::Word word;
+  bool cancelled;
+};
+
+}  // namespace
+
+void ContextStore::reset(const Build& build) {
+  build_ = build;
+  order_ = 0;
+  events_.clear();
+}
+
+void ContextStore::add(long cycle, Kind kind, int queue, uint32_t value) {
+  Event event;
+  event.cycle = cycle;
+  event.kind = kind;
+  event.queue = queue;
+  event.value = value;
+  event.order = order_++;
+  events_.push_back(event);
+}
+
+void ContextStore::commit(int queue, uint16_t ctx, long access) {
+  add(access + 1, kCommit, queue, ctx);
+}
+
+void ContextStore::inject(uint32_t mask, long access) {
+  add(access, kInject, 0, mask & ((1u << kCtxBits) - 1));
+}
+
+void ContextStore::set_period(int period, long access) {
+  add(access, kPeriod, 0, static_cast<uint32_t>(period) & 0xFFFFu);
+}
+
+void ContextStore::clear_scrub_count(long access) { add(access, kScrubClear, 0, 0); }
+
+void ContextStore::clear_ecc_count(long access) { add(access, kEccClear, 0, 0); }
+
+// The DOORBELL entry of a refused doorbell is offered in the cycle after its access.
+void ContextStore::doorbell_refused(long access) { add(access + 1, kDoorbell, 0, 0); }
+
+void ContextStore::upset(long cycle) {
+  if (build_.triplicated) add(cycle + 2, kUpset, 0, 0);
+}
+
+void ContextStore::upset_ack(long access) { add(access + 1, kUpsetAck, 0, 0); }
+
+void ContextStore::stat_clear(long access) { add(access, kStatClear, 0, 0); }
+
+int ContextStore::capture(int queue, long cycle, uint16_t* ctx) {
+  add(cycle, kCapture, queue, 0);
+  std::vector<int> outcomes;
+  View view = replay(cycle, &outcomes);
+  *ctx = view.word[queue].data;
+  return outcomes.empty() ? kNoError : outcomes.back();
+}
+
+// An APB read in cycle x sees the state after the end of cycle x - 1, and a
+// commit that takes effect in cycle x.
+ContextStore::View ContextStore::at(long cycle) const {
+  View view = replay(cycle - 1, nullptr);
+  for (const Event& event : events_) {
+    if (event.kind != kCommit || event.cycle != cycle) continue;
+    view.word[event.queue].data = static_cast<uint16_t>(event.value);
+    view.word[event.queue].flips = view.inject;
+    view.gen[event.queue]++;
+  }
+  return view;
+}
+
+// -----------------------------------------------------------------------------
+// Replay of the events in cycle order
+// -----------------------------------------------------------------------------
+// Within a cycle the reads of the stored words come first, then at its end the
+// counter clears, commits, register writes, scrubber outcomes and counts.
+ContextStore::View ContextStore::replay(long until, std::vector<int>* outcomes) const {
+  std::vector<Event> events = events_;
+  std::stable_sort(events.begin(), events.end(), [](const Event& left, const Event& right) {
+    return left.cycle != right.cycle ? left.cycle < right.cycle : left.order < right.order;
+  });
+
+  View view;
+  std::vector<PendingRead> reads;
+  std::vector<std::pair<long, int>> capture_counts;
+  bool report_flag[16] = {};
+  size_t next = 0;
+
+  for (;;) {
+    long cycle = -1;
+    auto earliest = [&cycle](long candidate) {
+      if (candidate >= 0 && (cycle < 0 || candidate < cycle)) cycle = candidate;
+    };
+    if (next < events.size()) earliest(events[next].cycle);
+    earliest(view.next_read);
+    for (const PendingRead& read : reads) earliest(read.cycle + 1);
+    for (const auto& pending : capture_counts) earliest(pending.first);
+    if (cycle < 0 || cycle > until) break;
+
+    size_t last = next;
+    while (last < events.size() && events[last].cycle == cycle) last++;
+
+    // scrubber read and captures during the cycle
+    if (view.next_read == cycle && view.period > 0) {
+      reads.push_back({cycle, view.next_queue, view.word[view.next_queue], false});
+      view.next_read += view.period;
+      view.next_queue = (view.next_queue + 1) % build_.queues;
+    }
+    for (size_t i = next; i < last; i++) {
+      const Event& event = events[i];
+      if (event.kind != kCapture) continue;
+      Word word = view.word[event.queue];
+      for (size_t j = next; j < last; j++) {
+        if (events[j].kind == kCommit && events[j].queue == event.queue) {
+          word.data = static_cast<uint16_t>(events[j].value);
+          word.flips = view.inject;
+        }
+      }
+      int outcome = ctx_error(word.flips);
+      if (outcomes != nullptr) outcomes->push_back(outcome);
+      capture_counts.push_back({cycle + 1, outcome});
+    }
+
+    // counter clears
+    for (size_t i = next; i < last; i++) {
+      if (events[i].kind == kScrubClear) {
+        view.scrub_single = 0;
+        view.scrub_double = 0;
+      }
+      if (events[i].kind == kEccClear) {
+        view.ecc_single = 0;
+        view.ecc_double = 0;
+      }
+    }
+
+    // commits, which cancel the scrubber reads of their word in this cycle and the last
+    for (size_t i = next; i < last; i++) {
+      const Event& event = events[i];
+      if (event.kind != kCommit) continue;
+      view.word[event.queue].data = static_cast<uint16_t>(event.value);
+      view.word[event.queue].flips = view.inject;
+      view.inject = 0;
+      view.gen[event.queue]++;
+      report_flag[event.queue] = false;
+      for (PendingRead& read : reads)
+        if (read.queue == event.queue && (read.cycle == cycle || read.cycle + 1 == cycle))
+          read.cancelled = true;
+    }
+
+    // register writes
+    for (size_t i = next; i < last; i++) {
+      const Event& event = events[i];
+      if (event.kind == kInject) view.inject = event.value;
+      if (event.kind == kPeriod) {
+        view.period = static_cast<int>(event.value);
+        view.next_read = view.period > 0 ? cycle + view.period : -1;
+        view.next_queue = 0;
+      }
+    }
+
+    // scrubber outcomes of the reads of the last cycle
+    for (auto read = reads.begin(); read != reads.end();) {
+      if (read->cycle + 1 != cycle) {
+        ++read;
+        continue;
+      }
+      int outcome = ctx_error(read->word.flips);
+      if (!read->cancelled && outcome == kSingleError) {
+        view.word[read->queue].flips = 0;
+        count(&view.scrub_single, kCount16);
+      }
+      if (!read->cancelled && outcome == kDoubleError && !report_flag[read->queue]) {
+        bool doorbell = false;
+        for (const Event& event : events)
+          if (event.kind == kDoorbell && event.cycle == read->cycle + 2) doorbell = true;
+        if (!doorbell) {
+          view.reports.push_back({read->queue, read->cycle});
+          count(&view.scrub_double, kCount16);
+          report_flag[read->queue] = true;
+        }
+      }
+      read = reads.erase(read);
+    }
+
+    // capture counts, then the upset registers
+    for (auto pending = capture_counts.begin(); pending != capture_counts.end();) {
+      if (pending->first != cycle) {
+        ++pending;
+        continue;
+      }
+      if (pending->second == kSingleError) count(&view.ecc_single, kCount16);
+      if (pending->second >= kDoubleError) count(&view.ecc_double, kCount16);
+      pending = capture_counts.erase(pending);
+    }
+    bool upset = false;
+    for (size_t i = next; i < last; i++) {
+      if (events[i].kind == kUpset) upset = true;
+      if (events[i].kind == kUpsetAck) view.upset_status = false;
+    }
+    if (upset) {
+      count(&view.stat_upset, kCount32);
+      view.upset_status = true;
+    }
+    for (size_t i = next; i < last; i++)
+      if (events[i].kind == kStatClear) view.stat_upset = 0;
+
+    next = last;
+  }
+  return view;
+}
+
+}  // namespace mrn_model

@@ -101,4 +101,110 @@ struct DecodeResult {
 
 DecodeResult decode(const Code& code, const std::vector<int>& mother, int rnti);
 
+// -----------------------------------------------------------------------------
+// Register block: identification and the context store
+// -----------------------------------------------------------------------------
+struct Build {
+  int queues = 0;
+  int engines = 0;
+  int max_list = 0;
+  int pe_per_path = 0;
+  int job_entries = 0;
+  bool scrubber = false;
+  bool triplicated = false;
+};
+
+constexpr uint32_t kVersion = 0x0102;
+constexpr int kCtxBits      = 22;
+
+enum CtxError { kNoError = 0, kSingleError = 1, kDoubleError = 2, kWorseError = 3 };
+
+bool build_of(int queues, Build* build);
+uint32_t id_of(const Build& build);
+int ctx_error(uint32_t flips);
+
+// A scrubber read of a double error that was reported. The SCRUB entry is
+// offered in cycle read_cycle + 2.
+struct ScrubReport {
+  int queue = 0;
+  long read_cycle = 0;
+};
+
+// Active context words, generations, ECC_COUNT, the scrubber and the upset
+// registers. A write is given the cycle in which its APB access completed, a
+// capture the cycle in which it takes the word and an upset the cycle in
+// which the copies differ. Events may arrive out of order, so every query
+// replays them from reset. A stored word is kept as its data and the bits
+// flipped against its clean code word, because that is all the outcome of a
+// SECDED check depends on.
+class ContextStore {
+ public:
+  struct Word {
+    uint16_t data = 0;
+    uint32_t flips = 0;
+  };
+
+  struct View {
+    Word word[16];
+    uint16_t gen[16] = {};
+    uint32_t ecc_single = 0;
+    uint32_t ecc_double = 0;
+    uint32_t scrub_single = 0;
+    uint32_t scrub_double = 0;
+    uint32_t inject = 0;
+    int period = 0;
+    uint32_t stat_upset = 0;
+    bool upset_status = false;
+    std::vector<ScrubReport> reports;
+    long next_read = -1;
+    int next_queue = 0;
+  };
+
+  void reset(const Build& build);
+  const Build& build() const { return build_; }
+
+  void commit(int queue, uint16_t ctx, long access);
+  void inject(uint32_t mask, long access);
+  void set_period(int period, long access);
+  void clear_scrub_count(long access);
+  void clear_ecc_count(long access);
+  void doorbell_refused(long access);
+  void upset(long cycle);
+  void upset_ack(long access);
+  void stat_clear(long access);
+  int capture(int queue, long cycle, uint16_t* ctx);
+
+  // State that an APB read completing in cycle x returns
+  View at(long cycle) const;
+
+ private:
+  enum Kind {
+    kCommit,
+    kInject,
+    kPeriod,
+    kScrubClear,
+    kEccClear,
+    kDoorbell,
+    kCapture,
+    kUpset,
+    kUpsetAck,
+    kStatClear
+  };
+  struct Event {
+    long cycle = 0;  // acts at the end of this cycle, a capture during it
+    Kind kind = kCommit;
+    int queue = 0;
+    uint32_t value = 0;
+    long order = 0;
+  };
+
+  View replay(long until, std::vector<int>* outcomes) const;
+
+  void add(long cycle, Kind kind, int queue, uint32_t value);
+
+  Build build_;
+  long order_ = 0;
+  std::vector<Event> events_;
+};
+
 }  // namespace mrn_model

@@ -109,3 +109,67 @@ import "DPI-C" function int mrn_model_decode_mother(
   output int           metric,
   output byte unsigned payload [0:1023]
 );
+
+// -----------------------------------------------------------------------------
+// Register block
+// -----------------------------------------------------------------------------
+// Writes and captures are given with the cycle in which their APB access
+// completed, or in which the capture takes the word. They may arrive late,
+// because each prediction replays them all from the reset.
+
+// Starts the register block of the build with this many queues from reset.
+// Returns 0 when no build has that count.
+import "DPI-C" function int mrn_model_csr_reset(input int queues);
+
+// ID of the build with this many queues, 0 when there is none
+import "DPI-C" function int mrn_model_csr_id(input int queues);
+
+import "DPI-C" function int mrn_model_csr_version();
+
+import "DPI-C" function void mrn_model_csr_commit(
+  input int q,
+  input int ctx,
+  input int cycle
+);
+
+import "DPI-C" function void mrn_model_csr_inject(input int mask, input int cycle);
+import "DPI-C" function void mrn_model_csr_period(input int period, input int cycle);
+import "DPI-C" function void mrn_model_csr_scrub_clear(input int cycle);
+import "DPI-C" function void mrn_model_csr_ecc_clear(input int cycle);
+import "DPI-C" function void mrn_model_csr_doorbell_refused(input int cycle);
+
+// An upset in the given cycle, ignored on a build without triplicated state
+import "DPI-C" function void mrn_model_csr_upset(input int cycle);
+import "DPI-C" function void mrn_model_csr_upset_ack(input int cycle);
+import "DPI-C" function void mrn_model_csr_stat_clear(input int mask, input int cycle);
+
+// Capture of the queue's word in the given cycle (the last R beat plus two).
+// Returns 0 for a clean word, 1 for a single error, 2 for a double error and
+// 3 for more, with the word's data in ctx.
+import "DPI-C" function int mrn_model_csr_capture(
+  input  int q,
+  input  int cycle,
+  output int ctx
+);
+
+// Value of a read completing in the given cycle. Returns 1 when the model
+// predicts the register: ID, VERSION, ECC_INJECT, ECC_COUNT, SCRUB_PERIOD,
+// SCRUB_COUNT, UPSET_STATUS, STAT_UPSET, GEN, and ACTIVE_CTX unless its word
+// holds an uncorrectable error.
+import "DPI-C" function int mrn_model_csr_read(
+  input  int addr,
+  input  int cycle,
+  output int value
+);
+
+// Count of scrubber reports offered to the error log by the given cycle, and
+// the queue and read cycle of report index
+import "DPI-C" function int mrn_model_csr_report(
+  input  int cycle,
+  input  int index,
+  output int q,
+  output int read_cycle
+);
+
+// First scrubber read of the queue in the given cycle or later, -1 when stopped
+import "DPI-C" function int mrn_model_csr_next_read(input int q, input int cycle);

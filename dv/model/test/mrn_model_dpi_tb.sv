@@ -46,6 +46,14 @@ program mrn_model_dpi_tb;
   int           crc_sum;
   int           ilv_sum;
   int           mother_sum;
+  int           next_read;
+  int           value;
+  int           scrub_count;
+  int           reports;
+  int           report_q;
+  int           report_cycle;
+  int           capture_ctx;
+  int           upset_count;
 
   initial begin
     errors = 0;
@@ -119,6 +127,47 @@ program mrn_model_dpi_tb;
     $display("construct sums frozen %0d node %0d crc %h ilv %0d init %h", frozen_sum, node_sum,
              crc_sum, ilv_sum, crc_col[k_len]);
     if (n_log != 8 || k_len != 64 || rm_mode != 1 || frozen[63] != 1 || frozen[122] != 0) errors++;
+
+    // Register block of the large build: a single error on queue 1 written
+    // back by the walk, and a double error on queue 2 reported once
+    if (mrn_model_csr_reset(16) != 1 || mrn_model_csr_reset(5) != 0) errors++;
+    void'(mrn_model_csr_reset(16));
+    $display("csr id large %h small %h version %h", mrn_model_csr_id(16), mrn_model_csr_id(4),
+             mrn_model_csr_version());
+    if (mrn_model_csr_id(16) != 32'hD020_8210 || mrn_model_csr_id(4) != 32'h4810_4104) errors++;
+    if (mrn_model_csr_version() != 32'h0102) errors++;
+    mrn_model_csr_inject(32'h8, 10);
+    mrn_model_csr_commit(1, 32'h0013, 12);
+    mrn_model_csr_inject(32'h3, 14);
+    mrn_model_csr_commit(2, 32'h0001, 16);
+    mrn_model_csr_period(8, 20);
+    next_read = mrn_model_csr_next_read(1, 21);
+    $display("csr next read of queue 1 after a period write in cycle 20: %0d", next_read);
+    if (next_read != 36) errors++;
+    void'(mrn_model_csr_read(32'h064, next_read + 1, value));
+    void'(mrn_model_csr_read(32'h064, next_read + 2, scrub_count));
+    $display("csr SCRUB_COUNT %h before and %h after the write-back", value, scrub_count);
+    if (value != 0 || scrub_count != 1) errors++;
+    void'(mrn_model_csr_read(32'h460, 100, value));
+    $display("csr ACTIVE_CTX of queue 1 %h", value);
+    if (value != 32'h0013) errors++;
+    mrn_model_csr_scrub_clear(2000);
+    reports = mrn_model_csr_report(2001, 0, report_q, report_cycle);
+    void'(mrn_model_csr_read(32'h064, 2001, scrub_count));
+    $display("csr reports %0d, first q%0d read in cycle %0d, SCRUB_COUNT %h after a clear",
+             reports, report_q, report_cycle, scrub_count);
+    if (reports != 1 || report_q != 2 || report_cycle != 44 || scrub_count != 0) errors++;
+    if (mrn_model_csr_capture(2, 2010, capture_ctx) != 2 || capture_ctx != 1) errors++;
+    mrn_model_csr_ecc_clear(2005);
+    mrn_model_csr_doorbell_refused(2100);
+    mrn_model_csr_upset(2200);
+    mrn_model_csr_upset_ack(2300);
+    mrn_model_csr_stat_clear(32'h8, 2400);
+    void'(mrn_model_csr_read(32'h01C, 2050, value));
+    void'(mrn_model_csr_read(32'hC4C, 2250, upset_count));
+    $display("csr ECC_COUNT %h after a double capture, STAT_UPSET %0d after an upset", value,
+             upset_count);
+    if (value != 32'h0001_0000 || upset_count != 1) errors++;
 
     if (errors == 0) $display("PASS mrn_model_dpi_tb");
     else $error("FAIL mrn_model_dpi_tb with %0d errors", errors);
