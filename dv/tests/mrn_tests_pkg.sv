@@ -1006,10 +1006,9 @@ package mrn_tests_pkg;
       traffic();
       wait_busy();
       reset_then_access(1'b0, REG_ID, 0, value);
-      if (value[7:0] != NUM_QUEUES || value[11:8] != NUM_ENGINES ||
-          value[15:12] != MAX_L || value[23:16] != PE_PER_PATH ||
-          value[31:24] != JOB_ENTRIES)
-        tb_error($sformatf("ID read in the first cycle after reset gave 0x%08h", value));
+      if (value != mrn_model_csr_id(NUM_QUEUES))
+        tb_error($sformatf("ID read in the first cycle after reset gave 0x%08h, model 0x%08h",
+                           value, mrn_model_csr_id(NUM_QUEUES)));
       env.apb.qread(0, Q_SQ_CONS, value);
       if (value != 0) tb_error("SQ_CONS not reset");
       env.apb.qread(1, Q_GEN, value);

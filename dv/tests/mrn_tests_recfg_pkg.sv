@@ -1360,13 +1360,12 @@ package mrn_tests_recfg_pkg;
   // VERSION register
   // ===========================================================================
   class test_reg_version extends mrn_test;
-    localparam bit [31:0] RELEASE = 32'h0000_0101;
-
     task expect_version(string what);
       bit [31:0] value;
       env.apb.read(REG_VERSION, value);
-      if (value != RELEASE)
-        tb_error($sformatf("VERSION reads 0x%08h %s, expected 0x%08h", value, what, RELEASE));
+      if (value != mrn_model_csr_version())
+        tb_error($sformatf("VERSION reads 0x%08h %s, expected 0x%08h", value, what,
+                           mrn_model_csr_version()));
     endtask
 
     virtual task body();
