@@ -33,7 +33,7 @@ TB_TESTS_INFLIGHT := abort_inflight
 TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths abort_skip
 TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb abort_comb_reread
 TB_TESTS_SCRUB := scrub_regs scrub_single scrub_double_once scrub_commit_offsets scrub_period_zero \
-                  scrub_capture_double
+                  scrub_capture_double scrub_doorbell_meet
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
                  $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER) $(TB_TESTS_SCRUB)
 

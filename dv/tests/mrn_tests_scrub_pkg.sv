@@ -232,6 +232,25 @@ package mrn_tests_scrub_pkg;
       write_cycle = env.apb.last_cycle;
     endtask
 
+    // The specification leaves open whether a read of the old walk in the
+    // cycle of a SCRUB_PERIOD write still acts, so a write to a running walk
+    // is placed at least two cycles from every read.
+    function bit read_near(int unsigned cycle);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int read_cycle = mrn_model_csr_next_read(q, cycle - 1);
+        if (read_cycle >= 0 && read_cycle <= int'(cycle) + 1) return 1;
+      end
+      return 0;
+    endfunction
+
+    task set_period_apart(int period, output int unsigned write_cycle);
+      bit [31:0]   value;
+      int unsigned cycle = now() + 3;
+      while (read_near(cycle)) cycle++;
+      access_at(1'b1, REG_SCRUB_PERIOD, period, cycle, "period write", value);
+      write_cycle = env.apb.last_cycle;
+    endtask
+
     task clear_counts();
       env.apb.write(REG_SCRUB_COUNT, 0);
       env.apb.write(REG_ECC_COUNT, 0);
@@ -433,7 +452,8 @@ package mrn_tests_scrub_pkg;
       int          read_cycle;
       string       what = $sformatf("q%0d bit %0d period %0d", q, bit_pos, period);
       quiet_bus();
-      if (!running) set_period(0, write_cycle);
+      if (running) set_period_apart(period, write_cycle);
+      else set_period(0, write_cycle);
       clear_counts();
       inject_commit(q, ctx, 22'(1) << bit_pos);
       read_queue(q, Q_ACTIVE_CTX, {what, ", before the write-back"}, value);
@@ -539,6 +559,7 @@ package mrn_tests_scrub_pkg;
       start_model();
       env.setup_queue(q, 4, dec_ctx(0, 0));
       env.setup_queue(0, 4, enc_ctx(1));
+      quiet_bus();
       env.clear_log();
       env.apb.write(REG_IRQ_STATUS, ERROR_IRQ);
       env.apb.write(REG_IRQ_ENABLE, ERROR_IRQ);
@@ -556,9 +577,9 @@ package mrn_tests_scrub_pkg;
       watch(q, 1, 1, "second double error");
 
       // data and check bit, while the walk runs at another period
-      env.apb.write(REG_SCRUB_PERIOD, PERIOD + 3);
+      set_period_apart(PERIOD + 3, write_cycle);
       inject_commit(q, dec_ctx(0, 3), 22'h10_0100);
-      env.apb.write(REG_SCRUB_PERIOD, PERIOD);
+      set_period_apart(PERIOD, write_cycle);
       watch(q, 1, 2, "third double error");
 
       // a clean commit stops the reports
@@ -709,7 +730,7 @@ package mrn_tests_scrub_pkg;
       inject_commit(q, enc_ctx(0, 0), 22'h20_0000);
       env.clocks(period / 2);
       period = 40;
-      set_period(period, write_cycle);
+      set_period_apart(period, write_cycle);
       around(write_cycle + period, 1, "second restart, queue 0");
       around(write_cycle + 2 * period, 1, "second restart, queue 1");
       wait_cycle(write_cycle + (NUM_QUEUES + 1) * period + 4);
@@ -817,6 +838,79 @@ package mrn_tests_scrub_pkg;
   endclass
 
   // ===========================================================================
+  // A scrubber report and a refused doorbell in one cycle
+  // ===========================================================================
+  class test_scrub_doorbell_meet extends mrn_scrub_test;
+    localparam int PERIOD = 32;
+
+    // The refused doorbell's DOORBELL entry is offered in the cycle after its
+    // access, here r + 2 + shift, where r is the read that finds the double
+    // error. A ring of two entries refuses every step above two.
+    task one(int q, int shift, bit [21:0] mask);
+      log_entry_t  entries[$];
+      bit [31:0]   value;
+      bit [6:0]    prod = 7'(5 + shift);
+      int unsigned write_cycle;
+      int          read_cycle;
+      int          report_q;
+      int unsigned report_cycle;
+      int          expected[$];
+      string       what = $sformatf("doorbell offered at r + %0d", 2 + shift);
+      int          earlier = model_reports(now());
+      quiet_bus();
+      set_period(0, write_cycle);
+      env.clear_log();
+      clear_counts();
+      inject_commit(q, enc_ctx(2, 1), mask);
+      set_period(PERIOD, write_cycle);
+      read_cycle = mrn_model_csr_next_read(q, now() + 1);
+      access_at(1'b1, QREG_BASE + Q_SQ_PROD, 32'(prod), read_cycle + 1 + shift, what, value);
+      mrn_model_csr_doorbell_refused(int'(env.apb.last_cycle));
+
+      // a doorbell in cycle r + 2 leaves the report to the next pass
+      read_reg(REG_SCRUB_COUNT, {what, ", before the next pass"}, value);
+      wait_cycle(read_cycle + walk(PERIOD) + 8);
+      read_reg(REG_SCRUB_COUNT, {what, ", after the next pass"}, value);
+      if (model_reports(now()) != earlier + 1)
+        tb_error($sformatf("%s: the model gives %0d reports", what, model_reports(now()) - earlier));
+      report_cycle = report_read(earlier, now(), report_q);
+      if ((shift == 0) != (report_cycle != read_cycle))
+        tb_error($sformatf("%s: the model reports the read in cycle %0d, first read %0d", what,
+                           report_cycle, read_cycle));
+
+      // entries in the order they were offered
+      expected = (report_cycle + 2 < read_cycle + 2 + shift) ? '{LOG_SCRUB, LOG_DOORBELL} :
+                 '{LOG_DOORBELL, LOG_SCRUB};
+      drain_log(entries);
+      if (entries.size() != 2 || entries[0].code != expected[0] || entries[1].code != expected[1])
+        tb_error($sformatf("%s: log held%s, codes %0d and %0d expected", what, log_text(entries),
+                           expected[0], expected[1]));
+      void'(count_scrub(entries, q, what));
+      foreach (entries[i])
+        if (entries[i].code == LOG_DOORBELL && (entries[i].q != 0 || entries[i].info != prod))
+          tb_error($sformatf("%s: DOORBELL entry q%0d info 0x%04h", what, entries[i].q,
+                             entries[i].info));
+
+      env.commit(q, enc_ctx(0));
+      env.apb.qwrite(0, Q_CMD, CMD_CLR_DBREF);
+    endtask
+
+    virtual task body();
+      int q = 2;
+      start_model();
+      env.setup_queue(0, 1, enc_ctx(0));
+      env.setup_queue(q, 4, enc_ctx(0));
+      one(q, -1, 22'h00_0005);
+      one(q, 0, 22'h00_0840);
+      one(q, 1, 22'h12_0000);
+      quiet_bus();
+      finish_checks();
+      env.poll_on = 1;
+      run_job(q, enc_ctx(0), "after the doorbell cases");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_scrub_test_select(string name);
@@ -827,6 +921,7 @@ package mrn_tests_scrub_pkg;
       "scrub_commit_offsets": begin test_scrub_commit_offsets t = new(); return t; end
       "scrub_period_zero":    begin test_scrub_period_zero    t = new(); return t; end
       "scrub_capture_double": begin test_scrub_capture_double t = new(); return t; end
+      "scrub_doorbell_meet":  begin test_scrub_doorbell_meet  t = new(); return t; end
       default:                return null;
     endcase
   endfunction
