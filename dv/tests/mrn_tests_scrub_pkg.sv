@@ -515,13 +515,24 @@ package mrn_tests_scrub_pkg;
 
     // Lets the walk pass the queue WALKS times and expects exactly reports new
     // SCRUB entries and error interrupts, each at the cycle the model gives.
-    task watch(int q, int reports, int earlier, string what);
+    // IRQ_STATUS[16] reads 1 from cycle r + 3, and a probe reads it once in
+    // cycle r + probe of the first read r that finds the error.
+    task watch(int q, int reports, int earlier, string what, int probe = 0);
       log_entry_t  entries[$];
       bit [31:0]   value;
       int unsigned start = now();
       int          found;
       int          model_count;
-      env.clocks(WALKS * walk(PERIOD) + 8);
+      int          read_cycle = mrn_model_csr_next_read(q, now() + 1);
+      if (probe != 0 && read_cycle > 0 && read_cycle + probe >= now() + 3) begin
+        access_at(1'b0, REG_IRQ_STATUS, '0, read_cycle + probe, {what, ", probe"}, value);
+        if (value[16] != (probe >= 3))
+          tb_error($sformatf("%s: IRQ_STATUS 0x%05h in cycle r + %0d of the read in cycle %0d",
+                             what, value, probe, read_cycle));
+      end else if (probe != 0)
+        tb_info($sformatf("%s: read in cycle %0d too close for the IRQ_STATUS probe", what,
+                          read_cycle));
+      wait_cycle(start + WALKS * walk(PERIOD) + 8);
       model_count = model_reports(now()) - earlier;
       if (model_count != reports)
         tb_error($sformatf("%s: model gives %0d reports, %0d expected", what, model_count, reports));
@@ -568,13 +579,13 @@ package mrn_tests_scrub_pkg;
 
       // data bits, then a background queue's traffic beside it
       inject_commit(q, dec_ctx(1, 1), 22'h00_0006);
-      watch(q, 1, 0, "first double error");
+      watch(q, 1, 0, "first double error", 2);
       for (int i = 0; i < 4; i++) env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
       watch(q, 0, 1, "first double error, later walks");
 
       // a commit with a new double error, here in the check bits
       inject_commit(q, dec_ctx(2, 0), 22'h21_0000);
-      watch(q, 1, 1, "second double error");
+      watch(q, 1, 1, "second double error", 3);
 
       // data and check bit, while the walk runs at another period
       set_period_apart(PERIOD + 3, write_cycle);
