@@ -1,6 +1,7 @@
 +incdir+dv/model
 dv/tb/mrn_tb_apb_if.sv
 dv/tb/mrn_tb_axi_if.sv
+dv/tb/mrn_tb_upset_pkg.sv
 dv/tb/mrn_tb_pkg.sv
 dv/tb/mrn_tb_env_pkg.sv
 dv/tests/mrn_tests_pkg.sv

@@ -6,7 +6,7 @@
 TB_BUILD      := build/tb
 TB_FILES      := dv/tb/tb.f
 TB_CHK        := rtl/mrn_chk.f
-TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/coverage/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv \
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tests/*.sv dv/coverage/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv \
                    rtl/*.f rtl/*/*.f)
 TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 TB_KNOWN      := dv/tests/known_issues.txt
@@ -14,7 +14,10 @@ TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
 TB_BUILDS     ?= large small
 TB_SIMS       ?= sim vlt
-TB_RTL        ?= rtl/mrn_%.f
+# The RTL file lists of the testbench replace the shipped register copy of the
+# triplicated primitive by one that a test can upset. Synthesis, lint and the
+# netlist runs keep the shipped copy.
+TB_RTL        ?= dv/tb/rtl_%.f
 
 TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
                  axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \

@@ -1,0 +1,37 @@
+// =============================================================================
+// mrn_tmr_copy.sv
+// Register copy that a test can upset
+// =============================================================================
+
+module mrn_tmr_copy #(
+  parameter int unsigned      WIDTH       = 1,
+  parameter bit               HAS_RESET   = 1'b1,
+  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic [WIDTH-1:0] d_i,
+  output logic [WIDTH-1:0] q_o
+);
+
+  (* keep *) logic [WIDTH-1:0] value_q;
+  int unsigned                 index;
+
+  initial index = mrn_tb_upset_pkg::enrol($sformatf("%m"), WIDTH);
+
+  // An armed upset flips one bit of the value loaded at this edge, so the copy
+  // differs from its sisters for exactly the following cycle.
+  always_ff @(posedge clk_i) begin
+    if (HAS_RESET && !rst_ni) begin
+      value_q <= RESET_VALUE;
+    end else if (rst_ni && mrn_tb_upset_pkg::hits(index)) begin
+      value_q <= d_i ^ (WIDTH'(1) << mrn_tb_upset_pkg::target_bit);
+      mrn_tb_upset_pkg::flipped();
+    end else begin
+      value_q <= d_i;
+    end
+  end
+
+  assign q_o = value_q;
+
+endmodule
