@@ -35,11 +35,13 @@ TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov
 TB_TESTS_INFLIGHT := abort_inflight
 TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths abort_skip
 TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb abort_comb_reread
+TB_TESTS_UPSET := upset_random
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
-                 $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER)
+                 $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER) $(TB_TESTS_UPSET)
 
-# Tests that need two engines, or a buffer count below what COMB_BUF can name
-TB_TESTS_large := comb_wb_recall
+# Tests that need two engines or triplicated state, or a buffer count below
+# what COMB_BUF can name
+TB_TESTS_large := comb_wb_recall upset_random_2 upset_random_3 upset_directed
 TB_TESTS_small := abort_comb_range
 
 # Only the per-cycle code is optimized. The code that runs once at start-up

@@ -15,6 +15,7 @@ module tb_top;
   import mrn_tests_inflight_pkg::*;
   import mrn_tests_settle_pkg::*;
   import mrn_tests_recover_pkg::*;
+  import mrn_tests_upset_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -133,6 +134,7 @@ module tb_top;
     if (test == null) test = mrn_inflight_test_select(name);
     if (test == null) test = mrn_settle_test_select(name);
     if (test == null) test = mrn_recover_test_select(name);
+    if (test == null) test = mrn_upset_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);
