@@ -1,6 +1,6 @@
 // =============================================================================
 // mrn_cov_bind.sv
-// Binds the cover modules into mrn_top and mrn_sel
+// Binds the cover modules into mrn_top and its units
 // =============================================================================
 
 // Engine signals are listed per build, because the small build has one engine.
@@ -64,6 +64,17 @@ bind mrn_sel mrn_cov_sel u_cov_sel (
   .rpt_valid  (rpt.valid),
   .rpt_ready  (rpt.ready),
   .rpt_status (rpt.status)
+);
+
+bind mrn_sched mrn_cov_upset_sched u_cov_upset (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .arb_upset   (arb_upset),
+  .fetch_upset (fetch_upset),
+  .table_upset (table_upset),
+  .tag_upset   (tag_upset),
+  .retire_upset(retire_upset),
+  .own_upset   (own_upset)
 );
 
 `undef MRN_COV_ENG

@@ -16,5 +16,7 @@ dv/tests/mrn_tests_upset_pkg.sv
 dv/coverage/mrn_cov_burst.sv
 dv/coverage/mrn_cov_top.sv
 dv/coverage/mrn_cov_sel.sv
+dv/coverage/mrn_cov_upset_sched.sv
+dv/coverage/mrn_cov_upset_csr.sv
 dv/coverage/mrn_cov_bind.sv
 dv/tb/tb_top.sv
