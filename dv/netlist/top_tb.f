@@ -11,6 +11,7 @@ rtl/pkg/mrn_pkg.sv
 rtl/pkg/mrn_tables_pkg.sv
 dv/tb/mrn_tb_apb_if.sv
 dv/tb/mrn_tb_axi_if.sv
+dv/tb/mrn_tb_upset_pkg.sv
 dv/tb/mrn_tb_pkg.sv
 dv/tb/mrn_tb_env_pkg.sv
 dv/tests/mrn_tests_pkg.sv
@@ -21,4 +22,5 @@ dv/tests/mrn_tests_cov_pkg.sv
 dv/tests/mrn_tests_inflight_pkg.sv
 dv/tests/mrn_tests_settle_pkg.sv
 dv/tests/mrn_tests_recover_pkg.sv
+dv/tests/mrn_tests_upset_pkg.sv
 dv/tb/tb_top.sv
