@@ -45,16 +45,21 @@ module mrn_tmr_reg #(
     assign upset_o = |((copy[0] ^ copy[1]) | (copy[0] ^ copy[2]));
 
   end else begin : g_single
-    mrn_tmr_copy #(
-      .WIDTH       (WIDTH),
-      .HAS_RESET   (HAS_RESET),
-      .RESET_VALUE (RESET_VALUE)
-    ) u_copy (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (next),
-      .q_o   (q_o)
-    );
+    // A lone register is not marked keep, so synthesis may still merge it
+    // with a twin as it would a plain register.
+    if (HAS_RESET) begin : g_reset
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          q_o <= RESET_VALUE;
+        end else begin
+          q_o <= next;
+        end
+      end
+    end else begin : g_no_reset
+      always_ff @(posedge clk_i) begin
+        q_o <= next;
+      end
+    end
 
     assign upset_o = 1'b0;
   end

@@ -10,7 +10,7 @@ SCHED_BUILDS := LARGE SMALL
 # Lint and style warnings are waived for the testbench build only, because the
 # RTL is linted with -Wall by the lint target and the classes are not.
 SCHED_VLT    := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-                --top-module tb -f $(SCHED_TB_F)
+                -MAKEFLAGS "OPT_FAST=-O1" --top-module tb -f $(SCHED_TB_F)
 
 UNIT_TESTS += test-unit-sched
 
