@@ -56,9 +56,13 @@ module mrn_tmr_reg #(
         end
       end
     end else begin : g_no_reset
+      logic unused_reset;
+
       always_ff @(posedge clk_i) begin
         q_o <= next;
       end
+
+      assign unused_reset = rst_ni;
     end
 
     assign upset_o = 1'b0;
