@@ -365,14 +365,16 @@ module mrn_csr
 
   assign commit_word = commit_code ^ ecc_inject_q;
 
-  // data registers load in every cycle, qualified by commit_q
+  // The data registers load only with a commit, and commit_q qualifies
+  // them. Loading in every cycle would fill all three copies with the
+  // unknown data of an idle bus, which simulation reports as an upset.
   mrn_tmr_reg #(
     .WIDTH    (CTX_WORD_W),
     .HAS_RESET(1'b0)
   ) u_commit_word (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (commit),
     .d_i    (commit_word),
     .q_o    (commit_word_q),
     .upset_o(commit_upset[0])
@@ -384,7 +386,7 @@ module mrn_csr
   ) u_commit_prio (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (commit),
     .d_i    (shadow_q[queue_sel][8:7]),
     .q_o    (commit_prio_q),
     .upset_o(commit_upset[1])
@@ -396,7 +398,7 @@ module mrn_csr
   ) u_commit_decode (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (commit),
     .d_i    (shadow_q[queue_sel][0]),
     .q_o    (commit_decode_q),
     .upset_o(commit_upset[2])
@@ -446,7 +448,7 @@ module mrn_csr
     .upset_o(cap_upset[1])
   );
 
-  // data stages load in every cycle
+  // data stages load with the capture, for the same reason
   assign cap_bypass = commit_q[qctl.cap_queue];
   assign cap_word_d = cap_bypass ? commit_word_q : active_q[qctl.cap_queue];
 
@@ -456,7 +458,7 @@ module mrn_csr
   ) u_cap_word (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (qctl.cap_valid),
     .d_i    (cap_word_d),
     .q_o    (cap_word_q),
     .upset_o(cap_upset[2])
@@ -468,7 +470,7 @@ module mrn_csr
   ) u_cap_read_gen (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (qctl.cap_valid),
     .d_i    (gen_q[qctl.cap_queue] + GEN_W'(cap_bypass)),
     .q_o    (cap_read_gen_q),
     .upset_o(cap_upset[3])
@@ -487,7 +489,7 @@ module mrn_csr
   ) u_cap_ctx (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (cap_read_q),
     .d_i    (cap_data),
     .q_o    (cap_ctx_q),
     .upset_o(cap_upset[4])
@@ -499,7 +501,7 @@ module mrn_csr
   ) u_cap_gen (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (cap_read_q),
     .d_i    (cap_read_gen_q),
     .q_o    (cap_gen_q),
     .upset_o(cap_upset[5])
@@ -511,7 +513,7 @@ module mrn_csr
   ) u_cap_single (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (cap_read_q),
     .d_i    (cap_single),
     .q_o    (cap_single_q),
     .upset_o(cap_upset[6])
@@ -523,7 +525,7 @@ module mrn_csr
   ) u_cap_double (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (cap_read_q),
     .d_i    (cap_double),
     .q_o    (cap_double_q),
     .upset_o(cap_upset[7])
@@ -857,7 +859,7 @@ module mrn_csr
   ) u_ring_size (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (wr_ring_size),
     .d_i    ((32'(pwdata_i[2:0]) > MAX_RING_LOG) ? 3'd0 : pwdata_i[2:0]),
     .q_o    (ring_size_q),
     .upset_o(ring_upset[2])
@@ -932,7 +934,7 @@ module mrn_csr
   ) u_comb_inv_buf (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (global_write && global_word == G_COMB_INV),
     .d_i    (pwdata_i[CBUF_W-1:0]),
     .q_o    (comb_inv_buf_q),
     .upset_o(global_upset[4])
