@@ -153,8 +153,11 @@ c + 2   ``cap_ctx``, ``cap_gen`` and ``cap_ecc_dbl`` show the check stage, and
         the scheduler writes the job into its table at the end of the cycle.
 ======= ========================================================================
 
-The data stages load in every cycle. A valid bit follows the capture through
-both stages and qualifies the error counts. A single error is counted in
+The read stage loads with ``qctl.cap_valid`` and the check stage with the
+valid bit that follows the capture, which also qualifies the error counts.
+The commit register loads only with a commit. Loaded in every cycle, these
+data registers would copy the unknown values of an idle port into all three
+copies, which simulation reports as an upset. A single error is counted in
 ECC_COUNT[15:0] and a double error in ECC_COUNT[31:16], at the end of cycle
 c + 2. The counters saturate, and a count in the cycle of a clearing write
 leaves a count of 1. ACTIVE_CTX reads go through a second decoder and show
@@ -273,13 +276,14 @@ copies (2,299 each), and no copy was merged.
 ======= ================= ================ =============== ==============
 Build   Registers before  Registers after  Slack before    Slack after
 ======= ================= ================ =============== ==============
-large   2,523             7,249            +1.267 ns       +0.792 ns
-small   836               950              +2.399 ns       +1.939 ns
+large   2,523             7,249            +1.267 ns       +0.498 ns
+small   836               950              +2.399 ns       +1.710 ns
 ======= ================= ================ =============== ==============
 
-On both builds the worst path starts at ``pwdata_i`` and runs through the
-doorbell check. It ends in the error log entry register on the large build
-and in SCRUB_COUNT[31:16] on the small build.
+On the large build the worst path starts at ``pwdata_i`` and runs through
+the doorbell check and the scrubber's report into SCRUB_COUNT[31:16]. On the
+small build it runs from ``psel_i`` through the SCRUB_PERIOD write decode
+into the scrubber's timer.
 
 8. Commands and status
 ======================
@@ -424,7 +428,7 @@ The copy upsets run in a fifth simulator run of ``make test-unit-csr``, whose
 file list replaces ``mrn_tmr_copy`` with a version in ``dv/unit/csr`` that the
 testbench can flip. The shipped vote and rewrite run unchanged.
 
-The runs after this change are listed below. All passed.
+The runs after this change are listed below.
 
 ================================================= ===============================================
 Command                                           Result
@@ -432,10 +436,18 @@ Command                                           Result
 ``make lint``                                     Verilator and slang clean on both builds
 ``make elab``                                     no latch, loop, undriven or multiply driven net
 ``make test-unit-csr``                            five simulator runs and the Verilator run passed
-``make formal-ctx``                               16-cycle bounded proof passed in 79 s
-``make formal-ctx_inject``                        7-cycle bounded proof passed in 36 s
+``make formal-ctx``                               16-cycle bounded proof passed in 86 s
+``make formal-ctx_inject``                        7-cycle bounded proof passed in 45 s
 ``make synth-unit`` (both builds)                 figures of section 7
+``make netsim-csr`` (both builds)                 the unit test passed on both netlists
+top-level tests in the simulator (both builds)    ecc_inject, gen_capture, doorbell_s64, irq,
+                                                  stat_counters and commit_isolation passed,
+                                                  reg_version and reset_mid failed
 ================================================= ===============================================
+
+The two failing top-level tests still expect VERSION 0x0101 and an ID whose
+bits [31:24] hold the job table entries, while the specification gives
+VERSION 0x0102 and ID[30] and ID[31] as the build bits.
 
 Seven cycles are too few for an injection, a commit and a scrubber read, so
 the write-back of the context properties runs in simulation only. Random
