@@ -1125,3 +1125,27 @@ slack on the large build (``sq_cons_q`` to ``desc_addr_q``). The large
 build misses by 0.008 ns on one path that lies wholly in the job table, from
 ``eng[0].rel_buf`` to ``u_table/q_pend_q``, which had 0.880 ns of slack
 before the change.
+
+10.4 Verification
+-----------------
+
+The table below gives the checks that were run on this change and their
+results.
+
+============================== ================================================
+Check                          Result
+============================== ================================================
+``make test-unit-sched``       Passed, seeds 1 to 5 of both builds in the
+                               simulator and in Verilator
+``make lint``                  Passed on both builds
+``scripts/mutants.py run``     Rows 40, 66, 77 and 164 killed by their test,
+                               row 165 proved equivalent
+``make formal-sched``          Not passed: the time limit of 700 s was reached
+                               in step 18 of 19, with steps 0 to 17 holding
+============================== ================================================
+
+The proof ran on a shared machine under heavy load. The same proof at the
+revision before the change, run under the same load, also reached the time
+limit in step 18, after reaching step 17 within 5% of the time of this run.
+No upset was injected in these runs, so they show that both builds behave as
+before but not that an upset is masked.
