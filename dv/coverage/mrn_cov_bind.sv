@@ -77,4 +77,10 @@ bind mrn_sched mrn_cov_upset_sched u_cov_upset (
   .own_upset   (own_upset)
 );
 
+bind mrn_csr mrn_cov_upset_csr u_cov_upset (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .own_upset(own_upset)
+);
+
 `undef MRN_COV_ENG
