@@ -87,6 +87,8 @@ package mrn_tests_upset_pkg;
         end
         regs[slot_of[key]].copy[c] = i;
       end
+      if ($test$plusargs("UPSET_LIST"))
+        foreach (regs[r]) tb_info($sformatf("register %0d: %s, %0d bits", r, regs[r].path, regs[r].width));
     endfunction
 
     // Registers whose path contains one of the words in any, and none in none
@@ -342,9 +344,11 @@ package mrn_tests_upset_pkg;
       env.clocks(2);
       injector.check_status("after its W1C write");
       injector.check_id("at the end");
-      tb_info($sformatf("%0d upsets, %0d jobs,%s; %0d UPSET_STATUS and %0d STAT_UPSET reads checked",
-                        injector.upsets.size(), jobs_sent, action_summary(),
-                        injector.status_reads, injector.stat_reads));
+      tb_info($sformatf("%0d upsets, %0d jobs,%s", injector.upsets.size(), jobs_sent,
+                        action_summary()));
+      tb_info($sformatf("%0d UPSET_STATUS reads (%0d a cycle before a change, %0d a cycle after), %0d STAT_UPSET reads (%0d before, %0d after)",
+                        injector.status_reads, injector.status_before, injector.status_after,
+                        injector.stat_reads, injector.stat_before, injector.stat_after));
     endtask
   endclass
 
@@ -470,6 +474,8 @@ package mrn_tests_upset_pkg;
         join
         repeat (3) send_job(q);
       end
+      tb_info($sformatf("u_csr shadow contexts: 6 commits, %0d registers upset before each",
+                        picked.size()));
     endtask
 
     virtual task body();
