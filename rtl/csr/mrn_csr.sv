@@ -230,6 +230,7 @@ module mrn_csr
   logic       [               CTX_W-1:0] shadow_q         [NUM_QUEUES];
   logic       [          CTX_WORD_W-1:0] active_q         [NUM_QUEUES];
   logic       [               GEN_W-1:0] gen_q            [NUM_QUEUES];
+  logic       [               GEN_W-1:0] gen_next         [NUM_QUEUES];
   logic       [                     1:0] prio_q           [NUM_QUEUES];
   logic       [          NUM_QUEUES-1:0] is_decode_q;
   logic       [          NUM_QUEUES-1:0] db_refused_q;
@@ -471,7 +472,7 @@ module mrn_csr
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .en_i   (qctl.cap_valid),
-    .d_i    (gen_q[qctl.cap_queue] + GEN_W'(cap_bypass)),
+    .d_i    (cap_bypass ? gen_next[qctl.cap_queue] : gen_q[qctl.cap_queue]),
     .q_o    (cap_read_gen_q),
     .upset_o(cap_upset[3])
   );
@@ -709,13 +710,17 @@ module mrn_csr
       .upset_o(reg_upset[6])
     );
 
+    // The incremented GEN is formed per queue, so the capture selects it and
+    // no adder follows the capture's queue select.
+    assign gen_next[q] = gen_q[q] + 1'b1;
+
     mrn_tmr_reg #(
       .WIDTH(GEN_W)
     ) u_gen (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (commit_q[q]),
-      .d_i    (gen_q[q] + 1'b1),
+      .d_i    (gen_next[q]),
       .q_o    (gen_q[q]),
       .upset_o(reg_upset[7])
     );
