@@ -165,7 +165,8 @@ Offset  Name           Access Fields
 0x14    CQ_PROD        RO     [6:0] completion producer index
 0x18    CQ_CONS        RW     [6:0] completion consumer index
 0x1C    SHADOW_CTX     RW     [15:0] shadow context, layout in section 7.1
-0x20    ACTIVE_CTX     RO     [15:0] active context after correction
+0x20    ACTIVE_CTX     RO     [15:0] active context after correction, the stored data bits
+                              as they are when the word has an uncorrectable error
 0x24    GEN            RO     [15:0] generation of the active context
 0x28    CMD            WO     [0] commit, [1] pause, [2] resume, [3] abort,
                               [4] clear DB_REFUSED
@@ -370,7 +371,8 @@ around again. P = 0 stops it. A write of SCRUB_PERIOD whose access completes
 in cycle w restarts the walk: with P not 0, the k-th read (k = 0, 1, 2 and on)
 takes the word of queue k mod NQ in cycle w + (k + 1) * P. A read in cycle r
 takes the word as it is stored in cycle r, which holds every commit that took
-effect in cycle r - 1 or earlier. The word is checked in cycle r + 1 with the
+effect in cycle r - 1 or earlier. A write of SCRUB_PERIOD does not cancel a read that the
+old period places in the cycle of its access. The word is checked in cycle r + 1 with the
 same code as a capture, and its outcome acts at the end of cycle r + 1 as given
 below.
 
