@@ -731,6 +731,26 @@ module mrn_sched_table
   logic [PEND_W-1:0] recall_dec_count;
   logic [PEND_W-1:0] recall_enc_count;
 
+  // Each engine buffer's entry is looked up from registers, and the engine's
+  // buffer select only picks between the two answers, which keeps the select
+  // off the occupancy counters.
+  logic [NE-1:0][1:0]         buf_ok;
+  logic [NE-1:0][1:0]         buf_dec;
+  logic [NE-1:0][1:0][NQ-1:0] buf_queue;
+  logic [NE-1:0]              recall_ok;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NE; e++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        buf_ok[e][b]  = (status_q[buf_entry_q[e][b]] == ST_OK);
+        buf_dec[e][b] = cnt_dec_q[buf_entry_q[e][b]];
+        for (int unsigned q = 0; q < NQ; q++) begin
+          buf_queue[e][b][q] = (queue_q[buf_entry_q[e][b]] == QW'(q));
+        end
+      end
+    end
+  end
+
   always_comb begin
     recall_hit       = '0;
     recall_end       = '0;
@@ -743,15 +763,18 @@ module mrn_sched_table
     for (int unsigned q = 0; q < NQ; q++) recall_queue_count[q] = '0;
     for (int unsigned e = 0; e < NE; e++) begin
       recall_fire[e] = rel_valid_i[e] && rel_recall_i[e];
-      if (recall_fire[e] && (status_q[buf_entry_q[e][rel_buf_i[e]]] != ST_OK)) begin
+      recall_ok[e]   = recall_fire[e] && buf_ok[e][rel_buf_i[e]];
+      if (recall_fire[e] && !buf_ok[e][rel_buf_i[e]]) begin
         recall_end[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
       end else if (recall_fire[e]) begin
         recall_hit[buf_entry_q[e][rel_buf_i[e]]] = 1'b1;
-        recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] =
-          recall_queue_count[queue_q[buf_entry_q[e][rel_buf_i[e]]]] + 1'b1;
-        if (cnt_dec_q[buf_entry_q[e][rel_buf_i[e]]]) recall_dec_count = recall_dec_count + 1'b1;
-        else recall_enc_count = recall_enc_count + 1'b1;
       end
+      for (int unsigned q = 0; q < NQ; q++) begin
+        recall_queue_count[q] = recall_queue_count[q] +
+                                PEND_W'(recall_ok[e] && buf_queue[e][rel_buf_i[e]][q]);
+      end
+      recall_dec_count = recall_dec_count + PEND_W'(recall_ok[e] && buf_dec[e][rel_buf_i[e]]);
+      recall_enc_count = recall_enc_count + PEND_W'(recall_ok[e] && !buf_dec[e][rel_buf_i[e]]);
     end
   end
 
