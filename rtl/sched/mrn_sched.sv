@@ -326,16 +326,25 @@ module mrn_sched
   logic [AXI_ADDR_W-1:5] desc_addr_d [NQ];
   logic [NQ-1:0]         desc_addr_upset;
 
+  // The rebuild adds the slot to the low six bits of the base line and takes
+  // the carry into an upper part incremented ahead, so the ring size reaches
+  // the register through a six-bit adder only.
   always_comb begin
     for (int unsigned q = 0; q < NQ; q++) begin
-      logic [5:0] mask;
-      logic [5:0] slot;
-      mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
-      slot = sq_cons_q[q][5:0] & mask;
+      logic [5:0]             mask;
+      logic [5:0]             slot;
+      logic [6:0]             low;
+      logic [AXI_ADDR_W-1:11] base_high;
+      logic [AXI_ADDR_W-1:11] base_high_next;
+      mask           = 6'(~(~7'd0 << qctl.ring_log2[q]));
+      slot           = sq_cons_q[q][5:0] & mask;
+      low            = {1'b0, qctl.sq_base[q][10:5]} + {1'b0, slot};
+      base_high      = qctl.sq_base[q][AXI_ADDR_W-1:11];
+      base_high_next = base_high + 1'b1;
       if (pick && grant_oh[q]) begin
         desc_addr_d[q] = (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
       end else begin
-        desc_addr_d[q] = qctl.sq_base[q][AXI_ADDR_W-1:5] + (AXI_ADDR_W - 5)'(slot);
+        desc_addr_d[q] = {low[6] ? base_high_next : base_high, low[5:0]};
       end
     end
   end
