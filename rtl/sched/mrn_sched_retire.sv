@@ -599,7 +599,9 @@ module mrn_sched_retire
         share_index[q] = share_index[q] | (share_index_given[g][q] & {SW{fire[g]}});
       end
     end
-    if (fire == '0) begin
+    // No grant fires exactly when there is no pick, which is known without
+    // the round robin's search.
+    if (!pick) begin
       share_pick = share_pick_case[SH];
       for (int unsigned q = 0; q < NQ; q++) share_index[q] = share_index_case[SH][q];
     end
