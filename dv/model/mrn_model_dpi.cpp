@@ -243,7 +243,8 @@ int mrn_model_csr_capture(int queue, int cycle, int* ctx) {
 
 // Value of a register read whose access completes in the given cycle. Returns
 // 0 for a register the model does not predict, and for ACTIVE_CTX of a word
-// with an uncorrectable error.
+// with more than two bits in error. ACTIVE_CTX of a double error shows the
+// stored data bits.
 int mrn_model_csr_read(int addr, int cycle, int* value) {
   const Build& build = context_store.build();
   *value = 0;
@@ -292,6 +293,10 @@ int mrn_model_csr_read(int addr, int cycle, int* value) {
   }
   if (offset == kQueueActiveCtx && ctx_error(view.word[queue].flips) <= kSingleError) {
     *value = view.word[queue].data;
+    return 1;
+  }
+  if (offset == kQueueActiveCtx && ctx_error(view.word[queue].flips) == kDoubleError) {
+    *value = view.word[queue].data ^ static_cast<int>(view.word[queue].flips & 0xFFFFu);
     return 1;
   }
   return 0;

@@ -155,7 +155,7 @@ import "DPI-C" function int mrn_model_csr_capture(
 // Value of a read completing in the given cycle. Returns 1 when the model
 // predicts the register: ID, VERSION, ECC_INJECT, ECC_COUNT, SCRUB_PERIOD,
 // SCRUB_COUNT, UPSET_STATUS, STAT_UPSET, GEN, and ACTIVE_CTX unless its word
-// holds an uncorrectable error.
+// holds more than two errors.
 import "DPI-C" function int mrn_model_csr_read(
   input  int addr,
   input  int cycle,

@@ -232,9 +232,9 @@ package mrn_tests_scrub_pkg;
       write_cycle = env.apb.last_cycle;
     endtask
 
-    // The specification leaves open whether a read of the old walk in the
-    // cycle of a SCRUB_PERIOD write still acts, so a write to a running walk
-    // is placed at least two cycles from every read.
+    // A write to a running walk is placed at least two cycles from every read,
+    // so that a test sees the restart alone. The write on a read of the old
+    // walk is a case of its own in scrub_period_zero.
     function bit read_near(int unsigned cycle);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         int read_cycle = mrn_model_csr_next_read(q, cycle - 1);
@@ -579,6 +579,7 @@ package mrn_tests_scrub_pkg;
 
       // data bits, then a background queue's traffic beside it
       inject_commit(q, dec_ctx(1, 1), 22'h00_0006);
+      read_queue(q, Q_ACTIVE_CTX, "stored data bits of a double error", value);
       watch(q, 1, 0, "first double error", 2);
       for (int i = 0; i < 4; i++) env.submit(enc_job(0, OP_ENC_DCI, 40, 216));
       watch(q, 0, 1, "first double error, later walks");
@@ -590,6 +591,7 @@ package mrn_tests_scrub_pkg;
       // data and check bit, while the walk runs at another period
       set_period_apart(PERIOD + 3, write_cycle);
       inject_commit(q, dec_ctx(0, 3), 22'h10_0100);
+      read_queue(q, Q_ACTIVE_CTX, "stored data bits of a double error", value);
       set_period_apart(PERIOD, write_cycle);
       watch(q, 1, 2, "third double error");
 
@@ -749,6 +751,20 @@ package mrn_tests_scrub_pkg;
       if (value != 32'h0000_0005)
         tb_error($sformatf("SCRUB_COUNT 0x%08h after five corrections", value));
 
+      // a period write in the cycle of a read of the old walk, which is still taken
+      period = 24;
+      set_period_apart(period, write_cycle);
+      inject_commit(2, enc_ctx(0, 1), 22'h00_0080);
+      begin
+        int read_cycle = mrn_model_csr_next_read(2, now() + 6);
+        access_at(1'b1, REG_SCRUB_PERIOD, 30, read_cycle, "period write on a read", value);
+        access_at(1'b0, REG_SCRUB_COUNT, '0, read_cycle + 3, "period write on a read", value);
+        if (model_read(REG_SCRUB_COUNT, read_cycle + 3) != 32'h0000_0006)
+          tb_error($sformatf("model SCRUB_COUNT 0x%08h after a period write on a read",
+                             model_read(REG_SCRUB_COUNT, read_cycle + 3)));
+        around(read_cycle + 30, 0, "walk after the period write on a read");
+      end
+
       // stopping again leaves a new error in place
       set_period(0, write_cycle);
       inject_commit(last, dec_ctx(0, 0), 22'h00_0001);
@@ -791,6 +807,7 @@ package mrn_tests_scrub_pkg;
       if (job.exp_bad_rule != 3)
         tb_error($sformatf("%s: the model found no double error at the capture", what));
       expect_job(job, ST_BAD_DESC, what);
+      read_queue(q, Q_ACTIVE_CTX, what, value);
       read_queue(q, Q_STATUS, what, value);
       if (!value[0]) tb_error($sformatf("%s: queue not paused, STATUS 0x%04h", what, value[15:0]));
 
