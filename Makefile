@@ -10,7 +10,7 @@ BUILDS      := large small
 JOBS        ?= $(shell nproc)
 VLT_WAIVERS := lint/waivers.vlt
 
-.PHONY: ci test-rest lint lint-verilator lint-slang elab test mutants formal coverage synth synth-unit clean
+.PHONY: ci test-rest lint lint-verilator lint-slang elab test mutants mutants-check formal coverage synth synth-unit clean
 
 # ------------------------------------------------------------------------------
 # Continuous integration, sized for two cores
@@ -160,6 +160,10 @@ formal-%:
 # ------------------------------------------------------------------------------
 mutants:
 	python3 scripts/mutants.py run
+
+# where each row's line is now, after the RTL changed
+mutants-check:
+	python3 scripts/mutants.py check
 
 # The checks of ci in their start order, placed after the targets they name
 ci-checks: $(CI_FIRST) test

@@ -10,17 +10,24 @@ draw [--since REV] UNIT[/FILE]=TEST...
                control and one data row, --since keeps the draw to lines
                added or changed after that revision, and a line that already
                has a row is not drawn again
+check [--update]
+               find each row's old text in its file: at its line, moved to
+               one other line (--update writes the new line number), or gone
+               or found more than once, which fails
 run [ID...]    apply every enabled row, or the named rows, to a copy of the
                tree and run its test, or its equivalence proof when the row
                is listed in dv/mutants/equivalent.txt; each test is first run
                on a clean copy, and the rows of a test that fails there are
                not run and fail; MRN_MUTANT_JOBS rows run at once (two by
-               default)
+               default); the last line gives the killed, proved, known
+               surviving and unexpected counts
 """
 
+import difflib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -33,6 +40,7 @@ SURVIVORS = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 EQUIV_DIR = os.path.join(ROOT, "dv", "mutants", "equiv")
 WORK = os.path.join(ROOT, "build", "mutants")
 PROOF_TIMEOUT = 600
+TEST_TIMEOUT = 900
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 PER_UNIT = 3
 JOBS = int(os.environ.get("MRN_MUTANT_JOBS", "2"))
@@ -167,15 +175,81 @@ def draw(specs, since=None):
     write_table(rows)
 
 
+def locate(lines, row):
+    """Line number of the row's old text, at its own line or, when it moved,
+    at the one line that holds it; 0 when it is gone, -1 when it is found on
+    several lines."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) > 1:
+        return -1
+    return matches[0] if matches else 0
+
+
+def line_map(path, since):
+    """Old line number to new for the lines of a file that are unchanged
+    since a revision."""
+    old = subprocess.run(["git", "show", f"{since}:{path}"], cwd=ROOT,
+                         capture_output=True, text=True)
+    if old.returncode != 0:
+        return {}
+    with open(os.path.join(ROOT, path)) as handle:
+        new = handle.read().splitlines()
+    matcher = difflib.SequenceMatcher(None, old.stdout.splitlines(), new, autojunk=False)
+    mapping = {}
+    for start_old, start_new, size in matcher.get_matching_blocks():
+        for offset in range(size):
+            mapping[start_old + offset + 1] = start_new + offset + 1
+    return mapping
+
+
+def check(update):
+    """Follow each row to its line. A line that only moved is found through
+    the file's diff since the table was last committed, or else by its text
+    when that occurs once in the file."""
+    since = subprocess.run(["git", "log", "-1", "--format=%H", "--", TABLE], cwd=ROOT,
+                           capture_output=True, text=True).stdout.strip()
+    rows = read_table()
+    maps = {}
+    moved = 0
+    lost = 0
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        number = 0
+        if os.path.exists(path):
+            with open(path) as handle:
+                lines = handle.readlines()
+            if since and row["file"] not in maps:
+                maps[row["file"]] = line_map(row["file"], since)
+            mapped = maps.get(row["file"], {}).get(int(row["line"]), 0)
+            if mapped and lines[mapped - 1].strip() == row["old"]:
+                number = mapped
+            else:
+                number = locate(lines, row)
+        if number == int(row["line"]):
+            continue
+        if number > 0:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} moved to line {number}")
+            row["line"] = number
+            moved += 1
+        else:
+            how = "found on several lines" if number < 0 else "text gone"
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {how}: {row['old']}")
+            lost += 1
+    if update and moved:
+        write_table(rows)
+    print(f"{len(rows)} rows, {len(rows) - moved - lost} in place, {moved} moved, {lost} not found")
+    return 1 if lost else 0
+
+
 def mutate(lines, row):
     """Apply the row to its line. A line that only moved is found again by its
     text when that text occurs exactly once in the file."""
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return None
-        number = matches[0]
+    number = locate(lines, row)
+    if number <= 0:
+        return None
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines = list(lines)
     lines[number - 1] = indent + row["new"] + "\n"
@@ -212,20 +286,60 @@ def prove_one(row):
 
     env = dict(os.environ, MRN_ROOT=ROOT, MRN_MUTANT=mutant)
     try:
-        proof = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job], cwd=work,
-                               env=env, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return row, "PROOF TIMED OUT"
+        returncode, output = run_group(["sby", "-f", "-d", os.path.join(work, "run"), job], work,
+                                       env, PROOF_TIMEOUT)
     except OSError:
         return row, "NO PROVER"
+    if returncode is None:
+        return row, "PROOF TIMED OUT"
     with open(os.path.join(work, "sby.log"), "w") as handle:
-        handle.write(proof.stdout + proof.stderr)
-    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", proof.stdout)
-    if proof.returncode == 0 and done and done[-1] == ("PASS", "0"):
+        handle.write(output)
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
+    if returncode == 0 and done and done[-1] == ("PASS", "0"):
         return row, "PROVED"
     if done and done[-1][0] == "FAIL":
         return row, "NOT EQUIVALENT"
     return row, "PROOF UNDECIDED"
+
+
+def run_group(command, cwd, env, timeout):
+    """Run a command and give its return code, None after a time-out, and its
+    output. A time-out also ends the tools that the command started."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        kill_tree(process.pid)
+        output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
+
+
+def kill_tree(pid):
+    """End a process and every process below it. The prover starts its
+    solvers in process groups of their own, so the tree is walked."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    pending = [pid]
+    tree = []
+    while pending:
+        current = pending.pop()
+        tree.append(current)
+        pending.extend(children.get(current, []))
+    for member in tree:
+        try:
+            os.kill(member, signal.SIGKILL)
+        except OSError:
+            pass
 
 
 def run_one(row):
@@ -260,16 +374,13 @@ def run_copy(row, copy, test=None):
         with open(path, "w") as handle:
             handle.writelines(lines)
     env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build"))
-    build = subprocess.run(["make", "-s", f"{test}-build"], cwd=copy, env=env,
-                           capture_output=True, text=True)
-    if build.returncode != 0:
+    build, _ = run_group(["make", "-s", f"{test}-build"], copy, env, TEST_TIMEOUT)
+    if build != 0:
         return "NO BUILD"
-    try:
-        result = subprocess.run(["make", "-s", test], cwd=copy, env=env,
-                                capture_output=True, text=True, timeout=900)
-    except subprocess.TimeoutExpired:
+    result, _ = run_group(["make", "-s", test], copy, env, TEST_TIMEOUT)
+    if result is None:
         return "TIMED OUT"
-    return "KILLED" if result.returncode != 0 else "SURVIVED"
+    return "KILLED" if result != 0 else "SURVIVED"
 
 
 def run(wanted):
@@ -316,8 +427,9 @@ def run(wanted):
             return row, broken[row["test"]]
         return run_one(row)
 
-    passed = 0
-    failed = 0
+    killed = 0
+    proved = 0
+    unexpected = 0
     surviving = 0
     with ThreadPoolExecutor(max_workers=max(1, JOBS)) as pool:
         results = [pool.submit(one, row) for row in active]
@@ -326,19 +438,21 @@ def run(wanted):
             how = "proof" if row["id"] in equivalent else row["test"]
             note = ""
             if verdict in ("KILLED", "PROVED"):
-                passed += 1
+                if verdict == "KILLED":
+                    killed += 1
+                else:
+                    proved += 1
                 if row["id"] in survivors:
                     note = "  (listed in survivors.txt, remove it)"
             elif row["id"] in survivors and verdict == "SURVIVED":
                 surviving += 1
                 note = f"  KNOWN SURVIVOR: {survivors[row['id']]}"
             else:
-                failed += 1
-            print(f"mutant {row['id']:>2} {row['unit']:<6} {how:<24} {verdict}{note}", flush=True)
-    if surviving:
-        print(f"{surviving} known survivors, not counted as failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+                unexpected += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<6} {how:<24} {verdict}{note}", flush=True)
+    print(f"{len(active)} rows run: {killed} killed, {proved} proved equivalent, "
+          f"{surviving} known survivors, {unexpected} unexpected")
+    return 1 if unexpected else 0
 
 
 def main():
@@ -347,6 +461,8 @@ def main():
         return 2
     if sys.argv[1] == "run":
         return run(set(sys.argv[2:]))
+    if sys.argv[1] == "check":
+        return check("--update" in sys.argv[2:])
     if sys.argv[1] == "draw":
         args = sys.argv[2:]
         since = None
