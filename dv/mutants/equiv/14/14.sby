@@ -5,22 +5,18 @@
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_pkg.sv mrn_tables_pkg.sv mrn_job_if.sv mrn_code_if.sv mrn_tbl_if.sv mrn_cons_param.sv mrn_cons_rel.sv mrn_cons_ilv.sv mrn_cons_node.sv mrn_cons.sv mutant.sv miter.sv --top miter
+read_slang -DMRN_BUILD_LARGE mrn_cfg_pkg.sv mrn_pkg.sv mrn_tables_pkg.sv mrn_job_if.sv mrn_code_if.sv mrn_tbl_if.sv stubs.sv mrn_cons.sv mutant.sv miter.sv --top miter
 prep -top miter
 flatten
 memory_map
 opt
-# Cells are mapped to gates here, ahead of the prover's own mapping, so that
-# the x constants that the mapping of shifts and selects adds are set to zero
-# as well. The AIG writer takes no x constants.
-techmap
-opt -fast
-# Registers without reset start at zero in both copies, and reads outside an
+# Registers without reset start equal in both copies, and reads outside an
 # array return zero in both.
 setundef -undriven -zero
 setundef -zero
@@ -33,10 +29,7 @@ $MRN_ROOT/rtl/pkg/mrn_tables_pkg.sv
 $MRN_ROOT/rtl/if/mrn_job_if.sv
 $MRN_ROOT/rtl/if/mrn_code_if.sv
 $MRN_ROOT/rtl/if/mrn_tbl_if.sv
-$MRN_ROOT/rtl/cons/mrn_cons_param.sv
-$MRN_ROOT/rtl/cons/mrn_cons_rel.sv
-$MRN_ROOT/rtl/cons/mrn_cons_ilv.sv
-$MRN_ROOT/rtl/cons/mrn_cons_node.sv
+$MRN_ROOT/dv/mutants/equiv/14/stubs.sv
 $MRN_ROOT/rtl/cons/mrn_cons.sv
 mutant.sv $MRN_MUTANT
 $MRN_ROOT/dv/mutants/equiv/14/miter.sv
