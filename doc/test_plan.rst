@@ -946,180 +946,238 @@ that is met is a failure too.
 7. Mutants
 ==========
 
-The mutants are one-line faults listed in ``dv/mutants/mutants.tsv``. They
-are deliberate test bugs, applied to a copy of the tree and never to the
-product. ``scripts/mutants.py`` draws the lines with shuf and gives each the
-first operator of its fixed list that matches. A draw can be limited to one
-file and to the lines changed after a revision, and it then takes one line
-the script classes as control and one as data. ``make mutants`` runs each
-row against the unit run named in it, two rows at a time, and a row counts
-as killed only when that run fails, including by the cycle watchdog. A build
-failure or a wall-clock time-out is not a kill. Each run is first made on an
-unpatched copy, and when it fails there its rows are not run and fail,
-because every fault would otherwise count as killed. A draw never takes a
-line that already has a row. Rows whose lines are gone or that do not build
-leave the table, and later draws only add rows.
+The mutants are one-line faults in the RTL, listed in ``dv/mutants/mutants.tsv``
+with their file, line, old text, new text and the run that must catch them.
+They are deliberate test bugs, applied by ``scripts/mutants.py`` to a copy of
+the tree and never to the product.
 
-The first draw gave rows 1 to 30 over the ten units, and rows 31 to 36
-followed for the new completion writer and the AXI master. Rows 37 to 56 were
-drawn in the lines changed since the first draw: recall and abort in the
-scheduler, the retire point, the abort drop of the engine, coalescing,
-statistics, the completion writer's record bursts, the list unit's 2L-to-L
-selection and least-reliable search, and the read buffers of the AXI master.
-When the closing branches merged, the lines of rows 7, 8, 9, 43, 44 and 52
-were gone, so those rows left the table, and rows 33 and 40 follow their
-moved lines. Rows 57 to 60 were drawn in the retire point and the completion
-writer as they are in the release, one control and one data row in each.
-Row 37 no longer builds after the read buffers of the AXI master changed, so
-it left the table too. Rows 4, 5, 11, 12, 21, 23 and 35 left it earlier
-because their lines are gone, and row 38 because it does not build.
+7.1 Drawing and running
+-----------------------
 
-The registered outputs of the register block, the tag buffer and the
-pipelining that followed release 1.0 added rows drawn in the changed lines:
-61 to 71 and 120 to 121 in the register block and the job table's counters,
-72 to 80 in the tag buffer, the retire stages and the completion writer's
-burst joining (row 80 is the planted fault that keeps every record in a
-burst of its own, for ``abort_burst``), 90 to 99 in the encoder, selection
-unit, lock table, construction and search, and 140 to 152 in rate recovery,
-the read realigner, the encoder output and construction. Rows 2 and 58 left
-the table because their lines are gone.
+``scripts/mutants.py draw`` picks lines with shuf and gives each the first
+operator of its fixed list that matches. A draw can be limited to one file and
+to the lines changed after a revision, and it then takes one line that the
+script classes as control and one as data. A line that already has a row is
+not drawn again. The table is committed before any run, and later draws only
+add rows.
 
-The setup-phase read select of the register block, the byte-wide input CRC
-of the encoder and the registered fetch grant of the scheduler added rows
-153 to 170, drawn in the lines changed since the specification of the share
-order and the single contents-valid clear. Rows 153 to 156 lie in the
-register block, 157 to 160 in the input CRC, and 161 to 170 in the
-scheduler's fetch pick, fetch request, grant register and tag buffer. Rows
-64 and 65 left the table with the job table's registered allocation, whose
-lines are gone. Row 121 follows the statistics-read flag to its new line,
-which now takes the read from the setup-phase register, and row 76 follows
-the paused status, which gained a second line. The table holds 102 rows, 54
-in control logic.
+``make mutants`` runs every row, two at a time by default (MRN_MUTANT_JOBS).
+Each unit run is first made on an unpatched copy, and when it fails there its
+rows are not run and fail, because every fault would otherwise count as
+killed. A row is killed only when its run fails, the testbench's cycle
+watchdog included. A build failure or a wall-clock time-out (900 s for a
+test, 600 s for a proof) is not a kill, and a time-out also ends the tools
+that the run started. A row listed in ``dv/mutants/equivalent.txt`` is run as
+its equivalence proof instead of its test, and a listed row of
+``dv/mutants/survivors.txt`` that survives is a known survivor. Every other
+outcome is unexpected and fails the run, whose last line gives the counts of
+killed, proved, known surviving and unexpected rows.
 
-Row 39 survived the scheduler unit test, which checks the fetch order only
-with AGE_LIMIT 0, and it is now run against the top-level ``priority_age``
-test (``mut-top-priority_age``), which kills it. Row 57 turns the reset value
-of the retire point's error result into 1 and is killed by the scheduler
-checker's ``a_table_done``, which requires every write result passed to the
-job table to follow one of the completion writer's. Rows 33, 40, 58 and 59
-are killed by their unit runs.
+A row leaves the table only when it does not build or its line is gone. After
+a change of the RTL, ``make mutants-check`` follows each row to its line,
+through the file's diff since the table was last committed or else by its text
+where that occurs once, and ``scripts/mutants.py check --update`` writes the
+new line numbers. A row whose line changed its text is moved by hand to the
+same fault on the line that now does the same job.
 
-Row 72 keeps a dropped share of the tag buffer live once its reads are back
-and frees it while reads are still in flight. It survived the scheduler unit
-test until a checker was bound to the tag buffer, whose ``a_fill_owned``
-requires every descriptor captured for the tag buffer to go to a live share.
+7.2 Rows of the table
+---------------------
 
-Row 75 changes the reset value of the retire point's ``chain_q``, which is
-overwritten in the first cycle after reset while the registers it selects
-from are still clear. It is listed in ``dv/mutants/equivalent.txt`` and
-proved equivalent by k-induction (depth 2, 25 s) on the miter in
-``dv/mutants/equiv/75``, which also asserts that every register of the two
-copies agrees, ``chain_q`` excepted while it selects nothing. PDR on the
-miter without these register assertions had not finished after 7 minutes.
+The rows were added in the draws below.
 
-Row 143 changes the reset value of the read realigner's ``fits_q``, which is
-read only while ``busy_q`` is set, and every step that sets ``busy_q`` also
-writes it. It is proved equivalent in the same way on the miter in
-``dv/mutants/equiv/143``. Row 152 makes the channel de-interleaver's input
-ready stricter, which changes only its input rate, and is killed by
-``a_ready_room`` of ``mrn_rrec_chdeint_chk``, which requires the ready
-whenever the 32-value window has room for a further beat.
+============ ==================================================================
+Rows         Lines drawn in
+============ ==================================================================
+1 to 30      The first draw, across the ten units
+31 to 36     The new completion writer and the AXI master
+37 to 56     Lines changed since the first draw: recall and abort in the
+             scheduler, the retire point, the engine's abort drop,
+             coalescing, statistics, record bursts, the 2L-to-L selection,
+             the least-reliable search and the AXI read buffers
+57 to 60     The retire point and the completion writer of release 1.0
+61 to 71     The register block and the job table's counters
+72 to 80     The tag buffer, the retire stages and the burst joining
+90 to 99     The encoder, selection unit, lock table, construction and search
+120, 121     The register block's registered clears and statistics read
+140 to 152   Rate recovery, the read realigner, the encoder output and
+             construction
+153 to 170   The register block's setup-phase read select, the encoder's
+             input CRC, and the scheduler's fetch pick, fetch request, grant
+             register and tag buffer
+171 to 181   Rows brought back with their original faults (section 7.3)
+============ ==================================================================
 
-Row 165 gives the grant register's promoted flag a reset value of 1. The
-flag is read only with the grant valid register, which is clear in the first
-cycle after reset, and both are written in every later cycle. It is proved
-equivalent by k-induction (depth 2, about 20 s) on the miter in
-``dv/mutants/equiv/165``.
+Row 80 was planted rather than drawn. It turns the joining condition of the
+completion writer into a constant 0, which keeps every record in a burst of
+its own, for ``abort_burst``. Twice two branches drew the same ids, and the
+merge renumbered one side: the encoder, selection, lock-table, construction
+and search rows became 90 to 99, and the tag buffer's drop and the chain
+register's reset became rows 72 and 75. A renumbering changed no fault. Rows
+whose line changed its text were moved to the same operator on the new line,
+among them row 76 (the paused status, now on two lines), row 99 (the search's
+new register rule), row 121 (the statistics-read flag) and rows 157, 158 and
+160 (the input CRC's new step and end compares). No row was redrawn and no
+fault was rewritten.
 
-The third round of clock closure added rows 153 to 170 in the register
-block, the encoder's input CRC and the scheduler, and moved the rows whose
-lines changed to the same fault in the new code (rows 157, 158 and 160 onto
-the CRC's new step and end compares). ``make mutants`` of the revision
-before the changes to rows 14, 60 and 170 below ran all 102 rows. 96 were
-killed by their test, rows 75, 143 and 165 were proved equivalent, and rows
-14, 60 and 170 survived. The proof of row 75 runs on bitwuzla, because yices
-did not decide it within the 600 s limit after the retire point's new late
-select, where bitwuzla takes about 90 s. Row 60 is now killed by its test,
-and rows 14 and 170 survive and are listed in ``dv/mutants/survivors.txt``,
-which is the two survivors the requirements allow.
+7.3 Rows that left the table
+----------------------------
 
-Row 153 turns the last OR of the FETCH_STOPPED status bit into an AND. It
-survived until the register block's unit test gained the STATUS check of
-section 3, which reads the bit with the queue only aborting or only with its
-completion stream stopped. Row 167 makes a new abort mark every queue
-already aborting as later than itself, so two waiting queues each see the
-other as earlier and neither gets a share. It survived until the scheduler's
-unit test gained its phase of overlapping aborts, in which several queues
-wait for a share at once.
+The table's history shows eleven rows that left as if their lines were gone,
+although a line doing the same job was still in the RTL. They were killed
+when they left. Rows 171 to 181 bring them back, each with
+its original operator on the line that now does its job, as listed below.
 
-Row 99 follows the register rule of the least reliable search to its new
-line and keeps its fault, the first comparison of the rule inverted. On the
-large build the faulty rule registers rounds 2, 4 and 5 instead of 1, 3 and
-5, which keeps the latency of three cycles and the value of every round, so
-by this reasoning the row changes no port of the large build (no proof was
-run). It survives ``mut-engine``, whose seeds 1 and 2 give the same cycle
-counts as without it, and is therefore run against ``mut-engine-small``,
-the engine unit run of seed 3 on the small build. There the fault registers
-rounds 2 and 4 and the result arrives a cycle early. Every payload still
-matches the model, because that is the former register placement, and the
-row is killed by ``a_search_source`` and ``a_search_latency`` of
-``mrn_sc_node_chk``. A draw in the lines that the new rule changed found
-only the line of row 99, so no row was added.
+=========== ========= ============================= ==========================
+Row         Earlier   File                          Fault
+=========== ========= ============================= ==========================
+171         2         ``mrn_csr.sv``                single-error count AND to OR
+172         4         ``mrn_cpl.sv``                burst request valid compare
+173         5         ``mrn_cpl.sv``                pointer reset inverted
+174         9         ``mrn_sched_table.sv``        encode pending count AND to OR
+175         11        ``mrn_dma_wr.sv``             W channel reset inverted
+176         12        ``mrn_dma_rd.sv``             outstanding count reset inverted
+177         21        ``mrn_rrec_lock.sv``          lock table reset inverted
+178         23        ``mrn_sc_dp.sv``              stage compare of the read align
+179         43        ``mrn_sched_retire.sv``       done queue compare
+180         58        ``mrn_sched_retire.sv``       candidate mask AND to OR
+181         63        ``mrn_csr.sv``                SQ_PROD word compare
+=========== ========= ============================= ==========================
 
-The figures of rows 60, 170 and 14 below come from SymbiYosys runs of
-their miters, each on one core, with the mutated copy made as
-``scripts/mutants.py`` makes it, and the verdict of row 60 from
-``scripts/mutants.py run 60``.
+The other rows that left are gone for the reasons below. Rows 35 and 52 were
+not killed when they left.
 
-Row 60 turns the condition of the completion writer's failed-flag write
-into an OR, so that every response writes the failed flag of every slot. It
-survived ``mut-csr`` and the top-level ``cpl_err`` and ``abort_cpl_stop``,
-and was taken to be equivalent. A bounded search on the miter in
-``dv/mutants/equiv/60`` found a difference in the ninth cycle. A failed
-burst of two records is answered, and the response in the next cycle clears
-the failed flag of its second record before that record's done pulse, so
-the record is reported as written although its write failed. The reverse
-order marks a written record as failed. ``mut-csr`` now compares every done
-flag with the outcome of its burst in the testbench's response model, and
-its last phase answers a failed burst of two records and a good burst of
-another queue in consecutive cycles, which kills the row.
+=========== ===================================================================
+Row         Reason
+=========== ===================================================================
+7, 8        The retire point's round-robin pointer was replaced by the pick
+            stages.
+35          A survivor when it left. The read buffer's ready is now the flag
+            FIFO's alone and feeds no logic, because buffer space is reserved
+            at issue, so the AND of the two readies that it inverted is gone.
+37, 38      They no longer build.
+44          The refill's queue compare is now the shared ``alloc_hit`` of the
+            retire point, so the same fault would change every use of it.
+52          Not killed when it left: its checker failed, but the unit test then
+            ran into the wall-clock limit. Its fault (the first AND of
+            ``close_old`` turned into an OR) is row 79, on the line that now
+            computes ``close_old``, which is killed by ``abort_burst``.
+64, 65      The job table's late allocation register is gone.
+=========== ===================================================================
 
-Row 170 gives ``hand_read_q`` a reset value of 1, so the first cycle after
-reset writes the clear mark of the queue that the unwritten entry names,
-and a raised flag from ``hand_raised_q``, which has no reset. At the tag
-buffer alone the row differs, because a capture for a queue that never
-aborted would see the mark. In the scheduler no tag read of a queue is
-picked before its first abort, which clears the mark, so the row is taken
-to be equivalent. It is not proved.
+7.4 Rows not killed by their run
+--------------------------------
 
-The miter in ``dv/mutants/equiv/170`` compares every output of two copies
-of ``mrn_sched`` at two queues and two engines, one of them with the
-mutated tag buffer put in by a configuration. It has one reset, in the
-first cycle, and starts the registers without reset at zero, so the raised
-flag written in the first cycle is clear. A later reset is left out,
-because there the flag could hold a 1 from the cycle before the reset. The
-miter also asserts that the marks of a queue agree in both copies while it
-aborts, that every tag read that is granted, waits in the fetch or is
-captured belongs to a queue whose marks agree, and that the raised flags
-agree. PDR after signal correspondence proves 75 of these 79 assertions,
-the tag-read assertions among them, and leaves four open after 600 s: the
-raised flags of both queues and the clear request to the lock table
-(``inv_valid`` and ``inv_buf``). The full size was not
-tried. No test was written for the row, because the argument above, if it
-holds, keeps the mark away from every port of the scheduler.
+The rows below are proved equivalent or waived.
 
-Row 14 gives ``ilv_done_q`` of the construction unit a reset value of 1.
-The register is cleared in the start phase of every job before it is read,
-so the row is taken to be equivalent. Its proof on the miter in
-``dv/mutants/equiv/14`` used to stop before the solver, because the AIG
-model still held x constants. The script now maps the cells to gates before
-it sets the unknown values to zero, and with that the model holds no x
-constant and PDR starts.
-On the shared machine at this revision the model took about 6 minutes to
-prepare, and PDR decided none of the 13 assertions before the run was
-stopped after 7.5 minutes. A second run with signal correspondence ahead of
-PDR reached the solver only after 8 minutes. Neither run fits the 600 s
-limit, so the row stays a survivor.
+===== ============================================ ==============================
+Row   Outcome                                      Reason
+===== ============================================ ==============================
+14    Proved by k-induction, depth 2, yices        ``ilv_done_q`` of the
+      (``dv/mutants/equiv/14``)                    construction unit is read only
+                                                   in the wait for the
+                                                   interleaver pattern, which
+                                                   every job reaches through the
+                                                   start phase that clears it
+75    Proved by k-induction, depth 2, bitwuzla     ``chain_q`` of the retire point
+      (``dv/mutants/equiv/75``)                    is overwritten in the first
+                                                   cycle after reset, where it
+                                                   selects nothing
+143   Proved by k-induction, depth 2, yices        ``fits_q`` of the read
+      (``dv/mutants/equiv/143``)                   realigner is read only while
+                                                   ``busy_q`` is set, and every
+                                                   step that sets it writes
+                                                   ``fits_q``
+165   Proved by k-induction, depth 2, yices        The grant register's promoted
+      (``dv/mutants/equiv/165``)                   flag is read only with the
+                                                   grant valid register, clear in
+                                                   the first cycle after reset
+170   Waived, listed in                            See below
+      ``dv/mutants/survivors.txt``
+===== ============================================ ==============================
+
+The miters of the proved rows compare every output of the unit and its
+mutated copy from a reset in the first cycle, and assert that the registers of
+both copies agree, except the mutated one where it cannot be read. The miter of row 14 leaves out
+the construction unit's four sub-units, which the fault does not touch. Both
+copies read the same free values in their place, and the miter asserts that
+both copies give the sub-units the same inputs in every cycle. Because the
+sub-units are unchanged and start from equal registers, equal inputs keep
+their outputs equal, and the unit has no combinational loop through a
+sub-unit, so the proof holds for the whole unit. It takes about 15 s. The
+earlier PDR runs on the whole unit did not prepare their model within the
+limit.
+
+Row 170 gives the tag buffer's ``hand_read_q`` a reset value of 1, so the first
+cycle after reset writes the clear mark of the queue that the unwritten
+hand-off entry names, with the raised flag of ``hand_raised_q``, which has no
+reset. In the scheduler no tag read of a queue is picked before its first
+abort, which clears the mark, so the row is taken to be equivalent. The miter
+in ``dv/mutants/equiv/170`` compares every output of two copies of
+``mrn_sched`` at two queues and two engines, with one reset in the first cycle
+and the registers without reset starting at zero, and adds assertions on the
+marks and on every tag read in flight. PDR after signal correspondence proves
+75 of its 79 assertions and leaves the raised flags of both queues and the
+clear request to the lock table (``inv_valid`` and ``inv_buf``) open at the
+600 s limit. A later reset, after which the raised flag may hold a 1, is not
+covered. No test can kill the row if the argument holds, so it is the one
+waived row of the table.
+
+7.5 Rows killed by added checks
+-------------------------------
+
+The rows below survived their first runs and are now killed by the checks
+named.
+
+===== =========================================================================
+Row   Killed by
+===== =========================================================================
+39    The top-level ``priority_age`` test (``mut-top-priority_age``), because
+      the scheduler unit test checks the fetch order only with AGE_LIMIT 0
+57    ``a_table_done`` of the scheduler checker, which requires every write
+      result passed to the job table to follow one of the completion writer's
+60    ``mut-csr``, which compares every done flag with the outcome of its burst
+      and answers a failed burst of two records and a good burst of another
+      queue in consecutive cycles (a bounded search on the miter in
+      ``dv/mutants/equiv/60`` found the difference in the ninth cycle)
+72    ``a_fill_owned`` of the tag buffer's checker, which requires every
+      descriptor captured for the tag buffer to go to a live share
+99    ``a_search_source`` and ``a_search_latency`` of ``mrn_sc_node_chk`` in
+      ``mut-engine-small``, the engine unit run of seed 3 on the small build,
+      where the fault moves the search result a cycle (on the large build the
+      faulty rule keeps the latency, and no proof was run for that build)
+152   ``a_ready_room`` of ``mrn_rrec_chdeint_chk``, which requires the ready
+      whenever the 32-value window has room for a further beat
+153   The STATUS check of the register block's unit test, which reads
+      FETCH_STOPPED with the queue only aborting or only stopped
+167   The scheduler unit test's phase of overlapping aborts
+===== =========================================================================
+
+7.6 Results
+-----------
+
+The table was last run in full, with ``scripts/mutants.py run`` on one job, at
+the revision whose commit message begins "Scheduler: each sub-unit reports
+the disagreement of its copies", before rows 14 and 171 to 181 changed. At
+that revision the register block's unit test still expects the ID and
+VERSION values of release 1.1 and fails on the clean tree, so every row of
+``mut-csr`` fails in ``make mutants``. The run was therefore made on a copy
+whose unit test expects the values of the specification. The outcomes are
+given below.
+
+=========================================== ================================
+Outcome                                     Rows
+=========================================== ================================
+Killed                                      93
+Proved equivalent                           3 (75, 143 and 165)
+Known survivors                             2 (14 and 170)
+Not run, line not found                     4 (40, 77, 164 and 168)
+=========================================== ================================
+
+Rows 40, 77, 164 and 168 could not be placed because their text occurs on
+several lines and the upset outputs of the scheduler had moved them. The
+line-following check placed them, and on the same kind of copy of this
+revision they are killed, as are rows 171 to 181, and row 14 is proved in
+about 15 s. The whole table has not been run at this revision.
 
 8. List decoding under load
 ===========================
