@@ -5,11 +5,12 @@
 # ==============================================================================
 """Mutant table handling.
 
-draw [--since REV] UNIT[/FILE]=TEST...
+draw [--since REV] UNIT[/FILE[:FIRST-LAST]]=TEST...
                add rows to dv/mutants/mutants.tsv; a named file gets one
-               control and one data row, --since keeps the draw to lines
-               added or changed after that revision, and a line that already
-               has a row is not drawn again
+               control and one data row, drawn from its lines FIRST to LAST
+               when they are given, --since keeps the draw to lines added or
+               changed after that revision, and a line that already has a
+               row is not drawn again
 check [--update]
                find each row's old text in its file: at its line, moved to
                one other line (--update writes the new line number), or gone
@@ -117,7 +118,7 @@ def changed_lines(path, since):
     return lines
 
 
-def candidates(unit, only=None, since=None):
+def candidates(unit, only=None, since=None, span=None):
     found = []
     unit_dir = os.path.join(ROOT, "rtl", unit)
     for name in sorted(os.listdir(unit_dir)):
@@ -132,6 +133,8 @@ def candidates(unit, only=None, since=None):
                 if SKIP.match(text):
                     continue
                 if fresh is not None and number not in fresh:
+                    continue
+                if span and not span[0] <= number <= span[1]:
                     continue
                 code = text.split("//")[0]
                 for pattern, replacement in OPERATORS:
@@ -153,11 +156,14 @@ def draw(specs, since=None):
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for index, (spec, test) in enumerate(specs):
         unit, _, only = spec.partition("/")
+        only, _, lines = only.partition(":")
+        span = tuple(int(n) for n in lines.split("-")) if lines else None
 
         # a line that already has a row, from an earlier draw or an earlier
         # spec of this one, is not drawn again
         taken = {f"{r['file']}:{r['line']}" for r in rows}
-        pool = [c for c in candidates(unit, only or None, since) if f"{c[0]}:{c[1]}" not in taken]
+        pool = [c for c in candidates(unit, only or None, since, span)
+                if f"{c[0]}:{c[1]}" not in taken]
         keyed = {f"{p}:{n}": (p, n, t, pat, rep, k) for p, n, t, pat, rep, k in pool}
         order = shuf(list(keyed))
         want_control = 1 if only else (2 if index % 2 == 0 else 1)
@@ -377,9 +383,11 @@ def run_copy(row, copy, test=None):
     build, _ = run_group(["make", "-s", f"{test}-build"], copy, env, TEST_TIMEOUT)
     if build != 0:
         return "NO BUILD"
-    result, _ = run_group(["make", "-s", test], copy, env, TEST_TIMEOUT)
+    result, output = run_group(["make", "-s", test], copy, env, TEST_TIMEOUT)
     if result is None:
         return "TIMED OUT"
+    if result != 0 and "NO VERDICT" in output:
+        return "PROOF UNDECIDED"
     return "KILLED" if result != 0 else "SURVIVED"
 
 

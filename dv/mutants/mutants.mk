@@ -1,6 +1,6 @@
 # ==============================================================================
 # mutants.mk
-# One-seed unit runs that the mutant script applies to patched copies
+# Unit runs and proofs that the mutant script applies to patched copies
 # ==============================================================================
 
 MUT_BUILD := $(BUILD_DIR)/mut
@@ -35,3 +35,23 @@ $(eval $(call mut_test,engine,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --
 $(eval $(call mut_test,engine-small,dv/unit/engine/files.f,$(MUT_MODEL),tb,+jobs=40 --timescale 1ns/1ps,PASS test-unit-engine,3,MRN_BUILD_SMALL))
 $(eval $(call mut_test,top-priority_age,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=priority_age,TEST priority_age PASS))
 $(eval $(call mut_test,top-abort_burst,dv/mutants/top_large.f,$(MUT_MODEL),tb_top,+SEED=1 +TEST=abort_burst,TEST abort_burst PASS))
+
+# ------------------------------------------------------------------------------
+# Proof of the triplicated register
+# ------------------------------------------------------------------------------
+# A row is caught only by a counterexample. A task that ends without one and
+# without a pass prints NO VERDICT, which the mutant script counts as no kill.
+MUT_TMR_TASKS := reg1 reg1_noreset reg4 reg4_noreset
+
+.PHONY: mut-tmr mut-tmr-build
+mut-tmr-build:
+	@slang -q --top mrn_tmr_reg rtl/pkg/mrn_cfg_pkg.sv rtl/common/mrn_tmr_copy.sv rtl/common/mrn_tmr_reg.sv
+
+mut-tmr:
+	@mkdir -p $(MUT_BUILD)
+	@for task in $(MUT_TMR_TASKS); do \
+	  MRN_ROOT=$(CURDIR) timeout 600 sby -f -d $(MUT_BUILD)/tmr_$$task dv/formal/tmr/tmr.sby $$task \
+	    > $(MUT_BUILD)/tmr_$$task.log 2>&1; \
+	  if grep -q "DONE (FAIL" $(MUT_BUILD)/tmr_$$task.log; then echo "tmr $$task: counterexample"; exit 1; fi; \
+	  grep -q "DONE (PASS, rc=0)" $(MUT_BUILD)/tmr_$$task.log || { echo "tmr $$task: NO VERDICT"; exit 1; }; \
+	done
