@@ -82,9 +82,15 @@ def read_table():
 
 
 def write_table(rows):
+    # notes below the two header lines are kept
+    notes = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            notes = [line for line in handle if line.startswith("#")][2:]
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL,\n")
         handle.write("# never to the product. Columns: " + " ".join(COLUMNS) + "\n")
+        handle.writelines(notes)
         for row in rows:
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
