@@ -6,7 +6,7 @@
 TB_BUILD      := build/tb
 TB_FILES      := dv/tb/tb.f
 TB_CHK        := rtl/mrn_chk.f
-TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tests/*.sv dv/coverage/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv \
+TB_SOURCES    := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tests/*.sv dv/coverage/*.sv dv/model/*.svh rtl/*.sv rtl/*/*.sv \
                    rtl/*.f rtl/*/*.f)
 TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 TB_KNOWN      := dv/tests/known_issues.txt
@@ -14,7 +14,10 @@ TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
 TB_BUILDS     ?= large small
 TB_SIMS       ?= sim vlt
-TB_RTL        ?= rtl/mrn_%.f
+# The RTL file lists of the testbench replace the shipped register copy of the
+# triplicated primitive by one that a test can upset. Synthesis, lint and the
+# netlist runs keep the shipped copy.
+TB_RTL        ?= dv/tb/rtl_%.f
 
 TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
                  axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \
@@ -32,11 +35,16 @@ TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov
 TB_TESTS_INFLIGHT := abort_inflight
 TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths abort_skip
 TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb abort_comb_reread
+TB_TESTS_SCRUB := scrub_regs scrub_single scrub_double_once scrub_commit_offsets scrub_period_zero \
+                  scrub_capture_double scrub_doorbell_meet
+TB_TESTS_UPSET := upset_random
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
-                 $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER)
+                 $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER) $(TB_TESTS_SCRUB) \
+                 $(TB_TESTS_UPSET)
 
-# Tests that need two engines, or a buffer count below what COMB_BUF can name
-TB_TESTS_large := comb_wb_recall
+# Tests that need two engines or triplicated state, or a buffer count below
+# what COMB_BUF can name
+TB_TESTS_large := comb_wb_recall upset_random_2 upset_random_3 upset_directed
 TB_TESTS_small := abort_comb_range
 
 # Only the per-cycle code is optimized. The code that runs once at start-up
