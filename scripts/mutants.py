@@ -296,22 +296,31 @@ def prove_one(row):
     with open(mutant, "w") as handle:
         handle.writelines(lines)
 
+    # A proof file with tasks, one per build, passes only when every task
+    # passes, and each task has the time limit.
     env = dict(os.environ, MRN_ROOT=ROOT, MRN_MUTANT=mutant)
     try:
-        returncode, output = run_group(["sby", "-f", "-d", os.path.join(work, "run"), job], work,
-                                       env, PROOF_TIMEOUT)
+        listing = subprocess.run(["sby", "--dumptasks", job], cwd=work, env=env,
+                                 capture_output=True, text=True)
     except OSError:
         return row, "NO PROVER"
-    if returncode is None:
-        return row, "PROOF TIMED OUT"
-    with open(os.path.join(work, "sby.log"), "w") as handle:
-        handle.write(output)
-    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
-    if returncode == 0 and done and done[-1] == ("PASS", "0"):
-        return row, "PROVED"
-    if done and done[-1][0] == "FAIL":
-        return row, "NOT EQUIVALENT"
-    return row, "PROOF UNDECIDED"
+    if listing.returncode != 0:
+        return row, "PROOF UNDECIDED"
+    verdict = "PROVED"
+    for task in listing.stdout.split() or [None]:
+        name = f"run_{task}" if task else "run"
+        command = ["sby", "-f", "-d", os.path.join(work, name), job] + ([task] if task else [])
+        returncode, output = run_group(command, work, env, PROOF_TIMEOUT)
+        if returncode is None:
+            return row, "PROOF TIMED OUT"
+        with open(os.path.join(work, f"{name}.log"), "w") as handle:
+            handle.write(output)
+        done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
+        if done and done[-1][0] == "FAIL":
+            return row, "NOT EQUIVALENT"
+        if not (returncode == 0 and done and done[-1] == ("PASS", "0")):
+            verdict = "PROOF UNDECIDED"
+    return row, verdict
 
 
 def run_group(command, cwd, env, timeout):
