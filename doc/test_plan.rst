@@ -1049,6 +1049,8 @@ Rows         Lines drawn in
              input CRC, and the scheduler's fetch pick, fetch request, grant
              register and tag buffer
 171 to 181   Rows brought back with their original faults (section 7.3)
+182 to 185   The triplicated register (184 and 185 planned, see below)
+186, 187     The context scrubber
 ============ ==================================================================
 
 Row 80 was planted rather than drawn. It turns the joining condition of the
@@ -1062,6 +1064,27 @@ among them row 76 (the paused status, now on two lines), row 99 (the search's
 new register rule), row 121 (the statistics-read flag) and rows 157, 158 and
 160 (the input CRC's new step and end compares). No row was redrawn and no
 fault was rewritten.
+
+The triplicated register's rows run against its proof (``mut-tmr``, the
+register tasks of ``dv/formal/tmr/tmr.sby``), where only a counterexample is a
+kill and a task without a verdict is not. The draw in the primitive gave row
+182 (the upset compare's OR turned into an AND) and row 183 (no copies
+generated). Row 183 runs against the scheduler's unit test instead, because
+the proof's harness reaches each copy by name and cannot elaborate without
+them. No operator of the script turns the vote into copy 0 alone or makes a
+held copy reload its own value, the two faults that the design review's
+finding X6 names, so rows 184 and 185 were added by hand on the vote and on
+the copies' input, as the table's notes say. The scrubber's rows 186 (no
+write-back select generated) and 187 (a reset on the word under check) run
+against the register block's unit test. The script classed both as data,
+because no scrubber line names a control word that it knows.
+
+When the scheduler and the register block moved their flip-flops into the
+primitive, the rows on those lines followed them. A row on a reset value
+now carries the same fault on the RESET_VALUE of the instance (rows 57, 61,
+75, 120, 164, 165 and 170), row 69 inverts the reset input of its
+instance, and row 174 follows the encode pending count into the voted
+register's input.
 
 7.3 Rows that left the table
 ----------------------------
@@ -1116,6 +1139,8 @@ The rows below are proved equivalent or waived.
 ===== ============================================ ==============================
 Row   Outcome                                      Reason
 ===== ============================================ ==============================
+61    Waived, listed in                            See below
+      ``dv/mutants/survivors.txt``
 14    Proved by k-induction, depth 2, yices        ``ilv_done_q`` of the
       (``dv/mutants/equiv/14``)                    construction unit is read only
                                                    in the wait for the
@@ -1137,6 +1162,13 @@ Row   Outcome                                      Reason
                                                    the first cycle after reset
 170   Waived, listed in                            See below
       ``dv/mutants/survivors.txt``
+187   Proved by k-induction, depth 2, yices, on    The large build's primitive
+      both builds (``dv/mutants/equiv/187``)       resets every copy whatever
+                                                   HAS_RESET says, and on the
+                                                   small build the word under
+                                                   check is read only in the
+                                                   cycle after a scrub read
+                                                   loads it
 ===== ============================================ ==============================
 
 The miters of the proved rows compare every output of the unit and its
@@ -1149,7 +1181,11 @@ sub-units are unchanged and start from equal registers, equal inputs keep
 their outputs equal, and the unit has no combinational loop through a
 sub-unit, so the proof holds for the whole unit. It takes about 15 s. The
 earlier PDR runs on the whole unit did not prepare their model within the
-limit.
+limit. The miter of row 187 compares the scrubber's write-back word only in
+the cycles in which a fix_o bit is set, because the register block loads the
+word only into the active word of such a queue. Its resets are free after the
+first cycle, so the word register without a reset can keep a value across
+one.
 
 Row 170 gives the tag buffer's ``hand_read_q`` a reset value of 1, so the first
 cycle after reset writes the clear mark of the queue that the unwritten
@@ -1163,8 +1199,18 @@ marks and on every tag read in flight. PDR after signal correspondence proves
 75 of its 79 assertions and leaves the raised flags of both queues and the
 clear request to the lock table (``inv_valid`` and ``inv_buf``) open at the
 600 s limit. A later reset, after which the raised flag may hold a 1, is not
-covered. No test can kill the row if the argument holds, so it is the one
-waived row of the table.
+covered. No test can kill the row if the argument holds, so it is waived.
+
+Row 61 gives the register block's ``cap_check_q`` a reset value of 1, so the
+first cycle after reset counts the capture stage's error flags in ECC_COUNT.
+It was killed by ``mut-csr`` until the register block's flip-flops became
+voted registers. On the large build every copy of those flags is now reset,
+so they are clear in that cycle and the row changes nothing there. On the
+small build the flags are loaded from the reset active words during the
+reset, so only a reset of one or two cycles right after the capture of a
+word with an error would be counted. ``mut-csr`` runs the large build, and
+no test makes such a reset, so the row is waived as the second of the two
+that the requirements allow.
 
 7.5 Rows killed by added checks
 -------------------------------
@@ -1199,29 +1245,31 @@ Row   Killed by
 7.6 Results
 -----------
 
-The table was last run in full, with ``scripts/mutants.py run`` on one job, at
-the revision whose commit message begins "Scheduler: each sub-unit reports
-the disagreement of its copies", before rows 14 and 171 to 181 changed. At
-that revision the register block's unit test still expects the ID and
-VERSION values of release 1.1 and fails on the clean tree, so every row of
-``mut-csr`` fails in ``make mutants``. The run was therefore made on a copy
-whose unit test expects the values of the specification. The outcomes are
-given below.
+``make mutants`` was run with MRN_MUTANT_JOBS=2 on a copy of the revision
+whose commit message begins "Prove mutant 187 equivalent", over all 119 rows,
+in 37.5 minutes on the shared machine. Its outcomes are given below.
 
 =========================================== ================================
 Outcome                                     Rows
 =========================================== ================================
-Killed                                      93
-Proved equivalent                           3 (75, 143 and 165)
-Known survivors                             2 (14 and 170)
-Not run, line not found                     4 (40, 77, 164 and 168)
+Killed                                      112
+Proved equivalent                           5 (14, 75, 143, 165 and 187)
+Known survivors                             1 (170)
+Unexpected                                  1 (61, which survived and has
+                                            been listed since)
 =========================================== ================================
 
-Rows 40, 77, 164 and 168 could not be placed because their text occurs on
-several lines and the upset outputs of the scheduler had moved them. The
-line-following check placed them, and on the same kind of copy of this
-revision they are killed, as are rows 171 to 181, and row 14 is proved in
-about 15 s. The whole table has not been run at this revision.
+Later merges changed the register block's capture stage, the job table's
+recall counts and the lone copy of the triplicated register. The 55 rows of
+``mut-csr`` and ``mut-sched`` (rows 75 and 165 among them, which run as their
+proofs) and the proof of row 187 were run again at the revision whose commit
+message begins "Mutant 61 listed as a survivor". 51 were killed, rows 75, 165
+and 187 were proved, and rows 61 and 170 survived as listed. The lone copy is
+now written as a plain register with the same behaviour, and row 99, the
+other row that runs on the small build, was not run again. A later merge
+changed the scheduler's descriptor address rebuild and the retire point's
+late select, and rows 40, 57, 76, 77 and 162 followed their moved lines. The
+rows were not run again after that merge.
 
 8. List decoding under load
 ===========================
