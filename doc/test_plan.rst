@@ -1090,9 +1090,9 @@ register's input.
 ----------------------------
 
 The table's history shows eleven rows that left as if their lines were gone,
-although a line doing the same job was still in the RTL. They were killed
-when they left. Rows 171 to 181 bring them back, each with
-its original operator on the line that now does its job, as listed below.
+although a line doing the same job was still in the RTL. They were killed when
+they left. Rows 171 to 181 bring them back, each with its original operator on
+the line that now does its job, as listed below.
 
 =========== ========= ============================= ==========================
 Row         Earlier   File                          Fault
@@ -1139,14 +1139,14 @@ The rows below are proved equivalent or waived.
 ===== ============================================ ==============================
 Row   Outcome                                      Reason
 ===== ============================================ ==============================
-61    Waived, listed in                            See below
-      ``dv/mutants/survivors.txt``
 14    Proved by k-induction, depth 2, yices        ``ilv_done_q`` of the
       (``dv/mutants/equiv/14``)                    construction unit is read only
                                                    in the wait for the
                                                    interleaver pattern, which
                                                    every job reaches through the
                                                    start phase that clears it
+61    Waived, listed in                            See below
+      ``dv/mutants/survivors.txt``
 75    Proved by k-induction, depth 2, bitwuzla     ``chain_q`` of the retire point
       (``dv/mutants/equiv/75``)                    is overwritten in the first
                                                    cycle after reset, where it
@@ -1171,20 +1171,20 @@ Row   Outcome                                      Reason
                                                    loads it
 ===== ============================================ ==============================
 
-The miters of the proved rows compare every output of the unit and its
-mutated copy from a reset in the first cycle, and assert that the registers of
-both copies agree, except the mutated one where it cannot be read. The miter of row 14 leaves out
-the construction unit's four sub-units, which the fault does not touch. Both
-copies read the same free values in their place, and the miter asserts that
-both copies give the sub-units the same inputs in every cycle. Because the
-sub-units are unchanged and start from equal registers, equal inputs keep
-their outputs equal, and the unit has no combinational loop through a
-sub-unit, so the proof holds for the whole unit. It takes about 15 s. The
-earlier PDR runs on the whole unit did not prepare their model within the
-limit. The miter of row 187 compares the scrubber's write-back word only in
-the cycles in which a fix_o bit is set, because the register block loads the
-word only into the active word of such a queue. Its resets are free after the
-first cycle, so the word register without a reset can keep a value across
+The miters of the proved rows compare every output of the unit and its mutated
+copy from a reset in the first cycle, and assert that the registers of both
+copies agree, except the mutated one where it cannot be read. The miter of row
+14 leaves out the construction unit's four sub-units, which the fault does not
+touch. Both copies read the same free values in their place, and the miter
+asserts that both copies give the sub-units the same inputs in every cycle.
+Because the sub-units are unchanged and start from equal registers, equal
+inputs keep their outputs equal, and the unit has no combinational loop
+through a sub-unit, so the proof holds for the whole unit. It takes about 15
+s. The earlier PDR runs on the whole unit did not prepare their model within
+the limit. The miter of row 187 compares the scrubber's write-back word only
+in the cycles in which a fix_o bit is set, because the register block loads
+the word only into the active word of such a queue. Its resets are free after
+the first cycle, so the word register without a reset can keep a value across
 one.
 
 Row 170 gives the tag buffer's ``hand_read_q`` a reset value of 1, so the first
