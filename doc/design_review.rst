@@ -31,7 +31,7 @@ against upsets. The search gave no finding. A layout of the whole
 block with the engines as hard blocks was reviewed as well and then dropped,
 because the requirements allow a layout unit by unit past 40,000 cells, so
 its cases X1 to X4 are kept for the record without a test. The hardening
-gave the cases X5 to X9, which are open until the hardening is built. The table gives each failing
+gave the cases X5 to X9, which release 1.2 covers. The table gives each failing
 case, its severity, the fix and the test or run that covers it. A covering
 test that does not exist yet is named as missing, and a fix not yet built is
 named as open.
@@ -268,25 +268,25 @@ named as open.
    * - X5
      - Large build: the majority gate at the start of the fetch pick and of the retire point, which met the clock by 0.106 ns after synthesis, drives both paths negative.
      - high
-     - Open. The large build's scheduler and register-block paths are to be closed again at 80 MHz with the vote, and a stage that moves a capture, fetch, commit or retire offset changes the specification's offsets and the scoreboard with it.
-     - Missing: ``make synth`` of both builds with the triplicated state.
+     - Built. The capture's GEN increment is formed per queue ahead of the queue select, the descriptor address rebuild adds the ring slot to six bits and selects an upper part incremented ahead, the job table's recall counts take each engine buffer's entry looked up ahead, the retire point matches each share's owner against the entries ahead and falls back to its idle offers on no pick. No capture, fetch, commit or retire offset moved.
+     - ``make synth`` of both builds at four and three threads with the triplicated state (``syn/README.rst`` section 2 gives the figures and any miss).
    * - X6
      - Tests and proofs upset copies through their own version of the triplicated register, so a fault that reads copy 0 alone, or reloads a held copy from itself, passes every test, while in orbit every upset of copy 0 reaches the logic.
      - high
-     - Open. Each copy's storage is to be a register module of its own, and verification substitutes only that module, so the shipped vote and rewrite run in every upset test.
-     - Missing: a proof of the primitive alone, mutants on its vote and rewrite, and random upsets under traffic at the top level.
+     - Built. Each copy is an instance of ``mrn_tmr_copy``, the only module that verification replaces. The top-level testbench builds take a copy of their own that a test can flip, so every upset runs through the shipped vote and rewrite.
+     - ``make formal-tmr`` proves, unbounded, that one upset of one copy never changes the primitive's output or the voted array's read data and is gone a cycle later. Mutant rows on the vote and the rewrite run against that proof. ``upset_random`` and ``upset_directed`` upset copies under traffic at the top level.
    * - X7
      - An idle queue's active word holds a double error. At SCRUB_PERIOD = 16 the scrubber reads it every 256 cycles and logs, counts and interrupts each time, filling the error log in about 4,100 cycles and losing a later bus-error entry.
      - medium
-     - Open. A per-queue flag is to allow one report per fault, set by the report and cleared by the next commit of the word.
-     - Missing: a double error on an idle queue with a short period giving one log entry and one interrupt until a commit.
+     - Built. A per-queue report flag, set by the scrubber's report and cleared by a commit of the queue, allows one report per fault.
+     - ``scrub_double_once`` holds a double error on an idle queue at SCRUB_PERIOD = 16 over at least ten walks and sees one SCRUB entry, one error interrupt and one count, then a second report after a new faulty commit. ``test-unit-csr`` checks the same at the register block.
    * - X8
      - A commit whose write lands in the cycle of the scrubber's read is outside both cancel windows, so the scrubber writes back the older corrected word, and later jobs report the new generation while running the old list size.
      - medium
-     - Open. A commit whose write lands in any cycle from the scrubber's read to its write-back, both included, is to cancel the write-back.
-     - Missing: a commit at every offset from one cycle before the scrubber's read to one cycle after its write-back.
+     - Built. A commit of the queue that takes effect in the cycle of the scrubber's read or of its check cancels the write-back, the count and the report.
+     - ``scrub_commit_offsets`` commits at every offset from one cycle before the scrubber's read to one cycle after its write-back and checks ACTIVE_CTX, both counters and the context and GEN that a later job captures. ``test-unit-csr`` and the register block's checker check the cancel in every simulation.
    * - X9
      - An upset in a shadow context or a ring pointer of ``mrn_csr`` reaches protected state. A commit stores a flipped combining enable as a clean word, and a flipped producer index makes the scheduler run 32 stale descriptors.
      - medium
-     - Open. On the large build the register block's flip-flops other than the active context words are to be triplicated as well.
-     - Missing: random upsets into the register block's copies under traffic, every job checked by the scoreboard.
+     - Built. On the large build every register of the register block other than the active context words is triplicated.
+     - ``upset_random`` upsets random copies of random registers of the scheduler and the register block under random traffic with pause, commit, abort and engine offline, and ``upset_directed`` upsets the shadow contexts and ring indexes while they are in use. The scoreboard checks every job, and STAT_UPSET must equal the number of upsets.

@@ -26,7 +26,7 @@ exactly 0 gives 0).
 =========
 
 Both builds come from one RTL tree. The table below lists the values that
-differ.
+differ, and the two protection features of sections 7.4 and 19.
 
 =========================== ======= =======
 Parameter                   Large   Small
@@ -38,6 +38,8 @@ Processing elements a path  32      16
 Combining buffers (NB)      64      16
 Job table entries           16      8
 Interrupt groups (NG)       4       2
+Triplicated state           yes     no
+Context scrubbing           yes     yes
 =========================== ======= =======
 
 Register fields sized by these values read as zero above the build's count,
