@@ -817,54 +817,92 @@ The proofs below run in ``make formal`` at the formal configuration (two
 queues, two engines, four job-table entries, two combining buffers), two at a
 time, each under the time limit of its own file. An undecided proof or a
 time-out is a failure. Their properties are written once, as clocked
-expressions in checker modules that are also bound into every simulation.
-Each harness states its environment as assumptions.
+expressions in checker modules that are also bound into every simulation,
+except for the scrubber properties and the tmr proof, as given below. Each
+harness states its environment as assumptions.
 
-============== ================================================ ============
-Proof          Properties                                       Mode
-============== ================================================ ============
-lock           Every lock answer, release and lookup of the     unbounded
-               lock table against a reference table, the abort  (PDR)
-               invalidate included, and release only by the
-               owner
-ctx            Capture of context and GEN with a commit in the  bmc, 16
-               same cycle, GEN reads, the commit pulse and the  cycles
-               stored state, with ECC_INJECT never written
-ctx_inject     The same properties with ECC_INJECT writes of    bmc, 5
-               one or two bits                                  cycles
-sched          Job-table ownership and pending counts, tag-     bmc, 19
-               buffer share ownership, bound and index order,   cycles
-               the span from each queue's tag base to its
-               clear mark, records per queue in index order
-               and once each, one record per accepted job, no
-               job owed by an idle queue, and combining lock
-               use
-sched_cover    Reachability of a retired record, a lock         cover, 20
-               release, an ABORTED record, a tag record, both   cycles
-               engines reserved, a recall, a record after a
-               recall and a ring resize after a retire
-sched_resend   Reachability of a failed tag record, a rewind    cover, 22
-               of tag reads and a record written again after a  cycles
-               failed write
-tmr            Output of ``mrn_tmr_reg`` and read data of       unbounded
-               ``mrn_tmr_ram`` against plain registers under    (PDR)
-               upsets, every copy equal to the others one
-               cycle after an upset, and ``upset_o`` high
-               exactly while the copies differ
-============== ================================================ ============
+=============== ================================================ ============
+Proof           Properties                                       Mode
+=============== ================================================ ============
+lock            Every lock answer, release and lookup of the     unbounded
+                lock table against a reference table, the abort  (PDR)
+                invalidate included, and release only by the
+                owner
+ctx             Capture of context and GEN with a commit in the  bmc, 16
+                same cycle, GEN reads, the commit pulse and the  cycles
+                stored state, the scrubber's write-backs,
+                reports and cancels, and UPSET_STATUS, with
+                ECC_INJECT never written
+ctx_inject      The same properties with ECC_INJECT writes of    bmc, 7
+                one or two bits                                  cycles
+ctx_scrub_cover Reachability of a scrubber read, a write-back    cover, 8
+                and a report, with ECC_INJECT writes             cycles
+sched           Job-table ownership and pending counts, tag-     bmc, 19
+                buffer share ownership, bound and index order,   cycles
+                the span from each queue's tag base to its
+                clear mark, records per queue in index order
+                and once each, one record per accepted job, no
+                job owed by an idle queue, and combining lock
+                use
+sched_cover     Reachability of a retired record, a lock         cover, 20
+                release, an ABORTED record, a tag record, both   cycles
+                engines reserved, a recall, a record after a
+                recall and a ring resize after a retire
+sched_resend    Reachability of a failed tag record, a rewind    cover, 22
+                of tag reads and a record written again after a  cycles
+                failed write
+tmr             Output of ``mrn_tmr_reg`` and read data of       unbounded
+                ``mrn_tmr_ram`` against plain registers under    (PDR)
+                upsets, every copy equal to the others one
+                cycle after an upset, and ``upset_o`` high
+                exactly while the copies differ
+=============== ================================================ ============
 
-The table below gives the run time of each scheduler proof by its own make
-target on the shared build machine, with one other proof or simulation
-running beside it. The other proofs took 21 s (ctx), 8 s (ctx_inject) and
-4 s (lock) in an earlier run of ``make formal`` and were not run again.
+The scheduler and context proofs read every scheduler and register-block
+register in three copies, as the large build has them, because the formal
+configuration sets TRIPLE_STATE. Synthesis for the proof merges the three
+copies of a register into one flip-flop, because they load the same next
+value from the same reset, and the disagreement outputs fold to zero. At the
+revision that first held the job table in the primitive, the scheduler's proof
+model had 4,296 flip-flop bits with three copies and 4,290 with one. These
+proofs therefore treat the primitive as a register, and the tmr proof covers
+its vote and rewrite.
 
-==================== ======= ========
-Target               Depth   Time
-==================== ======= ========
-formal-sched         19      429 s
-formal-sched_cover   20      97 s
-formal-sched_resend  22      273 s
-==================== ======= ========
+The table below gives the run time of each proof by its own make target at
+this revision. Each ran beside one other proof of the table on the shared
+build machine, whose load average stood at 12 to 40 on its 8 cores, and a
+sample taken with ps showed each proof's engine getting about half a core. The
+one-copy run was made on a copy of the tree with TRIPLE_STATE cleared in the
+formal configuration.
+
+====================== ========= ====== ========= ======== ===================
+Target                 Depth     Copies Engine    Time     Result
+====================== ========= ====== ========= ======== ===================
+formal-sched           19        three  dc2, bmc3 615 s    pass
+formal-sched           19        three  bmc3      700 s    time-out in step 18
+formal-sched           19        one    bmc3      660 s    pass
+formal-sched_cover     20        three  yices     208 s    pass
+formal-sched_resend    22        three  yices     240 s    pass
+formal-ctx             16        three  bmc3      240 s    pass
+formal-ctx_inject      7         three  bmc3      29 s     pass
+formal-ctx_scrub_cover 8         three  yices     13 s     pass
+formal-tmr             unbounded three  PDR       1 to 2 s pass, each task
+====================== ========= ====== ========= ======== ===================
+
+The scheduler's registers in the primitive slowed the main proof with one copy
+as with three. At a load average of 14 to 18, the revision that first held the
+job table in the primitive ended step 17 after 231 s with three copies and
+after 247 s with one, against 129 s before the hardening, and both runs ran
+into the time limit in step 18. The main proof therefore runs ABC's dc2
+rewriting on the model before bmc3. At this revision it then ended step 17
+after 231 s and step 18 after 542 s of the engine's run, 615 s in all, which
+leaves 85 s under the time limit of 700 s at this load. The run without dc2
+ended step 17 after 219 s and ran into the limit in step 18, at a load average
+of 30 to 40. The cover proofs reached each cover at the same step as before
+the hardening. The context proof took 201 s without the scrubber properties
+and 240 s with them. At the revision before the hardening, at a load average
+of 14 to 18, the same targets took 372 s (sched), 178 s (sched_cover), 268 s
+(sched_resend), 61 s (ctx) and 12 s (ctx_inject).
 
 The registered grant of the fetch pick moved the first tag record to step
 17 and a lock release to step 18. The covers therefore run to 20 cycles,
@@ -874,13 +912,9 @@ finished step 16 after 91 s and step 17 after 180 s, and took 216 s in all,
 so the bound of 19 is the deepest at which the proof ends within 10 minutes
 and its time limit of 700 s.
 
-The times above were taken at this revision, with the tag buffer's span
-assertion in the main proof, while the machine's load average stood at 21
-to 28 on its 8 cores. The main proof reached step 17 after 152 s and ended
-after step 18. An earlier run of the main proof at the revision before the
-retire point's last change, under the same load, reached step 17 after
-265 s and ran into the time limit of 700 s in step 18, so the margin under
-the limit depends on the load of the machine.
+The margin under the limit depends on the load of the machine. An earlier
+run of the main proof, before the hardening and at a load average of 21 to
+28, reached step 17 after 265 s and ran into the time limit in step 18.
 
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
@@ -931,10 +965,22 @@ freed again.
 The context harness puts no handshake on the APB inputs, so an access can complete in
 every cycle in which the register block is ready. Sixteen cycles then hold
 several rounds of shadow write, commit and capture of both queues, and the
-five cycles of the injection proof hold an ECC_INJECT write, a commit and
+seven cycles of the injection proof hold an ECC_INJECT write, a commit and
 captures of the stored word. The injection proof stops there because the
 SECDED decoder makes each later cycle several times slower. Later injections
 run in the simulations, where the same properties are bound.
+
+The register block's checker states its scrubber and UPSET_STATUS
+properties with implications, which the proof's front end does not read.
+``dv/formal/ctx/mrn_ctx_scrub_chk.sv`` restates each of them under the same
+name as a single clocked expression, with the same reference schedule and
+reference decoder, and the context proofs bind it into the register block.
+The two statements must be changed together. The active context words reset
+to a clean word, so the scrubber meets an error only after an ECC_INJECT
+write. The cover proof reaches a scrubber read at step 4 and a write-back
+and a report at step 6, so both fall inside the seven cycles of the
+injection proof, while the 16 cycles of the main context proof hold reads,
+cancels by commits and UPSET_STATUS writes without an error to correct.
 
 The ``tmr`` proof runs the shipped ``mrn_tmr_reg`` and ``mrn_tmr_ram`` with
 TRIPLE set and replaces only ``mrn_tmr_copy`` by a proof copy of its own. The
