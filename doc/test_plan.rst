@@ -868,41 +868,45 @@ model had 4,296 flip-flop bits with three copies and 4,290 with one. These
 proofs therefore treat the primitive as a register, and the tmr proof covers
 its vote and rewrite.
 
-The table below gives the run time of each proof by its own make target at
-this revision. Each ran beside one other proof of the table on the shared
-build machine, whose load average stood at 12 to 40 on its 8 cores, and a
-sample taken with ps showed each proof's engine getting about half a core. The
-one-copy run was made on a copy of the tree with TRIPLE_STATE cleared in the
-formal configuration.
+The table below gives the run time of each proof in one run of ``make formal``
+at this revision, with three copies, two proofs at a time on the shared build
+machine at a load average of 15 to 21 on its 8 cores. Every proof passed.
 
-====================== ========= ====== ========= ======== ===================
-Target                 Depth     Copies Engine    Time     Result
-====================== ========= ====== ========= ======== ===================
-formal-sched           19        three  dc2, bmc3 615 s    pass
-formal-sched           19        three  bmc3      700 s    time-out in step 18
-formal-sched           19        one    bmc3      660 s    pass
-formal-sched_cover     20        three  yices     208 s    pass
-formal-sched_resend    22        three  yices     240 s    pass
-formal-ctx             16        three  bmc3      240 s    pass
-formal-ctx_inject      7         three  bmc3      29 s     pass
-formal-ctx_scrub_cover 8         three  yices     13 s     pass
-formal-tmr             unbounded three  PDR       1 to 2 s pass, each task
-====================== ========= ====== ========= ======== ===================
+====================== ========= ==================
+Target                 Depth     Time
+====================== ========= ==================
+formal-sched           19        387 s
+formal-sched_cover     20        211 s
+formal-sched_resend    22        212 s
+formal-ctx             16        132 s
+formal-ctx_inject      7         30 s
+formal-ctx_scrub_cover 8         20 s
+formal-lock            unbounded 10 s
+formal-tmr             unbounded 1 to 2 s each task
+====================== ========= ==================
 
 The scheduler's registers in the primitive slowed the main proof with one copy
 as with three. At a load average of 14 to 18, the revision that first held the
 job table in the primitive ended step 17 after 231 s with three copies and
 after 247 s with one, against 129 s before the hardening, and both runs ran
 into the time limit in step 18. The main proof therefore runs ABC's dc2
-rewriting on the model before bmc3. At this revision it then ended step 17
-after 231 s and step 18 after 542 s of the engine's run, 615 s in all, which
-leaves 85 s under the time limit of 700 s at this load. The run without dc2
-ended step 17 after 219 s and ran into the limit in step 18, at a load average
-of 30 to 40. The cover proofs reached each cover at the same step as before
-the hardening. The context proof took 201 s without the scrubber properties
-and 240 s with them. At the revision before the hardening, at a load average
-of 14 to 18, the same targets took 372 s (sched), 178 s (sched_cover), 268 s
-(sched_resend), 61 s (ctx) and 12 s (ctx_inject).
+rewriting on the model before bmc3. In the run above it ended step 17 after
+110 s and step 18 after 337 s of the engine's run.
+
+At the revision before the last changes of the job table and the register
+block, at a load average of 25 to 40, in which a sample taken with ps showed
+each proof's engine getting about half a core, the main proof took 615 s with
+dc2 and three copies. Without dc2 it ran into the time limit in step 18 with
+three copies, after ending step 17 at 219 s, and took 660 s with one copy (a
+copy of the tree with TRIPLE_STATE cleared in the formal configuration). The
+margin under the time limit therefore depends on the load of the machine. The
+context proof took 201 s there without the scrubber properties and 240 s with
+them. The cover proofs reach each cover at the same step as before the
+hardening.
+
+Before the hardening, at a load average of 14 to 18, the same targets took
+372 s (sched), 178 s (sched_cover), 268 s (sched_resend), 61 s (ctx) and
+12 s (ctx_inject).
 
 The registered grant of the fetch pick moved the first tag record to step
 17 and a lock release to step 18. The covers therefore run to 20 cycles,
@@ -1017,9 +1021,8 @@ ram_cover      Upsets of a word that is read, of a word that cover, 8
                is written and of the read data register      cycles
 ============== ============================================= ============
 
-``make formal-tmr`` runs the tasks one after another. Each proof task ended
-in 1 s and each cover task in 2 s or less, and every cover was reached at
-step 3.
+``make formal-tmr`` runs the tasks one after another. Each task ended within
+2 s, and every cover was reached at step 3.
 
 Every Verilator run of a top-level test is built with line coverage and the
 covergroups and writes its own coverage file. ``make coverage-report`` merges
