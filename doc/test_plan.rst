@@ -700,6 +700,64 @@ Every run meets its floors. The fewest commits on the boundary in a run of
 of 20 and 8. Every commit of ``commit_isolation`` landed at the offset it was
 aimed at.
 
+4.8 Hardening tests
+-------------------
+
+The tests below cover the context scrubber (interface specification, section
+7.4) and the triplicated state (section 19). A monitor of the scrubber tests
+checks every read of ECC_INJECT, ECC_COUNT, SCRUB_PERIOD, SCRUB_COUNT,
+UPSET_STATUS, STAT_UPSET, GEN and ACTIVE_CTX against the model, which replays
+the context store and the scrubber's walk from the register writes and the
+captures. The top-level testbench builds of both simulators take a copy
+module of their own in place of ``mrn_tmr_copy``, which behaves as the
+shipped one until a test arms it to flip one bit of the value it loads at the
+next clock edge, so every upset runs through the shipped vote and rewrite.
+
+===================== ==========================================================
+Test                  Stimulus and check
+===================== ==========================================================
+scrub_regs            Reset values and writes of the new registers, writes to
+                      read-only ones, the 16-bit SCRUB_PERIOD, clean traffic at
+                      a period of 4 and an access in the first cycle after reset
+scrub_single          Eight single-bit errors on data and check bits injected by
+                      commits, with the walk stopped and running; SCRUB_COUNT
+                      read just before and after each write-back, and a later
+                      job sees ECC_COUNT at 0 and the right context
+scrub_double_once     Period 16 over 12 walks: each of three double errors gives
+                      exactly one SCRUB entry and one error interrupt, timed to
+                      the cycle, and a clean commit stops the reports
+scrub_commit_offsets  A commit that takes effect one cycle before the scrubber's
+                      read, in it, in its check cycle and one cycle after, on
+                      two queues; the committed context flips the operation
+                      class, so a job that ran on a stale word would get
+                      BAD_DESC
+scrub_period_zero     Period 0 stops the walk, a new period restarts it at queue
+                      0, also from mid-walk and in the cycle of a read
+scrub_capture_double  A double error that reaches a capture before and after
+                      the scrubber has reported it: BAD_DESC, an ECC_DOUBLE
+                      entry and a paused queue
+scrub_doorbell_meet   A refused doorbell offered in the cycle before, of and
+                      after a SCRUB report
+upset_random          Random traffic of all five operations with commits, pause
+                      and resume, abort and resume, and engines taken offline
+                      and back, with 300 upsets of one random bit of one random
+                      copy of a random register of the scheduler or the
+                      register block, at most one a cycle; every job is checked
+                      by the scoreboard, STAT_UPSET must equal the number of
+                      upsets and UPSET_STATUS[0] must be set and clear by W1C.
+                      On the small build, which has no copies, both must stay 0
+upset_directed        Every register of each scheduler sub-unit and of the
+                      register block upset once under traffic, the shadow
+                      contexts between their write and the commit and around
+                      the commit, the tag buffer during three aborts of a full
+                      ring, and the counter's and the status bit's offsets,
+                      W1C and STAT_CLEAR[3] at every phase around an upset
+                      (large build)
+===================== ==========================================================
+
+``upset_random`` also runs on the large build with seeds of its own as
+``upset_random_2`` and ``upset_random_3``.
+
 5. Cover points
 ===============
 
@@ -804,6 +862,15 @@ mrn_cov_burst_c         A record burst of n beats, one property for each n
                         from 1 to 16
 mrn_cov_tie_pass_c      A decode reports OK after its last step left two
                         live paths with the smallest metric
+mrn_cov_scrub_*_c       A scrubber read that finds no error, a single
+                        error written back, a double error reported, one
+                        held back by the report flag, one held back by a
+                        DOORBELL entry, and a read cancelled by a commit
+                        (``mrn_cov_scrub``, bound into the scrubber)
+mrn_cov_upset_*_c       An upset in the arbiter, the fetch path, the job
+                        table, the tag buffer, the retire point, the rest of
+                        the scheduler and the register block (large build,
+                        excluded on the small build, which has no copies)
 ======================= ===================================================
 
 Whether a survivor passes its CRC is not seen on any interface, so
