@@ -870,17 +870,17 @@ its vote and rewrite.
 
 The table below gives the run time of each proof at this revision, with three
 copies, two proofs at a time on the shared build machine at a load average of
-10 to 21 on its 8 cores. Every proof passed. The times come from one run of
+3 to 21 on its 8 cores. Every proof passed. The times come from one run of
 ``make formal``, except that the three scheduler proofs were run again by
-their own targets after the last change of ``mrn_sched``, which no other proof
+their own targets after the last change of the scheduler, which no other proof
 reads.
 
 ====================== ========= ==================
 Target                 Depth     Time
 ====================== ========= ==================
-formal-sched           19        360 s
-formal-sched_cover     20        215 s
-formal-sched_resend    22        219 s
+formal-sched           19        349 s
+formal-sched_cover     20        141 s
+formal-sched_resend    22        243 s
 formal-ctx             16        132 s
 formal-ctx_inject      7         30 s
 formal-ctx_scrub_cover 8         20 s
@@ -894,7 +894,7 @@ job table in the primitive ended step 17 after 231 s with three copies and
 after 247 s with one, against 129 s before the hardening, and both runs ran
 into the time limit in step 18. The main proof therefore runs ABC's dc2
 rewriting on the model before bmc3. In the run above it ended step 17 after
-129 s and step 18 after 315 s of the engine's run.
+109 s and step 18 after 302 s of the engine's run.
 
 At the revision before the last changes of the job table and the register
 block, at a load average of 25 to 40, in which a sample taken with ps showed
