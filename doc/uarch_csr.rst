@@ -268,22 +268,23 @@ write of 1 that completes in cycle w is registered and clears the bit at the
 end of cycle w + 1, unless ``upset_q`` sets it in that cycle.
 
 The register counts and worst setup slack of the unit at 80 MHz are listed
-below, as measured by ``make synth-unit SYNTH_BUILDS="large small"
-SYNTH_UNITS=mrn_csr`` before and after this change. Every register of the
-large build other than the 352 bits of active words appears in three
-copies (2,299 each), and no copy was merged.
+below, as measured by ``make synth-unit`` of ``mrn_csr`` on both builds
+before this change and at this revision. Every register of the large build
+other than the 352 bits of active words appears in three copies (2,299
+each), and no copy was merged.
 
 ======= ================= ================ =============== ==============
 Build   Registers before  Registers after  Slack before    Slack after
 ======= ================= ================ =============== ==============
-large   2,523             7,249            +1.267 ns       +0.498 ns
-small   836               950              +2.399 ns       +1.710 ns
+large   2,523             7,249            +1.267 ns       +1.278 ns
+small   836               936              +2.399 ns       +2.102 ns
 ======= ================= ================ =============== ==============
 
-On the large build the worst path starts at ``pwdata_i`` and runs through
-the doorbell check and the scrubber's report into SCRUB_COUNT[31:16]. On the
-small build it runs from ``psel_i`` through the SCRUB_PERIOD write decode
-into the scrubber's timer.
+The capture selects a GEN incremented per queue, so no adder follows the
+capture's queue select, which the scheduler drives late in the cycle. On the
+large build the worst path of the unit alone now runs from ``paddr_i``
+through the SCRUB_PERIOD write decode into the scrubber's timer, and on the
+small build from ``pwdata_i`` to ``pslverr_o``.
 
 8. Commands and status
 ======================

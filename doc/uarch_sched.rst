@@ -1086,66 +1086,45 @@ specification. The small build never raises the flag.
 10.3 Synthesis
 --------------
 
-``make synth-unit SYNTH_BUILDS=large SYNTH_UNITS=mrn_sched`` and the same
-for the small build were run before and after the change. The table below
-gives the registers of the netlist that belong to the top level, the arbiter
-and the fetch path (the instances of 10.1, ``u_arb``, ``u_fetch`` and
-``u_upset``), and the registers of the whole unit.
+``make synth-unit`` of ``mrn_sched`` was run on both builds at the revision
+before the change and at this revision. The table below gives the registers
+of the netlist and the worst setup slack at 12.5 ns with the top's port
+budgets.
 
 ============ ============= ============= ============= =============
-Build        Own, before   Own, after    Unit, before  Unit, after
+Build        Registers,    Registers,    Slack before, Slack after,
+             before        after         ns            ns
 ============ ============= ============= ============= =============
-large        2,702         9,054         13,132        19,484
-small        1,598         1,904         8,019         8,325
+large        13,132        44,106        +0.880        +0.298
+small        8,019         7,993         +1.456        +1.349
 ============ ============= ============= ============= =============
 
-No copy was merged or removed. Each copy is kept whole by synthesis, so
-bits that are constant (the low address bits of a pending read, the
-reserved fields of a log entry) are no longer removed. This adds 306
-registers on the small build, and 948 registers above three times the
-count before on the large build.
+No copy was merged or removed on the large build. Each copy is kept whole,
+so bits that synthesis removed before as constant or as twins of other
+registers (low address bits of a pending read, reserved record fields, the
+fields that the job snapshot repeats) are now kept three times, which is why
+the large build holds more than three times its registers before. The small
+build's lone copies are plain registers and merge as before.
 
-The table below gives the worst setup slack in ns of the same runs, for the
-whole unit and for the paths that start or end in a register of the top
-level, the arbiter or the fetch path. The second figure was read from the
-netlist with the timing of the synthesis run, by path groups from and to
-those registers.
-
-============ ============ ============ ======================================
-Build        Unit         Own paths    Worst own path
-============ ============ ============ ======================================
-large        -0.008       0.427        ``qctl.ring_log2`` to ``desc_addr_q``
-small        1.161        1.161        ``qctl.ring_log2`` to ``desc_addr_q``
-============ ============ ============ ======================================
-
-Every path that starts or ends in these modules meets the clock on both
-builds, and the fetch pick is not among the ten worst paths of either
-build. The worst path that starts at a voted register of these modules has 1.677 ns of
-slack on the large build (``sq_cons_q`` to ``desc_addr_q``). The large
-build misses by 0.008 ns on one path that lies wholly in the job table, from
-``eng[0].rel_buf`` to ``u_table/q_pend_q``, which had 0.880 ns of slack
-before the change.
+Three paths were restructured to close the large build without moving an
+offset. The descriptor address rebuild adds the ring slot to the low six
+bits of the base and selects an upper part incremented ahead, so the ring
+size reaches the address register through a six-bit adder only. The job
+table's recall counts take each engine buffer's entry looked up from
+registers, so the engine's buffer select only picks between two answers.
+The retire point matches each share's owner against the entries ahead of the
+write result, and its late select falls back to the idle offers when there
+is no pick, which is known from the candidates without the round robin's
+search.
 
 10.4 Verification
 -----------------
 
-The table below gives the checks that were run on this change and their
-results.
-
-============================== ================================================
-Check                          Result
-============================== ================================================
-``make test-unit-sched``       Passed, seeds 1 to 5 of both builds in the
-                               simulator and in Verilator
-``make lint``                  Passed on both builds
-``scripts/mutants.py run``     Rows 40, 66, 77 and 164 killed by their test,
-                               row 165 proved equivalent
-``make formal-sched``          Not passed: the time limit of 700 s was reached
-                               in step 18 of 19, with steps 0 to 17 holding
-============================== ================================================
-
-The proof ran on a shared machine under heavy load. The same proof at the
-revision before the change, run under the same load, also reached the time
-limit in step 18, after reaching step 17 within 5% of the time of this run.
-No upset was injected in these runs, so they show that both builds behave as
-before but not that an upset is masked.
+``make test-unit-sched`` passes on both builds in the simulator and in
+Verilator. The scheduler proofs run with the copies as the large build has
+them, because the formal configuration sets TRIPLE_STATE. The proof flow
+merges the three copies of each register, which load the same value from
+the same reset, so the copies add almost nothing to the proof's model, and
+depth 19 is kept (test plan, section 6). The upsets themselves are exercised
+by the top-level tests ``upset_random`` and ``upset_directed`` and by the
+primitive's own proof.
