@@ -231,33 +231,24 @@ module mrn_csr_scrub
   // ===========================================================================
   // A clear and a count in one cycle leave a count of one, as for ECC_COUNT.
   // The increments are formed from the counters alone, and the late report,
-  // which waits for the doorbell check of the APB write, only selects.
+  // which waits for the doorbell check of the APB write, only enables the
+  // load. Given as a select of the data, synthesis folded it into the
+  // increment's carry, behind the APB write data.
   logic [COUNT_W-1:0] scrub_corrected_q;
-  logic [COUNT_W-1:0] scrub_corrected_d;
   logic [COUNT_W-1:0] scrub_corrected_next;
   logic [COUNT_W-1:0] scrub_reported_q;
-  logic [COUNT_W-1:0] scrub_reported_d;
   logic [COUNT_W-1:0] scrub_reported_next;
 
   assign scrub_corrected_next = (&scrub_corrected_q) ? scrub_corrected_q : scrub_corrected_q + 1'b1;
   assign scrub_reported_next  = (&scrub_reported_q) ? scrub_reported_q : scrub_reported_q + 1'b1;
-
-  always_comb begin
-    scrub_corrected_d = scrub_single ? scrub_corrected_next : scrub_corrected_q;
-    scrub_reported_d  = scrub_report ? scrub_reported_next : scrub_reported_q;
-    if (count_clear_i) begin
-      scrub_corrected_d = COUNT_W'(scrub_single);
-      scrub_reported_d  = COUNT_W'(scrub_report);
-    end
-  end
 
   mrn_tmr_reg #(
     .WIDTH(COUNT_W)
   ) u_scrub_corrected (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (scrub_corrected_d),
+    .en_i   (scrub_single || count_clear_i),
+    .d_i    (count_clear_i ? COUNT_W'(scrub_single) : scrub_corrected_next),
     .q_o    (scrub_corrected_q),
     .upset_o(reg_upset[8])
   );
@@ -267,8 +258,8 @@ module mrn_csr_scrub
   ) u_scrub_reported (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (scrub_reported_d),
+    .en_i   (scrub_report || count_clear_i),
+    .d_i    (count_clear_i ? COUNT_W'(scrub_report) : scrub_reported_next),
     .q_o    (scrub_reported_q),
     .upset_o(reg_upset[9])
   );
