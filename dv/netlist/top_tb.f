@@ -22,5 +22,6 @@ dv/tests/mrn_tests_cov_pkg.sv
 dv/tests/mrn_tests_inflight_pkg.sv
 dv/tests/mrn_tests_settle_pkg.sv
 dv/tests/mrn_tests_recover_pkg.sv
+dv/tests/mrn_tests_scrub_pkg.sv
 dv/tests/mrn_tests_upset_pkg.sv
 dv/tb/tb_top.sv
