@@ -276,15 +276,16 @@ each), and no copy was merged.
 ======= ================= ================ =============== ==============
 Build   Registers before  Registers after  Slack before    Slack after
 ======= ================= ================ =============== ==============
-large   2,523             7,249            +1.267 ns       +1.278 ns
-small   836               936              +2.399 ns       +2.102 ns
+large   2,523             7,249            +1.267 ns       +0.219 ns
+small   836               936              +2.399 ns       +1.064 ns
 ======= ================= ================ =============== ==============
 
 The capture selects a GEN incremented per queue, so no adder follows the
 capture's queue select, which the scheduler drives late in the cycle. On the
-large build the worst path of the unit alone now runs from ``paddr_i``
-through the SCRUB_PERIOD write decode into the scrubber's timer, and on the
-small build from ``pwdata_i`` to ``pslverr_o``.
+large build the worst path of the unit alone runs from ``paddr_i`` through
+the SCRUB_PERIOD write decode into the scrubber's timer, and on the small
+build from ``pwdata_i`` through the doorbell check into the load enable of
+SCRUB_COUNT's report counter.
 
 8. Commands and status
 ======================
