@@ -1364,31 +1364,21 @@ Row   Killed by
 7.6 Results
 -----------
 
-``make mutants`` was run with MRN_MUTANT_JOBS=2 on a copy of the revision
-whose commit message begins "Prove mutant 187 equivalent", over all 119 rows,
-in 37.5 minutes on the shared machine. Its outcomes are given below.
+``make mutants`` ran over all 119 rows in the CI run of the revision whose
+commit message begins "Netlist simulation of the hardened units", whose RTL
+is that of this revision, with six slots (``.ci/run`` on six cores). Its
+outcomes are given below. The two-core CI run of the revision whose commit
+message begins "README: the hardening among the features" gave the same
+outcomes.
 
 =========================================== ================================
 Outcome                                     Rows
 =========================================== ================================
 Killed                                      112
 Proved equivalent                           5 (14, 75, 143, 165 and 187)
-Known survivors                             1 (170)
-Unexpected                                  1 (61, which survived and has
-                                            been listed since)
+Known survivors                             2 (61 and 170)
+Unexpected                                  0
 =========================================== ================================
-
-Later merges changed the register block's capture stage, the job table's
-recall counts and the lone copy of the triplicated register. The 55 rows of
-``mut-csr`` and ``mut-sched`` (rows 75 and 165 among them, which run as their
-proofs) and the proof of row 187 were run again at the revision whose commit
-message begins "Mutant 61 listed as a survivor". 51 were killed, rows 75, 165
-and 187 were proved, and rows 61 and 170 survived as listed. The lone copy is
-now written as a plain register with the same behaviour, and row 99, the
-other row that runs on the small build, was not run again. A later merge
-changed the scheduler's descriptor address rebuild and the retire point's
-late select, and rows 40, 57, 76, 77 and 162 followed their moved lines. The
-rows were not run again after that merge.
 
 8. List decoding under load
 ===========================
