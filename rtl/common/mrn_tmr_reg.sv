@@ -24,18 +24,26 @@ module mrn_tmr_reg #(
 
   if (TRIPLE) begin : g_triple
     logic [WIDTH-1:0] copy [3];
+    logic [WIDTH-1:0] copy_next;
 
-    // The copies of a register without a functional reset are reset all the
-    // same, so that their compare is known from reset on.
+    // The copies of a register without a functional reset take RESET_VALUE in
+    // reset all the same, so that their compare is known from reset on. An
+    // enabled load still wins, as it does in the lone register.
+    if (HAS_RESET) begin : g_reset
+      assign copy_next = next;
+    end else begin : g_no_reset
+      assign copy_next = (rst_ni || en_i) ? next : RESET_VALUE;
+    end
+
     for (genvar c = 0; c < 3; c++) begin : g_copy
       mrn_tmr_copy #(
         .WIDTH       (WIDTH),
-        .HAS_RESET   (1'b1),
+        .HAS_RESET   (HAS_RESET),
         .RESET_VALUE (RESET_VALUE)
       ) u_copy (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .d_i   (next),
+        .d_i   (copy_next),
         .q_o   (copy[c])
       );
     end

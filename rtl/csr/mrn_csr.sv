@@ -164,20 +164,12 @@ module mrn_csr
     .upset_o(apb_upset[0])
   );
 
-  // The voted copies are reset even without a functional reset. A setup
-  // phase in the last reset cycle must still load the address, because its
-  // access phase may complete in the first cycle after reset, so the copies
-  // are reset only in reset cycles without a setup phase.
-  logic read_addr_rst_n;
-
-  assign read_addr_rst_n = rst_ni || setup;
-
   mrn_tmr_reg #(
     .WIDTH    (10),
     .HAS_RESET(1'b0)
   ) u_read_addr (
     .clk_i  (clk_i),
-    .rst_ni (read_addr_rst_n),
+    .rst_ni (rst_ni),
     .en_i   (setup),
     .d_i    (paddr_i[11:2]),
     .q_o    (read_addr_q),
