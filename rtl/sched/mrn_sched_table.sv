@@ -1126,6 +1126,7 @@ module mrn_sched_table
   logic [JE-1:0]              ent_cap;
   logic [JE-1:0]              ent_report;
   status_e                    status_d    [JE];
+  logic [JE-1:0]              status_load;
   logic [$bits(status_e)-1:0] status_bits [JE];
 
   always_comb begin
@@ -1146,6 +1147,14 @@ module mrn_sched_table
           (state_q[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE})) begin
         status_d[i] = ST_ABORTED;
       end
+
+      // The status loads only on these events, so that a reset without one
+      // leaves every copy at its reset value.
+      status_load[i] = ent_alloc[i] || ent_cap[i] ||
+                       ((state_q[i] == E_RUN) && (main_hit[i] || rrec_hit[i])) ||
+                       (lock_bad && (acq_entry_q == JW'(i))) ||
+                       (abort_mark_i[queue_q[i]] && !sent_q[i] &&
+                        (state_q[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE}));
     end
   end
 
@@ -1211,7 +1220,7 @@ module mrn_sched_table
     ) u_status (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .en_i    (1'b1),
+      .en_i    (status_load[i]),
       .d_i     (status_d[i]),
       .q_o     (status_bits[i]),
       .upset_o (status_upset[i])
