@@ -21,7 +21,7 @@ TB_RTL        ?= dv/tb/rtl_%.f
 
 TB_TESTS_BASE := enc_dci enc_bch enc_uci dec_l1 dec_alt_n dec_alt_l dec_dci_rnti crc_fail \
                  axi_err_data desc_axi_err cpl_err ring_wrap priority_age gen_capture bad_desc \
-                 unaligned outstanding reset_mid random_mix rand_init throughput occupancy \
+                 unaligned outstanding reset_mid random_mix rand_init throughput enc_rate occupancy \
                  dec_list comb_chain abort eng_offline ecc_inject commit_isolation irq doorbell_s64 \
                  cpl_rr abort_cpl_stop comb_cases
 TB_TESTS_RECFG := eng_offline_dispatch eng_offline_lock eng_offline_all eng_offline_toggle \

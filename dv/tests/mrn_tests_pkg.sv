@@ -1110,6 +1110,46 @@ package mrn_tests_pkg;
     endtask
   endclass
 
+  // Four-entry rings on every queue keep the encoder supplied and the drain at
+  // the end short.
+  class test_enc_rate extends test_throughput;
+    localparam int WARM_UP = 10000;
+    localparam int WINDOW  = 80000;
+
+    virtual task body();
+      int unsigned start;
+      int unsigned enc_start;
+      int unsigned encodes;
+      int          rate_min = -1;
+      void'($value$plusargs("ENC_RATE_MIN=%d", rate_min));
+      env.axi.latency   = 100;
+      env.axi.b_latency = 100;
+      env.axi.set_backpressure(3, 20);
+      env.poll_gap = 20;
+
+      // DCI on even queues, BCH on odd ones
+      for (int q = 0; q < NUM_QUEUES; q++) env.setup_queue(q, 2, enc_ctx(2));
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        automatic int queue = q;
+        fork
+          feeder(queue, (queue % 2) ? OP_ENC_BCH : OP_ENC_DCI);
+        join_none
+      end
+
+      // window after the warm-up
+      env.clocks(WARM_UP);
+      enc_start = env.sb.encodes_ok;
+      start     = env.apb_vif.cycle;
+      env.clocks(WINDOW);
+      encodes   = env.sb.encodes_ok - enc_start;
+      stop_feed = 1;
+      $display("TB: encode rate in %0d cycles from cycle %0d: %0d encodes", WINDOW, start,
+               encodes);
+      if (rate_min >= 0 && encodes < rate_min)
+        tb_error($sformatf("encode rate %0d below ENC_RATE_MIN %0d", encodes, rate_min));
+    endtask
+  endclass
+
   class test_occupancy extends mrn_test;
     virtual task body();
       int unsigned worst = 0;
@@ -2507,6 +2547,7 @@ package mrn_tests_pkg;
       "random_mix":    begin test_random_mix    t = new(); return t; end
       "rand_init":     begin test_rand_init     t = new(); return t; end
       "throughput":    begin test_throughput    t = new(); return t; end
+      "enc_rate":      begin test_enc_rate      t = new(); return t; end
       "occupancy":     begin test_occupancy     t = new(); return t; end
       "comb_chain":    begin test_comb_chain    t = new(); return t; end
       "abort":         begin test_abort         t = new(); return t; end
