@@ -12,6 +12,8 @@ TB_MODEL      := dv/model/mrn_model_dpi.cpp dv/model/mrn_model.cpp
 TB_KNOWN      := dv/tests/known_issues.txt
 TB_SEED       ?= 1
 TB_TIMEOUT    ?= 1800
+# Plusargs given to every run, such as +ENC_RATE_MIN=N for the enc_rate test
+TB_PLUSARGS   ?=
 TB_BUILDS     ?= large small
 TB_SIMS       ?= sim vlt
 # The RTL file lists of the testbench replace the shipped register copy of the
@@ -91,7 +93,7 @@ define TB_SIM_RULE
 $(TB_BUILD)/$(1)/sim/%.res: tb-force
 	@mkdir -p $$(@D)
 	@if timeout $(TB_TIMEOUT) $(SIM_RUN) -f $(subst %,$(1),$(TB_RTL)) -f $(TB_CHK) -f $(TB_FILES) $(TB_MODEL) \
-	    --top tb_top $(SIM_SEED) $(TB_SEED) +SEED=$(TB_SEED) +TEST=$$* \
+	    --top tb_top $(SIM_SEED) $(TB_SEED) +SEED=$(TB_SEED) +TEST=$$* $(TB_PLUSARGS) \
 	    $$(if $$(filter rand_init,$$*),$$(call SIM_RAND_INIT,$(TB_SEED),mrn_top)) \
 	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log; \
 	 then echo PASS > $$@; else echo FAIL > $$@; fi
@@ -110,7 +112,7 @@ $(TB_BUILD)/$(1)/vlt/%.res: $(TB_BUILD)/$(1)/vlt/Vtb_top tb-force
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/$$*.dat
 	@if test -x $(TB_BUILD)/$(1)/vlt/Vtb_top && \
-	    timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/vlt/Vtb_top +SEED=$(TB_SEED) +TEST=$$* \
+	    timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/vlt/Vtb_top +SEED=$(TB_SEED) +TEST=$$* $(TB_PLUSARGS) \
 	    +verilator+seed+$(TB_SEED) +verilator+error+limit+1000 $$(if $$(filter rand_init,$$*),+verilator+rand+reset+2) \
 	    $(if $(TB_VLT_COV),+verilator+coverage+file+$$(@D)/$$*.dat) \
 	    > $$(@D)/$$*.log 2>&1 && grep -q "TEST $$* PASS" $$(@D)/$$*.log && \
