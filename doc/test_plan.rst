@@ -121,6 +121,11 @@ reset_mid        Reset with transactions outstanding, then a doorbell and an APB
 random_mix       Random jobs of all operations on several queues
 rand_init        random_mix from a random start state
 throughput       The mix of the throughput target in a steady-state window
+enc_rate         ENC_DCI and ENC_BCH alone at E = 864 on every queue of the build,
+                 rings kept full, with the memory model of ``throughput``. The
+                 encodes completed in an 80,000-cycle window after 10,000 cycles of
+                 traffic are reported. No count fails the test unless a lower bound is given
+                 as ``+ENC_RATE_MIN=N`` (``TB_PLUSARGS`` of make)
 occupancy        Decode occupancy at N = 1,024 and K = 128
 ecc_inject       Single and double errors injected into context words, with jobs
                  running
