@@ -5,6 +5,7 @@
 
 rtl/pkg/mrn_cfg_pkg.sv
 rtl/pkg/mrn_pkg.sv
+rtl/csr/mrn_csr_pkg.sv
 rtl/if/mrn_wr_if.sv
 rtl/if/mrn_cpl_if.sv
 rtl/if/mrn_qctl_if.sv

@@ -1157,16 +1157,16 @@ module tb_csrcpl;
     upset_seen.delete();
     wait_to(what, cycle + 2);
     case (which)
-      0: u_csr.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = 7'h04;
-      1: u_csr.u_age_limit.g_triple.g_copy[2].u_copy.flip = 16'h8000;
+      0: u_csr.u_queue.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = 7'h04;
+      1: u_csr.u_global.u_age_limit.g_triple.g_copy[2].u_copy.flip = 16'h8000;
       default: u_csr.u_upset.g_triple.g_copy[1].u_copy.flip = 1'b1;
     endcase
     @(posedge clk);
     #1;
     t = cycle;
     case (which)
-      0: u_csr.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = '0;
-      1: u_csr.u_age_limit.g_triple.g_copy[2].u_copy.flip = '0;
+      0: u_csr.u_queue.g_queue[1].u_sq_prod.g_triple.g_copy[0].u_copy.flip = '0;
+      1: u_csr.u_global.u_age_limit.g_triple.g_copy[2].u_copy.flip = '0;
       default: u_csr.u_upset.g_triple.g_copy[1].u_copy.flip = '0;
     endcase
     check_read({what, ": UPSET_STATUS in t + 1"}, R_UPSET_STATUS, 32'h0);
