@@ -623,6 +623,46 @@ module tb_csrcpl;
     penable = 1'b0;
   endtask
 
+  // reset values of the readable registers outside the statistics
+  function automatic logic [31:0] reset_value(logic [11:0] addr);
+    case (addr)
+      R_ID: begin
+        return {TRIPLE_STATE, SCRUB_CONTEXT, 6'(JOB_ENTRIES), 8'(PE_PER_PATH), 4'(MAX_L),
+                4'(NUM_ENGINES), 8'(NUM_QUEUES)};
+      end
+      R_AGE_LIMIT: return 32'd2048;
+      R_VERSION:   return 32'h0000_0102;
+      default:     return 32'h0;
+    endcase
+  endfunction
+
+  // A read whose setup phase falls in the last reset cycle completes in the
+  // first cycle after reset, with the register's reset value.
+  task automatic read_across_reset(input string what, input logic [11:0] addr);
+    logic [31:0] expected;
+    expected = reset_value(addr);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (pready !== 1'b1 || prdata !== expected) begin
+      $error("%s: read %h, PREADY %b, expected %h", what, prdata, pready, expected);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   // STATUS of queue q for each scheduler report alone and in pairs. Report
   // bits are 0 paused, 1 aborting, 2 completion stream stopped, 3 not idle.
   task automatic check_status_reports(input int q, input bit stop_command,
@@ -1769,6 +1809,11 @@ module tb_csrcpl;
     // a read with its setup phase in the first cycle after reset
     wr_reg(R_AGE_LIMIT, 32'h55);
     reset_then_read("AGE_LIMIT in the first cycle", R_AGE_LIMIT, 32'd2048);
+
+    // reads with their setup phase in the last reset cycle
+    wr_reg(R_AGE_LIMIT, 32'h77);
+    read_across_reset("AGE_LIMIT set up in reset", R_AGE_LIMIT);
+    read_across_reset("VERSION set up in reset", R_VERSION);
 
     // random ring traffic against the index rules
     wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
