@@ -30,6 +30,33 @@ On the large build every other flip-flop of the unit is held in three voted
 copies (section 7). The small build runs the same RTL with one copy of each
 register.
 
+The unit is built from the sub-units listed below, one module to a file. They
+exchange plain ports, and each drives its own fields of ``qctl``, ``cq``,
+``comb`` and ``err`` through the unit's modports. The register map and field
+positions are constants of ``mrn_csr_pkg``. Every register keeps its instance
+name, so its path only gains the sub-unit's instance (for example
+``u_csr.u_queue.g_queue[1].u_sq_prod``).
+
+================ =================== ==========================================================
+Module           Instance            Contents
+================ =================== ==========================================================
+mrn_csr          (top)               Read multiplexer, scrubber instance, upset flags and
+                                     UPSET_STATUS, SCRUB_PERIOD and SCRUB_COUNT write decode
+mrn_csr_apb      ``u_apb``           Setup registers ``read_addr_q`` and ``read_stat_q``,
+                                     statistics wait states, ``pready_o``, global write decode
+mrn_csr_queue    ``u_queue``         Queue window decode, SQ_BASE, CQ_BASE, RING_SIZE, SQ_PROD
+                                     and CQ_CONS with their rules, DB_REFUSED, FETCH_STOPPED,
+                                     ring clear, pause, resume and abort pulses, ``pslverr_o``
+mrn_csr_ctx      ``u_ctx``           Shadow contexts, commit encoder and registers, commit
+                                     pulse, active words, GEN, ``q_prio``, ``q_is_decode``,
+                                     ECC_INJECT
+mrn_csr_cap      ``u_cap``           Capture read and check stages, ECC_COUNT
+mrn_csr_global   ``u_global``        ENG_CTRL, AGE_LIMIT, COMB_BASE, COMB_INV, IRQ_ENABLE,
+                                     COAL_COUNT, COAL_TIMER, error log entries, IRQ_STATUS
+                                     acknowledge, LOG_POP, LOG_STATUS[8] and STAT_CLEAR pulses
+mrn_csr_scrub    ``g_scrub.u_scrub`` Context scrubber (section 6)
+================ =================== ==========================================================
+
 2. Ports
 ========
 
@@ -242,10 +269,9 @@ instances with TRIPLE cleared on both builds, because SECDED and the
 scrubber protect them. Registers that only carry data (the capture and
 commit stages, the read address and the scrubber's word) have no functional
 reset, but their copies are reset on the large build so that the copies
-compare equal from reset. The read address is the exception among them. Its
-copies are reset only in reset cycles without a setup phase, so that an
-access whose setup phase falls in the last reset cycle still reads its own
-register, as it did with one copy.
+compare equal from reset. A load enabled in a reset cycle still wins over
+that reset, so an access whose setup phase falls in the last reset cycle
+reads its own register on both builds.
 
 The disagreement flags of all instances are ORed into ``own_upset``. An
 upset in cycle t reaches UPSET_STATUS and ``cq.upset`` as listed below, and
@@ -268,24 +294,28 @@ write of 1 that completes in cycle w is registered and clears the bit at the
 end of cycle w + 1, unless ``upset_q`` sets it in that cycle.
 
 The register counts and worst setup slack of the unit at 80 MHz are listed
-below, as measured by ``make synth-unit`` of ``mrn_csr`` on both builds
-before this change and at this revision. Every register of the large build
-other than the 352 bits of active words appears in three copies (2,299
-each), and no copy was merged.
+below, as measured by ``make synth-unit`` of ``mrn_csr`` on both builds with
+one copy of each register, before the split into sub-units and at this
+revision. Every register of the large build other than the 352 bits of
+active words appears in three copies (2,299 each), and no copy was merged.
+The split left the register counts unchanged, and the small build has the
+same cells as before it.
 
-======= ================= ================ =============== ==============
-Build   Registers before  Registers after  Slack before    Slack after
-======= ================= ================ =============== ==============
-large   2,523             7,249            +1.267 ns       +0.219 ns
-small   836               936              +2.399 ns       +1.064 ns
-======= ================= ================ =============== ==============
+======= ================ ========== ================ ================ ===============
+Build   Registers (one   Registers  Slack (one copy) Slack before the Slack at this
+        copy)                                        split            revision
+======= ================ ========== ================ ================ ===============
+large   2,523            7,249      +1.267 ns        +0.398 ns        +1.491 ns
+small   836              936        +2.399 ns        +1.064 ns        +1.064 ns
+======= ================ ========== ================ ================ ===============
 
 The capture selects a GEN incremented per queue, so no adder follows the
 capture's queue select, which the scheduler drives late in the cycle. On the
-large build the worst path of the unit alone runs from ``paddr_i`` through
-the SCRUB_PERIOD write decode into the scrubber's timer, and on the small
-build from ``pwdata_i`` through the doorbell check into the load enable of
-SCRUB_COUNT's report counter.
+large build the worst path of the unit alone runs from ``pwdata_i`` through
+the doorbell check into the error log entry register. Before the split it ran
+from ``paddr_i`` through the SCRUB_PERIOD write decode into the scrubber's
+timer. On the small build it runs from ``pwdata_i`` through the doorbell
+check into the load enable of SCRUB_COUNT's report counter.
 
 8. Commands and status
 ======================
@@ -324,23 +354,31 @@ engine's input buffer. ENG_STATUS[8+e] is ENG_CTRL[e] and ``qctl.eng_idle[e]``.
 9. Assertions
 =============
 
-``mrn_csr_chk`` is bound into every instance. Its properties are listed
-below.
+``mrn_csr_apb_chk`` is bound into every instance of ``mrn_csr_apb`` and
+checks the access phases. Its properties are listed below.
 
 ==================== ======================================================
 Property             Check
 ==================== ======================================================
 a_ready_in_reset     ``pready_o`` low while ``rst_ni`` is low
-a_slverr_on_write    ``pslverr_o`` only in a completing write
 a_read_setup         in an access phase ``read_addr_q`` and ``read_stat_q`` match the held access
 a_no_wait            every access but a statistics read completes in its first access cycle
 a_stat_two_waits     a statistics read waits two cycles and sends ``cq.stat_rd`` in the second
 a_stat_addr          ``cq.stat_addr`` matches the held address while ``cq.stat_rd`` is high
 a_stat_rd_pulse      ``cq.stat_rd`` lasts one cycle
+==================== ======================================================
+
+``mrn_csr_chk`` is bound into every instance of ``mrn_csr`` and reads the
+nets between the sub-units. Its properties are listed below.
+
+==================== ======================================================
+Property             Check
+==================== ======================================================
+a_slverr_on_write    ``pslverr_o`` only in a completing write
+a_apb_held           a waiting access keeps its address, direction and data
 a_irq_clear          ``cq.irq_clear`` equals the data of an IRQ_STATUS write of the cycle before, else 0
 a_err_irq_clear      ``cq.err_irq_clear`` likewise for IRQ_STATUS[16]
 a_stat_clear         ``cq.stat_clear`` equals the data of a STAT_CLEAR write of the cycle before, else 0
-a_apb_held           a waiting access keeps its address, direction and data
 a_err_pulse          a DOORBELL entry lasts one cycle
 a_inv_pulse          an invalidate lasts one cycle
 a_cap_gen            two cycles after a capture, ``cap_gen`` equals GEN of the capture cycle
@@ -379,13 +417,16 @@ of a commit (old values) and in the cycle after it (new values), every
 single-bit and adjacent double-bit injection, the error log and a reset in
 mid-traffic. Every read outside the statistics must complete without a wait
 state. A read of SQ_CONS whose value moves between the setup and the access
-cycle must return the value of the access cycle, a read whose setup phase is
-the first cycle after reset must return the reset value, and a write to
-STAT_BUSY_LO while the busy counters run must leave STAT_BUSY_HI as the last
-low-word read captured it. A random phase then drives doorbells, CQ_CONS
-writes, fetches and completions on one queue at three ring sizes (the first
-64 entries) and checks every acceptance against the rule of section 4,
-written apart in the testbench.
+cycle must return the value of the access cycle, and a read whose setup phase
+is the first cycle after reset must return the reset value. Reads of
+AGE_LIMIT, written before the reset, and VERSION whose setup phase falls in
+the last reset cycle must complete without a wait state in the first cycle
+after reset and return the reset values of the testbench's register model. A
+write to STAT_BUSY_LO while the busy counters run must leave STAT_BUSY_HI as
+the last low-word read captured it. A random phase then drives doorbells,
+CQ_CONS writes, fetches and completions on one queue at three ring sizes
+(the first 64 entries) and checks every acceptance against the rule of
+section 4, written apart in the testbench.
 
 The context properties of ``mrn_csr_ctx_prop`` compare every capture, GEN
 read, commit pulse and stored word with reference registers. They are bound
@@ -394,13 +435,6 @@ into every simulation and proved by bounded model checking at two queues:
 or two bits (``ctx_inject``). A GEN read takes its queue from the address of
 its setup phase, which the property registers itself. Seven cycles hold an injection, a commit and
 the check-stage result of a capture of the injected word.
-
-The read select of section 3 was run in the unit test on both builds (the
-four simulator runs and the Verilator run of ``make test-unit-csr``), in the
-bounded proofs ``ctx`` and ``ctx_inject``, and in the top-level tests
-reg_version, irq, irq_coal, stat_counters, ecc_inject, gen_capture and
-commit_isolation on both builds in the simulator, which all passed. The line
-coverage figure was not read after the change.
 
 The scrubber and upset cases of the unit test start from a reset. Their
 expected cycles come from section 7.4 and section 19 of the interface
@@ -430,7 +464,9 @@ The copy upsets run in a fifth simulator run of ``make test-unit-csr``, whose
 file list replaces ``mrn_tmr_copy`` with a version in ``dv/unit/csr`` that the
 testbench can flip. The shipped vote and rewrite run unchanged.
 
-The runs after this change are listed below.
+The runs after the split into sub-units are listed below. The mutant rows of
+the unit were moved to the lines that now hold their text, which is
+unchanged.
 
 ================================================= ===============================================
 Command                                           Result
@@ -438,18 +474,29 @@ Command                                           Result
 ``make lint``                                     Verilator and slang clean on both builds
 ``make elab``                                     no latch, loop, undriven or multiply driven net
 ``make test-unit-csr``                            five simulator runs and the Verilator run passed
-``make formal-ctx``                               16-cycle bounded proof passed in 86 s
-``make formal-ctx_inject``                        7-cycle bounded proof passed in 45 s
+``make formal-ctx``                               16-cycle bounded proof passed in 145 s
+``make formal-ctx_inject``                        7-cycle bounded proof passed in 20 s
+``make formal-ctx_scrub_cover``                   every cover point reached in 13 s
 ``make synth-unit`` (both builds)                 figures of section 7
 ``make netsim-csr`` (both builds)                 the unit test passed on both netlists
-top-level tests in the simulator (both builds)    ecc_inject, gen_capture, doorbell_s64, irq,
-                                                  stat_counters and commit_isolation passed,
-                                                  reg_version and reset_mid failed
+``scripts/mutants.py run`` (the unit's rows)      15 killed, row 187 proved equivalent, row 61
+                                                  survived as its listed reason expects
+top-level tests in the simulator (both builds)    reg_version, gen_capture, ecc_inject,
+                                                  commit_isolation, doorbell_s64, ring_wrap, irq,
+                                                  stat_counters, scrub_regs, scrub_single,
+                                                  scrub_double_once, scrub_commit_offsets,
+                                                  scrub_period_zero, scrub_capture_double,
+                                                  scrub_doorbell_meet, pause_commit, reset_mid,
+                                                  rand_init and random_mix passed
+top-level tests in the simulator (large build)    upset_directed and upset_random passed
 ================================================= ===============================================
 
-The two failing top-level tests still expect VERSION 0x0101 and an ID whose
-bits [31:24] hold the job table entries, while the specification gives
-VERSION 0x0102 and ID[30] and ID[31] as the build bits.
+A statistics read whose setup phase falls in the last reset cycle is not
+served as sections 4 and 5.1 of the interface specification require.
+``read_stat_q`` is reset in that cycle, so the access completes in its first
+cycle without a strobe to ``mrn_cpl``, and ``a_read_setup`` and
+``a_stat_two_waits`` fail. A probe run of the unit test showed this on the
+large build before and after the split. No test of the suite covers it yet.
 
 Seven cycles are too few for an injection, a commit and a scrubber read, so
 the write-back of the context properties runs in simulation only. Random
