@@ -1221,7 +1221,7 @@ the line that now does its job, as listed below.
 =========== ========= ============================= ==========================
 Row         Earlier   File                          Fault
 =========== ========= ============================= ==========================
-171         2         ``mrn_csr.sv``                single-error count AND to OR
+171         2         ``mrn_csr_cap.sv``            single-error count AND to OR
 172         4         ``mrn_cpl.sv``                burst request valid compare
 173         5         ``mrn_cpl.sv``                pointer reset inverted
 174         9         ``mrn_sched_table.sv``        encode pending count AND to OR
@@ -1231,7 +1231,7 @@ Row         Earlier   File                          Fault
 178         23        ``mrn_sc_dp.sv``              stage compare of the read align
 179         43        ``mrn_sched_retire.sv``       done queue compare
 180         58        ``mrn_sched_retire.sv``       candidate mask AND to OR
-181         63        ``mrn_csr.sv``                SQ_PROD word compare
+181         63        ``mrn_csr_queue.sv``          SQ_PROD word compare
 =========== ========= ============================= ==========================
 
 The other rows that left are gone for the reasons below. Rows 35 and 52 were

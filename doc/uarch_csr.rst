@@ -84,11 +84,11 @@ In every setup phase ``paddr_i[11:2]`` is loaded into ``read_addr_q`` and a
 flag for a statistics read (a read in 0x800 to 0xFFF) into ``read_stat_q``.
 The read multiplexer decodes ``read_addr_q`` and reads the registers as they
 are held in the access cycle, and ``pready_o`` is formed from ``read_stat_q``,
-``psel_i``, ``penable_i`` and the wait-state registers. ``read_stat_q`` is
-reset, because it decides the wait states. ``read_addr_q`` only selects read
-data and has no reset, because no access phase can start without a setup
-phase that loaded it. The APB side resets with the block, so no access is
-held through a reset. ``cq.stat_addr`` is ``read_addr_q``.
+``psel_i``, ``penable_i`` and the wait-state registers. Neither register has
+a functional reset, because no access phase can start without a setup phase
+that loaded them, and a setup phase in the last reset cycle loads them as
+any other. The APB side resets with the block, so no access is held through
+a reset. ``cq.stat_addr`` is ``read_addr_q``.
 
 Writes decode ``paddr_i`` in the access cycle, because their targets are
 registers. Writes to 0x800 to 0xFFF complete without a wait state. A write
@@ -267,7 +267,7 @@ an ``always_comb`` block as ``_d``. On the large build (TRIPLE_STATE set) each
 instance holds three copies, on the small build one. The active words are
 instances with TRIPLE cleared on both builds, because SECDED and the
 scrubber protect them. Registers that only carry data (the capture and
-commit stages, the read address and the scrubber's word) have no functional
+commit stages, the setup registers and the scrubber's word) have no functional
 reset, but their copies are reset on the large build so that the copies
 compare equal from reset. A load enabled in a reset cycle still wins over
 that reset, so an access whose setup phase falls in the last reset cycle
@@ -422,6 +422,8 @@ is the first cycle after reset must return the reset value. Reads of
 AGE_LIMIT, written before the reset, and VERSION whose setup phase falls in
 the last reset cycle must complete without a wait state in the first cycle
 after reset and return the reset values of the testbench's register model. A
+read of STAT_AXI set up in the same cycle must take its two wait states after
+reset and return 0. A
 write to STAT_BUSY_LO while the busy counters run must leave STAT_BUSY_HI as
 the last low-word read captured it. A random phase then drives doorbells,
 CQ_CONS writes, fetches and completions on one queue at three ring sizes
@@ -490,13 +492,6 @@ top-level tests in the simulator (both builds)    reg_version, gen_capture, ecc_
                                                   rand_init and random_mix passed
 top-level tests in the simulator (large build)    upset_directed and upset_random passed
 ================================================= ===============================================
-
-A statistics read whose setup phase falls in the last reset cycle is not
-served as sections 4 and 5.1 of the interface specification require.
-``read_stat_q`` is reset in that cycle, so the access completes in its first
-cycle without a strobe to ``mrn_cpl``, and ``a_read_setup`` and
-``a_stat_two_waits`` fail. A probe run of the unit test showed this on the
-large build before and after the split. No test of the suite covers it yet.
 
 Seven cycles are too few for an injection, a commit and a scrubber read, so
 the write-back of the context properties runs in simulation only. Random

@@ -56,8 +56,9 @@ module mrn_csr_apb
   // ===========================================================================
   // The word address and the statistics flag are registered in the setup
   // phase, and the read multiplexer and PREADY take them from there, so no
-  // path runs from the APB address to prdata_o or pready_o. The address only
-  // selects data and is loaded before every access, so it has no reset.
+  // path runs from the APB address to prdata_o or pready_o. Both are loaded
+  // before every access, so they have no functional reset, and a setup phase
+  // in the last reset cycle still loads them.
   always_comb begin
     read_stat_d = read_stat_q;
     if (setup) begin
@@ -66,11 +67,12 @@ module mrn_csr_apb
   end
 
   mrn_tmr_reg #(
-    .WIDTH(1)
+    .WIDTH    (1),
+    .HAS_RESET(1'b0)
   ) u_read_stat (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (1'b1),
+    .en_i   (setup),
     .d_i    (read_stat_d),
     .q_o    (read_stat_q),
     .upset_o(apb_upset[0])

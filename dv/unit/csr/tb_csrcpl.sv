@@ -663,6 +663,39 @@ module tb_csrcpl;
     penable = 1'b0;
   endtask
 
+  // A statistics read set up in the last reset cycle takes its two wait
+  // states after reset and returns the cleared counter.
+  task automatic stat_read_across_reset(input string what, input logic [11:0] addr);
+    int unsigned waits;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    waits   = 0;
+    #1;
+    while (pready !== 1'b1 && waits < 8) begin
+      @(negedge clk);
+      waits++;
+      #1;
+    end
+    if (pready !== 1'b1 || waits != 2 || prdata !== 32'h0) begin
+      $error("%s: read %h, PREADY %b after %0d wait states, expected 0 after 2", what, prdata,
+             pready, waits);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   // STATUS of queue q for each scheduler report alone and in pairs. Report
   // bits are 0 paused, 1 aborting, 2 completion stream stopped, 3 not idle.
   task automatic check_status_reports(input int q, input bit stop_command,
@@ -1814,6 +1847,7 @@ module tb_csrcpl;
     wr_reg(R_AGE_LIMIT, 32'h77);
     read_across_reset("AGE_LIMIT set up in reset", R_AGE_LIMIT);
     read_across_reset("VERSION set up in reset", R_VERSION);
+    stat_read_across_reset("STAT_AXI set up in reset", 12'hC40);
 
     // random ring traffic against the index rules
     wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
