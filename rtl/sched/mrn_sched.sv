@@ -24,7 +24,10 @@ module mrn_sched
 );
 
   // own and sub-unit disagreements
-  logic [15:0] upset;
+  logic [1:0]  upset;
+  logic        ring_upset;
+  logic        log_upset;
+  logic        queue_upset;
   logic        arb_upset;
   logic        fetch_upset;
   logic        table_upset;
@@ -90,16 +93,15 @@ module mrn_sched
   // Queue state
   // ===========================================================================
   logic [RIDX_W-1:0] sq_cons_q     [NQ];
+  logic [RIDX_W-1:0] sq_cons_next  [NQ];
   logic [NQ-1:0]     paused_q;
   logic [NQ-1:0]     cpl_stopped_q;
   logic [NQ-1:0]     aborting_q;
-  logic [NQ-1:0]     abort_end;
   logic [NQ-1:0]     lock_wait;
   logic [NQ-1:0]     stop;
   logic [PEND_W-1:0] inflight      [NQ];
   logic [NQ-1:0]     owed;
   logic [NQ-1:0]     flight;
-  logic [RIDX_W-1:0] tag_base_q    [NQ];
   logic [NQ-1:0]     tag_hold_q;
   logic [NQ-1:0]     tag_idle;
   logic              tag_ok;
@@ -186,6 +188,9 @@ module mrn_sched
     .upset_o(upset[0])
   );
 
+  // A tag read was picked while the hold was up, and no other queue then, so
+  // the hold register of the pick cycle (pick_abort_q) alone tells a tag
+  // grant from a job-table grant.
   mrn_tmr_reg #(
     .WIDTH (1)
   ) u_pick_abort (
@@ -197,65 +202,35 @@ module mrn_sched
     .upset_o(upset[1])
   );
 
-  // Descriptors waiting, from registered SQ_PROD compares that keep the
-  // doorbell register off the pick path. A doorbell is seen one cycle later.
-  // SQ_PROD only moves forward outside a ring clear, so the compare can miss
-  // a new descriptor for a cycle but never shows one that is not there. The
-  // ring size is registered as well, which is safe because a RING_SIZE write
-  // clears the ring and a doorbell needs an APB access of its own. The
-  // compares are made with SQ_CONS after this cycle's grant, and a queue
-  // granted in this cycle needs a second descriptor for the next pick.
-  logic [RIDX_W-1:0] sq_cons_next [NQ];
-  logic [NQ-1:0]     has_desc_q;
-  logic [NQ-1:0]     has_two_q;
-  logic [NQ-1:0]     ring_on_q;
+  // Descriptors waiting per queue, from registered SQ_PROD compares, and the
+  // grant's descriptor address
+  logic [NQ-1:0]         has_desc_q;
+  logic [NQ-1:0]         has_two_q;
+  logic [NQ-1:0]         ring_on_q;
+  logic                  pick_ring_end;
+  logic [AXI_ADDR_W-1:0] pick_addr;
+  logic [RIDX_W-1:0]     pick_idx;
 
-  logic [NQ-1:0]     has_desc_d;
-  logic [NQ-1:0]     has_two_d;
-  logic [NQ-1:0]     ring_on_d;
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      logic [RIDX_W-1:0] cons_step;
-      cons_step = sq_cons_next[q] + 1'b1;
-      ring_on_d[q]  = (qctl.ring_log2[q] != '0);
-      has_desc_d[q] = !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]);
-      has_two_d[q]  = !qctl.ring_clear[q] && (qctl.sq_prod[q] != sq_cons_next[q]) &&
-                      (qctl.sq_prod[q] != cons_step);
-    end
-  end
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_has_desc (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (has_desc_d),
-    .q_o    (has_desc_q),
-    .upset_o(upset[2])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_has_two (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (has_two_d),
-    .q_o    (has_two_q),
-    .upset_o(upset[3])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_ring_on (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (ring_on_d),
-    .q_o    (ring_on_q),
-    .upset_o(upset[4])
+  mrn_sched_ring #(
+    .NQ (NQ)
+  ) u_ring (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .sq_base_i       (qctl.sq_base),
+    .ring_log2_i     (qctl.ring_log2),
+    .sq_prod_i       (qctl.sq_prod),
+    .ring_clear_i    (qctl.ring_clear),
+    .sq_cons_i       (sq_cons_q),
+    .sq_cons_next_i  (sq_cons_next),
+    .pick_i          (pick),
+    .grant_oh_i      (grant_oh),
+    .has_desc_o      (has_desc_q),
+    .has_two_o       (has_two_q),
+    .ring_on_o       (ring_on_q),
+    .pick_ring_end_o (pick_ring_end),
+    .pick_addr_o     (pick_addr),
+    .pick_idx_o      (pick_idx),
+    .upset_o         (ring_upset)
   );
 
   logic [NQ-1:0] q_decode;
@@ -293,89 +268,6 @@ module mrn_sched
     .grant_class_o (pick_dec),
     .upset_o (arb_upset)
   );
-
-  // Per-queue facts of the grant, formed from registers and selected by the
-  // one-hot grant with AND-OR: whether the descriptor sits in the last slot
-  // of the ring. A tag read was picked while the hold was up, and no other
-  // queue then, so the hold register of the pick cycle (pick_abort_q) alone
-  // tells a tag grant from a job-table grant.
-  logic [NQ-1:0] ring_end_vec;
-  logic          pick_ring_end;
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      logic [5:0] mask;
-      mask = 6'(~(~7'd0 << qctl.ring_log2[q]));
-      ring_end_vec[q] = ((sq_cons_q[q][5:0] & mask) == mask);
-    end
-  end
-
-  assign pick_ring_end = |(grant_oh & ring_end_vec);
-
-  // ===========================================================================
-  // Descriptor address per queue
-  // ===========================================================================
-  // Each queue keeps the address of its next descriptor, so a grant only
-  // selects it. The address is rebuilt from SQ_BASE every cycle the queue is
-  // not picked. SQ_BASE and RING_SIZE change only while the queue holds no
-  // accepted descriptor, and a doorbell needs another APB access after them,
-  // so the address is settled before the queue can be picked.
-  logic [AXI_ADDR_W-1:5] desc_addr_q [NQ];
-  logic [AXI_ADDR_W-1:0] pick_addr;
-
-  logic [AXI_ADDR_W-1:5] desc_addr_d [NQ];
-  logic [NQ-1:0]         desc_addr_upset;
-
-  // The rebuild adds the slot to the low six bits of the base line and takes
-  // the carry into an upper part incremented ahead, so the ring size reaches
-  // the register through a six-bit adder only.
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      logic [5:0]             mask;
-      logic [5:0]             slot;
-      logic [6:0]             low;
-      logic [AXI_ADDR_W-1:11] base_high;
-      logic [AXI_ADDR_W-1:11] base_high_next;
-      mask           = 6'(~(~7'd0 << qctl.ring_log2[q]));
-      slot           = sq_cons_q[q][5:0] & mask;
-      low            = {1'b0, qctl.sq_base[q][10:5]} + {1'b0, slot};
-      base_high      = qctl.sq_base[q][AXI_ADDR_W-1:11];
-      base_high_next = base_high + 1'b1;
-      if (pick && grant_oh[q]) begin
-        desc_addr_d[q] = (slot == mask) ? qctl.sq_base[q][AXI_ADDR_W-1:5] : desc_addr_q[q] + 1'b1;
-      end else begin
-        desc_addr_d[q] = {low[6] ? base_high_next : base_high, low[5:0]};
-      end
-    end
-  end
-
-  for (genvar q = 0; q < NQ; q++) begin : g_desc_addr
-    mrn_tmr_reg #(
-      .WIDTH (AXI_ADDR_W - 5)
-    ) u_desc_addr (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (desc_addr_d[q]),
-      .q_o    (desc_addr_q[q]),
-      .upset_o(desc_addr_upset[q])
-    );
-  end
-
-  // selected by the one-hot grant with AND-OR, not by its index
-  logic [AXI_ADDR_W-1:5] pick_line;
-  logic [RIDX_W-1:0]     pick_idx;
-
-  always_comb begin
-    pick_line = '0;
-    pick_idx  = '0;
-    for (int unsigned q = 0; q < NQ; q++) begin
-      pick_line = pick_line | (grant_oh[q] ? desc_addr_q[q] : '0);
-      pick_idx  = pick_idx | (grant_oh[q] ? sq_cons_q[q] : '0);
-    end
-  end
-
-  assign pick_addr = {pick_line, 5'd0};
 
   // ===========================================================================
   // Descriptor fetch and capture
@@ -533,128 +425,29 @@ module mrn_sched
   // ===========================================================================
   // Error log
   // ===========================================================================
-  // A rule 8 entry waits in a register while the fetch logs in the same
-  // cycle. Refusals come at most one every three cycles and fetch entries at
-  // most one every two, so the register is always free again in time.
-  //
-  // The entry is formed every cycle from the entry in the acquire pipeline,
-  // in two register stages (queue, slot and base, then the address), and
-  // taken at the refusal. The acquire entry is set two cycles before its
-  // answer and the queue's ring is fixed while it holds a job, so the entry
-  // formed from it is ready in the answer cycle, and neither the ring
-  // registers nor the address adder lie on the refusal path.
-  logic                  rule8_valid_q;
-  err_entry_t            rule8_entry_q;
-  err_entry_t            rule8_next_q;
-  logic [QW-1:0]         rule8_queue;
-  logic [QW-1:0]         rule8_queue_q;
-  logic [5:0]            rule8_slot_q;
-  logic [AXI_ADDR_W-1:5] rule8_base_q;
-  logic [TAG_W-1:0]      rule8_tag_q;
-  logic [AXI_ADDR_W-1:0] rule8_addr;
+  // fetch entries first, rule 8 entries from u_log
+  logic       rule8_valid;
+  err_entry_t rule8_entry;
 
-  assign rule8_queue = ent_queue[bad_log_entry];
-  assign rule8_addr  = {rule8_base_q + (AXI_ADDR_W - 5)'(rule8_slot_q), 5'd0};
-
-  logic [5:0]            rule8_slot;
-  err_entry_t            rule8_next;
-
-  assign rule8_slot = ent_rec[bad_log_entry].ring_idx[5:0] &
-                      6'(~(~7'd0 << qctl.ring_log2[rule8_queue]));
-
-  always_comb begin
-    rule8_next       = '0;
-    rule8_next.code  = ERR_BAD_DESC;
-    rule8_next.queue[QW-1:0] = rule8_queue_q;
-    rule8_next.info  = rule8_tag_q;
-    rule8_next.addr  = rule8_addr;
-  end
-
-  mrn_tmr_reg #(
-    .WIDTH     (QW),
-    .HAS_RESET (1'b0)
-  ) u_rule8_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (rule8_queue),
-    .q_o    (rule8_queue_q),
-    .upset_o(upset[5])
+  mrn_sched_log #(
+    .NQ (NQ)
+  ) u_log (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .sq_base_i         (qctl.sq_base),
+    .ring_log2_i       (qctl.ring_log2),
+    .entry_queue_i     (ent_queue[bad_log_entry]),
+    .entry_tag_i       (ent_rec[bad_log_entry].tag),
+    .entry_idx_i       (ent_rec[bad_log_entry].ring_idx[5:0]),
+    .bad_log_i         (bad_log),
+    .fetch_err_valid_i (fetch_err_valid),
+    .rule8_valid_o     (rule8_valid),
+    .rule8_entry_o     (rule8_entry),
+    .upset_o           (log_upset)
   );
 
-  mrn_tmr_reg #(
-    .WIDTH     (TAG_W),
-    .HAS_RESET (1'b0)
-  ) u_rule8_tag (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (ent_rec[bad_log_entry].tag),
-    .q_o    (rule8_tag_q),
-    .upset_o(upset[6])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH     (6),
-    .HAS_RESET (1'b0)
-  ) u_rule8_slot (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (rule8_slot),
-    .q_o    (rule8_slot_q),
-    .upset_o(upset[7])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH     (AXI_ADDR_W - 5),
-    .HAS_RESET (1'b0)
-  ) u_rule8_base (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (qctl.sq_base[rule8_queue][AXI_ADDR_W-1:5]),
-    .q_o    (rule8_base_q),
-    .upset_o(upset[8])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH (1)
-  ) u_rule8_valid (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (bad_log || !fetch_err_valid),
-    .d_i    (bad_log),
-    .q_o    (rule8_valid_q),
-    .upset_o(upset[9])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH     ($bits(err_entry_t)),
-    .HAS_RESET (1'b0)
-  ) u_rule8_next (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (rule8_next),
-    .q_o    (rule8_next_q),
-    .upset_o(upset[10])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH     ($bits(err_entry_t)),
-    .HAS_RESET (1'b0)
-  ) u_rule8_entry (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (bad_log),
-    .d_i    (rule8_next_q),
-    .q_o    (rule8_entry_q),
-    .upset_o(upset[11])
-  );
-
-  assign err.valid = fetch_err_valid || rule8_valid_q;
-  assign err.entry = fetch_err_valid ? fetch_err_entry : rule8_entry_q;
+  assign err.valid = fetch_err_valid || rule8_valid;
+  assign err.entry = fetch_err_valid ? fetch_err_entry : rule8_entry;
 
   // ===========================================================================
   // Tag buffer
@@ -773,155 +566,37 @@ module mrn_sched
   // ===========================================================================
   // Consumer index, pause, abort and stopped completion stream
   // ===========================================================================
-  // Tag jobs run from SQ_CONS back to tag_base_q, the oldest tag job whose
-  // record has not completed. Outside an abort the base follows SQ_CONS.
-  //
-  // A job-table grant can still arrive in the first cycle of an abort, from
-  // a pick made before the command. It steps SQ_CONS and the base together,
-  // also past a stopped completion stream, because the job is in the table
-  // and must not be read again for its tag.
-  logic [NQ-1:0] table_step;
-  logic [NQ-1:0] tag_step;
-  logic [NQ-1:0] rewind;
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      table_step[q]   = table_pick && grant_oh[q];
-      tag_step[q]     = pick && pick_abort && grant_oh[q];
-      rewind[q]       = aborting_q[q] && (cpl_stopped_q[q] || tag_hold_q[q]);
-      sq_cons_next[q] = sq_cons_q[q];
-      if (qctl.ring_clear[q]) sq_cons_next[q] = '0;
-      else if (table_step[q]) sq_cons_next[q] = sq_cons_q[q] + 1'b1;
-      else if (rewind[q]) sq_cons_next[q] = tag_base_q[q];
-      else if (tag_step[q]) sq_cons_next[q] = sq_cons_q[q] + 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      tag_idle[q]  = (tag_base_q[q] == sq_cons_q[q]);
-      abort_end[q] = aborting_q[q] && !qctl.cmd_abort[q] && (inflight[q] == '0) && !owed[q] &&
-                     tag_idle[q] && (qctl.sq_prod[q] == sq_cons_q[q]);
-    end
-  end
-
-  // After a stop the tag reads wait for the resume and for every record of
-  // the queue in flight to come back. Meanwhile SQ_CONS is held at the base,
-  // so the descriptors of failed and dropped tag records are read again.
-  logic [NQ-1:0]     tag_hold_d;
-  logic [RIDX_W-1:0] tag_base_d [NQ];
-  logic [NQ-1:0]     tag_base_upset;
-
-  always_comb begin
-    tag_hold_d = tag_hold_q;
-    tag_base_d = tag_base_q;
-    for (int unsigned q = 0; q < NQ; q++) begin
-      if (stop[q]) tag_hold_d[q] = 1'b1;
-      else if (!cpl_stopped_q[q] && !flight[q]) tag_hold_d[q] = 1'b0;
-
-      if (qctl.ring_clear[q]) tag_base_d[q] = '0;
-      else if (!aborting_q[q] || table_step[q]) tag_base_d[q] = sq_cons_next[q];
-      else if (tag_ok && (tag_ok_queue == QW'(q))) tag_base_d[q] = tag_base_q[q] + 1'b1;
-    end
-  end
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_tag_hold (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (tag_hold_d),
-    .q_o    (tag_hold_q),
-    .upset_o(upset[12])
+  mrn_sched_queue #(
+    .NQ (NQ),
+    .JE (JE)
+  ) u_queue (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ring_clear_i      (qctl.ring_clear),
+    .sq_prod_i         (qctl.sq_prod),
+    .cmd_pause_i       (qctl.cmd_pause),
+    .cmd_resume_i      (qctl.cmd_resume),
+    .cmd_abort_i       (qctl.cmd_abort),
+    .table_grant_i     (table_pick),
+    .tag_grant_i       (pick && pick_abort),
+    .grant_oh_i        (grant_oh),
+    .cap_pause_i       (cap_pause),
+    .cap_pause_queue_i (cap_job.queue),
+    .stop_i            (stop),
+    .flight_i          (flight),
+    .tag_ok_i          (tag_ok),
+    .tag_ok_queue_i    (tag_ok_queue),
+    .inflight_i        (inflight),
+    .owed_i            (owed),
+    .sq_cons_o         (sq_cons_q),
+    .sq_cons_next_o    (sq_cons_next),
+    .paused_o          (paused_q),
+    .cpl_stopped_o     (cpl_stopped_q),
+    .aborting_o        (aborting_q),
+    .tag_hold_o        (tag_hold_q),
+    .tag_idle_o        (tag_idle),
+    .upset_o           (queue_upset)
   );
-
-  for (genvar q = 0; q < NQ; q++) begin : g_tag_base
-    mrn_tmr_reg #(
-      .WIDTH (RIDX_W)
-    ) u_tag_base (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (tag_base_d[q]),
-      .q_o    (tag_base_q[q]),
-      .upset_o(tag_base_upset[q])
-    );
-  end
-
-  // Pause and resume of one queue in the same cycle leave it paused. A resume
-  // during an abort restarts a stopped completion stream but leaves the queue
-  // paused, because an abort always ends paused.
-  logic [NQ-1:0] paused_d;
-  logic [NQ-1:0] cpl_stopped_d;
-  logic [NQ-1:0] aborting_d;
-  logic [NQ-1:0] sq_cons_upset;
-
-  always_comb begin
-    paused_d      = paused_q;
-    cpl_stopped_d = cpl_stopped_q;
-    aborting_d    = aborting_q;
-    for (int unsigned q = 0; q < NQ; q++) begin
-      if (qctl.cmd_abort[q]) aborting_d[q] = 1'b1;
-      else if (abort_end[q]) aborting_d[q] = 1'b0;
-
-      if (qctl.cmd_pause[q] || qctl.cmd_abort[q] || stop[q] ||
-          (cap_pause && (cap_job.queue == QW'(q)))) begin
-        paused_d[q] = 1'b1;
-      end else if (qctl.cmd_resume[q] && !aborting_q[q]) begin
-        paused_d[q] = 1'b0;
-      end
-
-      if (stop[q]) cpl_stopped_d[q] = 1'b1;
-      else if (qctl.cmd_resume[q]) cpl_stopped_d[q] = 1'b0;
-    end
-  end
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_paused (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (paused_d),
-    .q_o    (paused_q),
-    .upset_o(upset[13])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_cpl_stopped (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (cpl_stopped_d),
-    .q_o    (cpl_stopped_q),
-    .upset_o(upset[14])
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH (NQ)
-  ) u_aborting (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (aborting_d),
-    .q_o    (aborting_q),
-    .upset_o(upset[15])
-  );
-
-  for (genvar q = 0; q < NQ; q++) begin : g_sq_cons
-    mrn_tmr_reg #(
-      .WIDTH (RIDX_W)
-    ) u_sq_cons (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (sq_cons_next[q]),
-      .q_o    (sq_cons_q[q]),
-      .upset_o(sq_cons_upset[q])
-    );
-  end
 
   // A queue granted in this cycle steps SQ_CONS at its end, so it is not
   // shown paused in between.
@@ -949,8 +624,7 @@ module mrn_sched
   logic flag_upset;
   logic upset_q;
 
-  assign own_upset = (upset != '0) || (desc_addr_upset != '0) || (tag_base_upset != '0) ||
-                     (sq_cons_upset != '0);
+  assign own_upset = (upset != '0) || ring_upset || log_upset || queue_upset;
 
   mrn_tmr_reg #(
     .WIDTH (1)

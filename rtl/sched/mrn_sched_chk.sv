@@ -602,6 +602,6 @@ bind mrn_sched mrn_sched_chk u_sched_chk (
   .lock_rel_buf (lock.rel_buf),
   .lock_inv     (lock.inv_valid),
   .bad_log         (bad_log),
-  .rule8_valid     (rule8_valid_q),
+  .rule8_valid     (rule8_valid),
   .fetch_err_valid (fetch_err_valid)
 );

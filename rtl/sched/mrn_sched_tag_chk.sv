@@ -5,7 +5,8 @@
 
 // Every property is one clocked expression, so the proof reads the same text
 // as the simulations. Array reads go through wires first. The checker is
-// bound to the scheduler, because the tag base of each queue is kept there.
+// bound to the scheduler, because it reads the tag base of each queue in
+// u_queue as well as the tag buffer.
 module mrn_sched_tag_chk
   import mrn_pkg::*;
 #(
@@ -159,7 +160,7 @@ bind mrn_sched mrn_sched_tag_chk #(
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
   .aborting   (aborting_q),
-  .tag_base   (tag_base_q),
+  .tag_base   (u_queue.tag_base_q),
   .mark       (u_tag.mark_q),
   .mark_valid (u_tag.mark_valid_q),
   .live       (u_tag.live_q),
