@@ -3,6 +3,7 @@ rtl/sched/mrn_sched_fetch.sv
 rtl/sched/mrn_sched_table.sv
 rtl/sched/mrn_sched_tag.sv
 rtl/sched/mrn_sched_retire.sv
+rtl/sched/mrn_sched_tag_share.sv
 rtl/sched/mrn_sched_ring.sv
 rtl/sched/mrn_sched_log.sv
 rtl/sched/mrn_sched_queue.sv
