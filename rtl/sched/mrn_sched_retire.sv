@@ -1,6 +1,6 @@
 // =============================================================================
 // mrn_sched_retire.sv
-// Retire point, per-queue record order and hand-off
+// Retire point: round robin, pick and record register
 // =============================================================================
 
 module mrn_sched_retire
@@ -14,8 +14,7 @@ module mrn_sched_retire
   localparam int unsigned QW = (NQ > 1) ? $clog2(NQ) : 1,
   localparam int unsigned JW = (JE > 1) ? $clog2(JE) : 1,
   localparam int unsigned CNT_W = $clog2(JE + 1),
-  localparam int unsigned DW = $clog2(SD),
-  localparam int unsigned SW = (SH > 1) ? $clog2(SH) : 1
+  localparam int unsigned DW = $clog2(SD)
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -88,440 +87,103 @@ module mrn_sched_retire
   endfunction
 
   // ===========================================================================
-  // Inputs
+  // Per-queue record order and write results
   // ===========================================================================
-  // The allocation is taken a cycle late, which keeps the fetch pick out of
-  // the list updates. A new entry is in FETCH for several cycles, so the
-  // lists always hold it before it can be ready.
-  logic          alloc_q;
-  logic [QW-1:0] alloc_queue_q;
-  logic [JW-1:0] alloc_entry_q;
-  logic          alloc_upset;
-  logic          alloc_queue_upset;
-  logic          alloc_entry_upset;
-
-  mrn_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE ('0)
-  ) u_alloc (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (alloc_i),
-    .q_o    (alloc_q),
-    .upset_o(alloc_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (QW),
-    .RESET_VALUE ('0)
-  ) u_alloc_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (alloc_queue_i),
-    .q_o    (alloc_queue_q),
-    .upset_o(alloc_queue_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (JW),
-    .RESET_VALUE ('0)
-  ) u_alloc_entry (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (alloc_entry_i),
-    .q_o    (alloc_entry_q),
-    .upset_o(alloc_entry_upset)
-  );
-
-  // A write result of a tag record names its queue in place of an entry.
-  logic          done_tag;
-  logic [JW-1:0] done_entry;
-  logic [QW-1:0] done_queue;
-  logic [NQ-1:0] alloc_hit;
-  logic [NQ-1:0] done_hit;
-  logic [NQ-1:0] free_hit;
-  logic [NQ-1:0] fail_hit;
-
-  assign done_tag   = cpl_done_id_i[JW];
-  assign done_entry = cpl_done_id_i[JW-1:0];
-  assign done_queue = done_tag ? done_entry[QW-1:0] : ent_queue_i[done_entry];
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      alloc_hit[q] = alloc_q && (alloc_queue_q == QW'(q));
-      done_hit[q]  = cpl_done_i && (done_queue == QW'(q));
-      free_hit[q]  = done_hit[q] && !done_tag && !cpl_done_err_i;
-      fail_hit[q]  = done_hit[q] && cpl_done_err_i;
-    end
-  end
-
-  // ===========================================================================
-  // Per-queue lists
-  // ===========================================================================
-  logic [JW-1:0]    head_q   [NQ];
-  logic [JW-1:0]    tail_q   [NQ];
-  logic [JW-1:0]    send_q   [NQ];
-  logic [CNT_W-1:0] count_q  [NQ];
-  logic [CNT_W-1:0] unsent_q [NQ];
+  logic [NQ-1:0]     alloc_hit;
+  logic [NQ-1:0]     fail_hit;
+  logic [JW-1:0]     head_q   [NQ];
+  logic [JW-1:0]     send_q   [NQ];
+  logic [CNT_W-1:0]  unsent_q [NQ];
   logic [RIDX_W-1:0] flight_q [NQ];
-  logic [JW-1:0]    next_q   [JE];
-  logic [JW-1:0]    head_d   [NQ];
-  logic [JW-1:0]    tail_d   [NQ];
-  logic [JW-1:0]    send_d   [NQ];
-  logic [CNT_W-1:0] count_d  [NQ];
-  logic [CNT_W-1:0] unsent_d [NQ];
-  logic [RIDX_W-1:0] flight_d [NQ];
-  logic [JE-1:0]    next_write;
+  logic [JW-1:0]     next_q   [JE];
+  logic [NQ-1:0]     queue_fire;
+  logic [NQ-1:0]     table_fire;
+  logic              order_upset;
 
-  logic [NQ-1:0]    fire;
-  logic [NQ-1:0]    queue_fire;
-  logic [NQ-1:0]    table_fire;
-  logic [NQ-1:0]    refill;
-  logic [NQ-1:0]    send_refill;
-
-  // An allocation that finds the list empty, or emptied by a free in the same
-  // cycle, becomes the new head. One that finds no unsent record, or the last
-  // one leaving in this cycle, becomes the next record to send.
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      refill[q]      = alloc_hit[q] && ((count_q[q] == '0) ||
-                       (free_hit[q] && (count_q[q] == CNT_W'(1'b1))));
-      send_refill[q] = alloc_hit[q] && ((unsent_q[q] == '0) ||
-                       (table_fire[q] && (unsent_q[q] == CNT_W'(1'b1))));
-    end
-  end
-
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      count_d[q]  = count_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(free_hit[q]);
-      flight_d[q] = flight_q[q] + RIDX_W'(queue_fire[q]) - RIDX_W'(done_hit[q]);
-      head_d[q]   = head_q[q];
-      tail_d[q]   = tail_q[q];
-
-      if (free_hit[q]) head_d[q] = next_q[head_q[q]];
-      if (alloc_hit[q]) begin
-        tail_d[q] = alloc_entry_q;
-        if (refill[q]) head_d[q] = alloc_entry_q;
-      end
-
-      // send order, rewound to the oldest record by a failed write
-      send_d[q] = send_q[q];
-      if (fail_hit[q]) begin
-        send_d[q]   = head_q[q];
-        unsent_d[q] = count_q[q] + CNT_W'(alloc_hit[q]);
-      end else begin
-        unsent_d[q] = unsent_q[q] + CNT_W'(alloc_hit[q]) - CNT_W'(table_fire[q]);
-        if (table_fire[q]) send_d[q] = next_q[send_q[q]];
-        if (send_refill[q]) send_d[q] = alloc_entry_q;
-      end
-    end
-  end
-
-  logic [NQ-1:0] head_upset;
-  logic [NQ-1:0] tail_upset;
-  logic [NQ-1:0] send_upset;
-  logic [NQ-1:0] count_upset;
-  logic [NQ-1:0] unsent_upset;
-  logic [NQ-1:0] flight_upset;
-  logic [JE-1:0] next_upset;
-
-  for (genvar q = 0; q < NQ; q++) begin : g_queue
-    mrn_tmr_reg #(
-      .WIDTH       (JW),
-      .RESET_VALUE ('0)
-    ) u_head (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (head_d[q]),
-      .q_o    (head_q[q]),
-      .upset_o(head_upset[q])
-    );
-
-    mrn_tmr_reg #(
-      .WIDTH       (JW),
-      .RESET_VALUE ('0)
-    ) u_tail (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (tail_d[q]),
-      .q_o    (tail_q[q]),
-      .upset_o(tail_upset[q])
-    );
-
-    mrn_tmr_reg #(
-      .WIDTH       (JW),
-      .RESET_VALUE ('0)
-    ) u_send (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (send_d[q]),
-      .q_o    (send_q[q]),
-      .upset_o(send_upset[q])
-    );
-
-    mrn_tmr_reg #(
-      .WIDTH       (CNT_W),
-      .RESET_VALUE ('0)
-    ) u_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (count_d[q]),
-      .q_o    (count_q[q]),
-      .upset_o(count_upset[q])
-    );
-
-    mrn_tmr_reg #(
-      .WIDTH       (CNT_W),
-      .RESET_VALUE ('0)
-    ) u_unsent (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (unsent_d[q]),
-      .q_o    (unsent_q[q]),
-      .upset_o(unsent_upset[q])
-    );
-
-    mrn_tmr_reg #(
-      .WIDTH       (RIDX_W),
-      .RESET_VALUE ('0)
-    ) u_flight (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (flight_d[q]),
-      .q_o    (flight_q[q]),
-      .upset_o(flight_upset[q])
-    );
-  end
-
-  // links, written at the tail of the allocating queue
-  always_comb begin
-    for (int unsigned e = 0; e < JE; e++) begin
-      next_write[e] = alloc_q && !refill[alloc_queue_q] && (tail_q[alloc_queue_q] == JW'(e));
-    end
-  end
-
-  for (genvar e = 0; e < JE; e++) begin : g_link
-    mrn_tmr_reg #(
-      .WIDTH     (JW),
-      .HAS_RESET (1'b0)
-    ) u_next (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (next_write[e]),
-      .d_i    (alloc_entry_q),
-      .q_o    (next_q[e]),
-      .upset_o(next_upset[e])
-    );
-  end
-
-  // a job still counts while its allocation waits in the input register
-  always_comb begin
-    for (int unsigned q = 0; q < NQ; q++) begin
-      inflight_o[q] = count_q[q] + CNT_W'(alloc_hit[q]);
-      flight_o[q]   = (flight_q[q] != '0);
-    end
-  end
+  mrn_sched_retire_order #(
+    .NQ (NQ),
+    .JE (JE)
+  ) u_order (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_i        (alloc_i),
+    .alloc_queue_i  (alloc_queue_i),
+    .alloc_entry_i  (alloc_entry_i),
+    .ent_queue_i    (ent_queue_i),
+    .queue_fire_i   (queue_fire),
+    .table_fire_i   (table_fire),
+    .cpl_done_i     (cpl_done_i),
+    .cpl_done_id_i  (cpl_done_id_i),
+    .cpl_done_err_i (cpl_done_err_i),
+    .alloc_hit_o    (alloc_hit),
+    .fail_hit_o     (fail_hit),
+    .head_o         (head_q),
+    .send_ptr_o     (send_q),
+    .unsent_o       (unsent_q),
+    .flight_count_o (flight_q),
+    .next_o         (next_q),
+    .done_ok_o      (done_ok_o),
+    .done_err_o     (done_err_o),
+    .done_entry_o   (done_entry_o),
+    .stop_o         (stop_o),
+    .inflight_o     (inflight_o),
+    .flight_o       (flight_o),
+    .tag_ok_o       (tag_ok_o),
+    .tag_ok_queue_o (tag_ok_queue_o),
+    .upset_o        (order_upset)
+  );
 
   // ===========================================================================
   // Offers
   // ===========================================================================
-  // Each queue offers the record at its send pointer from a register. A
-  // queue that is picked offers the record after it in the next cycle, so a
-  // queue's ready records leave back to back. The oldest record of a queue
-  // is offered only while none of the queue is in flight, which holds a
-  // record rewound by a failed write until every result before it is back.
-  //
-  // Once a queue has no record left in the table to hand off, it offers the
-  // oldest record of its share of the tag buffer whose read has fully
-  // arrived. A record that is not the last of its read keeps the pick on its
-  // share for the next cycle (chain_q), so the records of a read leave back
-  // to back, also past a stop of the queue.
-  logic [JE-1:0]    after_ready;
-  logic [NQ-1:0]    offer;
-  logic [NQ-1:0]    table_offer;
-  logic [NQ-1:0]    table_ok;
-  logic [NQ-1:0]    table_offer_fired;
-  logic [NQ-1:0]    table_offer_idle;
-  logic [JE-1:0]    owner_entry [SH];
-  logic [SH-1:0]    owner_done;
-  logic [SH-1:0]    share_fail;
-  logic [SH-1:0]    share_base;
-  logic [SH-1:0]    share_offer_fired;
-  logic [SH-1:0]    share_offer_idle;
-  logic [NQ-1:0]    share_sel [SH];
-  logic [NQ-1:0]    share_pick_case [SH+1];
-  logic [NQ-1:0][SW-1:0] share_index_case [SH+1];
-  logic [NQ-1:0]    share_pick;
-  logic [SW-1:0]    share_index [NQ];
-  logic [NQ-1:0]    cand_q;
-  logic [NQ-1:0]    cand_share_q;
-  logic [SW-1:0]    cand_index_q [NQ];
-  logic [NQ-1:0]    table_empty;
-  logic [SH-1:0]    fire_share;
-  logic             chain_q;
-  logic [SH-1:0]    chain_share_q;
-  logic [NQ-1:0]    chain_queue_q;
-  logic             take_pick;
-  logic [NQ-1:0]    mask_q;
-  logic [NQ-1:0]    cand;
-  logic [NQ-1:0]    cand_chain;
-  logic [NQ-1:0]    cand_high;
-  logic [NQ-1:0]    grant_free;
-  logic [NQ-1:0]    grant;
-  logic [NQ-1:0]    share_pick_given [NQ];
-  logic [SW-1:0]    share_index_given [NQ][NQ];
-  logic             take_rec;
-  logic             pick;
-  logic             pick_share;
-  logic             hand;
-  logic [JW-1:0]    pick_entry;
-  logic             pick_valid_q;
-  logic             pick_tag_q;
-  logic [JW-1:0]    pick_entry_q;
-  logic             rec_valid_q;
-  logic             rec_tag_q;
-  logic [JW-1:0]    rec_entry_q;
-  logic [GRP_W-1:0] rec_group_q;
-  cpl_rec_t         rec_q;
-  cpl_rec_t         table_rec;
+  logic [NQ-1:0] cand_q;
+  logic [NQ-1:0] cand_share_q;
+  logic          chain_q;
+  logic [NQ-1:0] chain_queue_q;
+  logic [NQ-1:0] fire;
+  logic [NQ-1:0] grant;
+  logic          take_pick;
+  logic          pick;
+  logic          offer_upset;
 
-  // Every offer is formed for both outcomes of the current pick from
-  // registered state, and the grant selects between them at the end. This
-  // keeps the round robin out of the offer logic, which would otherwise close
-  // a loop from chain_q through the grant back into cand_q.
-  always_comb begin
-    for (int unsigned e = 0; e < JE; e++) after_ready[e] = ready_vec_i[next_q[e]];
-    for (int unsigned q = 0; q < NQ; q++) begin
-      table_offer_fired[q] = (unsent_q[q] > CNT_W'(1'b1)) && after_ready[send_q[q]];
-      table_offer_idle[q]  = (unsent_q[q] != '0) && ready_vec_i[send_q[q]] &&
-                             ((send_q[q] != head_q[q]) || (flight_q[q] == '0));
-      table_ok[q]          = !cpl_stopped_i[q] && !fail_hit[q];
-      table_empty[q]       = (unsent_q[q] == '0) && !alloc_hit[q];
-    end
-
-    // Share offers, fired and not fired. A failed write rewinds the owner's
-    // table records, so it is compared with each share's owner here rather
-    // than taken through the per-queue decode and the owner select. The
-    // entries of each owner are matched ahead from registered state, which
-    // leaves one bit select on the write result's path instead of the queue
-    // select and its compare.
-    for (int unsigned s = 0; s < SH; s++) begin
-      logic [QW-1:0] owner;
-      owner                = share_queue_i[s];
-      for (int unsigned e = 0; e < JE; e++) owner_entry[s][e] = (ent_queue_i[e] == owner);
-      owner_done[s]        = done_tag ? (done_entry[QW-1:0] == owner) : owner_entry[s][done_entry];
-      share_fail[s]        = cpl_done_i && cpl_done_err_i && owner_done[s];
-      share_base[s]        = share_live_i[s] && table_empty[owner] && !cpl_stopped_i[owner] &&
-                             !share_fail[s];
-      share_offer_fired[s] = share_joined_i[s] || (share_base[s] && (share_avail_i[s] > (DW + 1)'(1)));
-      share_offer_idle[s]  = (chain_q && chain_share_q[s]) ||
-                             (share_base[s] && (share_avail_i[s] != '0));
-    end
-
-    // queue view for each share that can fire, and for none
-    for (int unsigned k = 0; k <= SH; k++) begin
-      share_pick_case[k] = '0;
-      for (int unsigned q = 0; q < NQ; q++) share_index_case[k][q] = '0;
-      for (int unsigned s = 0; s < SH; s++) begin
-        if ((s == k) ? share_offer_fired[s] : share_offer_idle[s]) begin
-          share_pick_case[k][share_queue_i[s]]  = 1'b1;
-          share_index_case[k][share_queue_i[s]] = SW'(s);
-        end
-      end
-    end
-  end
-
-  logic          cand_upset;
-  logic          cand_share_upset;
-  logic          chain_upset;
-  logic          chain_share_upset;
-  logic          chain_queue_upset;
-  logic [NQ-1:0] cand_index_upset;
-
-  mrn_tmr_reg #(
-    .WIDTH       (NQ),
-    .RESET_VALUE ('0)
-  ) u_cand (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (offer),
-    .q_o    (cand_q),
-    .upset_o(cand_upset)
+  mrn_sched_retire_offer #(
+    .NQ (NQ),
+    .JE (JE),
+    .SH (SH),
+    .SD (SD)
+  ) u_offer (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ready_vec_i    (ready_vec_i),
+    .ent_queue_i    (ent_queue_i),
+    .cpl_stopped_i  (cpl_stopped_i),
+    .alloc_hit_i    (alloc_hit),
+    .fail_hit_i     (fail_hit),
+    .head_i         (head_q),
+    .send_ptr_i     (send_q),
+    .unsent_i       (unsent_q),
+    .flight_count_i (flight_q),
+    .next_i         (next_q),
+    .share_live_i   (share_live_i),
+    .share_queue_i  (share_queue_i),
+    .share_avail_i  (share_avail_i),
+    .share_joined_i (share_joined_i),
+    .share_fire_o   (share_fire_o),
+    .share_busy_o   (share_busy_o),
+    .cpl_done_i     (cpl_done_i),
+    .cpl_done_id_i  (cpl_done_id_i),
+    .cpl_done_err_i (cpl_done_err_i),
+    .take_pick_i    (take_pick),
+    .pick_i         (pick),
+    .grant_i        (grant),
+    .fire_i         (fire),
+    .table_fire_i   (table_fire),
+    .cand_o         (cand_q),
+    .cand_share_o   (cand_share_q),
+    .chain_o        (chain_q),
+    .chain_queue_o  (chain_queue_q),
+    .upset_o        (offer_upset)
   );
-
-  mrn_tmr_reg #(
-    .WIDTH       (NQ),
-    .RESET_VALUE ('0)
-  ) u_cand_share (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (share_pick & ~table_offer),
-    .q_o    (cand_share_q),
-    .upset_o(cand_share_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
-  ) u_chain (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (take_pick),
-    .d_i    ((fire_share & share_joined_i) != '0),
-    .q_o    (chain_q),
-    .upset_o(chain_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (SH),
-    .RESET_VALUE ('0)
-  ) u_chain_share (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (take_pick),
-    .d_i    (fire_share & share_joined_i),
-    .q_o    (chain_share_q),
-    .upset_o(chain_share_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (NQ),
-    .RESET_VALUE ('0)
-  ) u_chain_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (take_pick),
-    .d_i    (grant),
-    .q_o    (chain_queue_q),
-    .upset_o(chain_queue_upset)
-  );
-
-  for (genvar q = 0; q < NQ; q++) begin : g_cand_index
-    mrn_tmr_reg #(
-      .WIDTH     (SW),
-      .HAS_RESET (1'b0)
-    ) u_cand_index (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (1'b1),
-      .d_i    (share_index[q]),
-      .q_o    (cand_index_q[q]),
-      .upset_o(cand_index_upset[q])
-    );
-  end
-
-  assign share_busy_o = fire_share | (chain_q ? chain_share_q : '0);
 
   // ===========================================================================
   // Round robin, hand-off and record register
@@ -540,6 +202,25 @@ module mrn_sched_retire
   // the completion ready, which carries the reset, and the lock table's
   // lookup out of the register's data.
 
+  logic [NQ-1:0]    mask_q;
+  logic [NQ-1:0]    cand;
+  logic [NQ-1:0]    cand_chain;
+  logic [NQ-1:0]    cand_high;
+  logic [NQ-1:0]    grant_free;
+  logic             take_rec;
+  logic             pick_share;
+  logic             hand;
+  logic [JW-1:0]    pick_entry;
+  logic             pick_valid_q;
+  logic             pick_tag_q;
+  logic [JW-1:0]    pick_entry_q;
+  logic             rec_valid_q;
+  logic             rec_tag_q;
+  logic [JW-1:0]    rec_entry_q;
+  logic [GRP_W-1:0] rec_group_q;
+  cpl_rec_t         rec_q;
+  cpl_rec_t         table_rec;
+
   // A chained read's queue is the only candidate, so its grant needs no
   // search and chain_q only selects at the end of the round robin.
   assign cand_chain = cand_q & chain_queue_q;
@@ -553,61 +234,15 @@ module mrn_sched_retire
   assign pick      = take_pick && (cand != '0);
   assign fire      = grant & {NQ{take_pick}};
 
-  // Offers for each queue that can be granted. The grant fires at most one
-  // share, the one its queue offered, so the offers of every outcome are
-  // formed ahead and the grant picks one of them last.
-  always_comb begin
-    for (int unsigned g = 0; g < NQ; g++) begin
-      share_pick_given[g] = share_pick_case[SH];
-      for (int unsigned q = 0; q < NQ; q++) share_index_given[g][q] = share_index_case[SH][q];
-      for (int unsigned k = 0; k < SH; k++) begin
-        if (cand_share_q[g] && (cand_index_q[g] == SW'(k))) begin
-          share_pick_given[g] = share_pick_case[k];
-          for (int unsigned q = 0; q < NQ; q++) share_index_given[g][q] = share_index_case[k][q];
-        end
-      end
-    end
-  end
-
-  // shares picked with each queue
-  always_comb begin
-    for (int unsigned s = 0; s < SH; s++) begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        share_sel[s][q] = cand_share_q[q] && (cand_index_q[q] == SW'(s));
-      end
-    end
-  end
-
   always_comb begin
     pick_entry = '0;
     for (int unsigned q = 0; q < NQ; q++) begin
       if (grant[q]) pick_entry = pick_entry | send_q[q];
     end
     pick_share = (grant & cand_share_q) != '0;
-    for (int unsigned s = 0; s < SH; s++) fire_share[s] = take_pick && ((grant & share_sel[s]) != '0);
     for (int unsigned q = 0; q < NQ; q++) begin
       queue_fire[q] = fire[q];
       table_fire[q] = fire[q] && !cand_share_q[q];
-    end
-
-    // late select
-    share_pick = '0;
-    for (int unsigned q = 0; q < NQ; q++) share_index[q] = '0;
-    for (int unsigned g = 0; g < NQ; g++) begin
-      share_pick = share_pick | (share_pick_given[g] & {NQ{fire[g]}});
-      for (int unsigned q = 0; q < NQ; q++) begin
-        share_index[q] = share_index[q] | (share_index_given[g][q] & {SW{fire[g]}});
-      end
-    end
-    // No grant fires exactly when there is no pick, which is known without
-    // the round robin's search.
-    if (!pick) begin
-      share_pick = share_pick_case[SH];
-      for (int unsigned q = 0; q < NQ; q++) share_index[q] = share_index_case[SH][q];
-    end
-    for (int unsigned q = 0; q < NQ; q++) begin
-      table_offer[q] = table_ok[q] && (table_fire[q] ? table_offer_fired[q] : table_offer_idle[q]);
-      offer[q]       = table_offer[q] || share_pick[q];
     end
   end
 
@@ -733,7 +368,6 @@ module mrn_sched_retire
   assign send_entry_o = pick_entry_q;
   assign tag_hand_o   = hand && pick_tag_q;
   assign tag_pick_o   = pick_tag_q;
-  assign share_fire_o = fire_share;
 
   always_comb begin
     table_rec            = rec_q;
@@ -747,85 +381,10 @@ module mrn_sched_retire
   assign cpl_joined_o = rec_tag_q && tag_joined_i;
 
   // ===========================================================================
-  // Write results
-  // ===========================================================================
-  // Only the first failure stops the queue. The records that were in flight
-  // behind it fail as well and must not stop it again after a resume.
-  logic [NQ-1:0] failed_q;
-
-  assign stop_o = fail_hit & ~failed_q;
-
-  logic failed_upset;
-
-  mrn_tmr_reg #(
-    .WIDTH       (NQ),
-    .RESET_VALUE ('0)
-  ) u_failed (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    ((failed_q & ~queue_fire) | fail_hit),
-    .q_o    (failed_q),
-    .upset_o(failed_upset)
-  );
-
-  // The job table takes the results a cycle late. A freed entry is
-  // allocated no earlier, and a rewound record is not offered before its
-  // entry is DONE again.
-  logic done_ok_upset;
-  logic done_err_upset;
-  logic done_entry_upset;
-
-  mrn_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
-  ) u_done_ok (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (cpl_done_i && !done_tag && !cpl_done_err_i),
-    .q_o    (done_ok_o),
-    .upset_o(done_ok_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
-  ) u_done_err (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (cpl_done_i && !done_tag && cpl_done_err_i),
-    .q_o    (done_err_o),
-    .upset_o(done_err_upset)
-  );
-
-  mrn_tmr_reg #(
-    .WIDTH       (JW),
-    .RESET_VALUE ('0)
-  ) u_done_entry (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .en_i   (1'b1),
-    .d_i    (done_entry),
-    .q_o    (done_entry_o),
-    .upset_o(done_entry_upset)
-  );
-
-  assign tag_ok_o       = cpl_done_i && done_tag && !cpl_done_err_i;
-  assign tag_ok_queue_o = done_entry[QW-1:0];
-
-  // ===========================================================================
   // Upsets
   // ===========================================================================
-  assign upset_o = alloc_upset || alloc_queue_upset || alloc_entry_upset ||
-                   (head_upset != '0) || (tail_upset != '0) || (send_upset != '0) ||
-                   (count_upset != '0) || (unsent_upset != '0) || (flight_upset != '0) ||
-                   (next_upset != '0) || cand_upset || cand_share_upset || chain_upset ||
-                   chain_share_upset || chain_queue_upset || (cand_index_upset != '0) ||
-                   mask_upset || pick_valid_upset || pick_tag_upset || pick_entry_upset ||
-                   rec_valid_upset || rec_tag_upset || rec_entry_upset || rec_group_upset ||
-                   rec_upset || failed_upset || done_ok_upset || done_err_upset ||
-                   done_entry_upset;
+  assign upset_o = order_upset || offer_upset || mask_upset || pick_valid_upset ||
+                   pick_tag_upset || pick_entry_upset || rec_valid_upset || rec_tag_upset ||
+                   rec_entry_upset || rec_group_upset || rec_upset;
 
 endmodule

@@ -4,6 +4,8 @@ rtl/sched/mrn_sched_table.sv
 rtl/sched/mrn_sched_tag.sv
 rtl/sched/mrn_sched_retire.sv
 rtl/sched/mrn_sched_tag_share.sv
+rtl/sched/mrn_sched_retire_order.sv
+rtl/sched/mrn_sched_retire_offer.sv
 rtl/sched/mrn_sched_ring.sv
 rtl/sched/mrn_sched_log.sv
 rtl/sched/mrn_sched_queue.sv

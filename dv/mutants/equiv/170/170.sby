@@ -10,7 +10,7 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -DMRN_BUILD_FORMAL mrn_cfg_pkg.sv mrn_pkg.sv mrn_qctl_if.sv mrn_rd_if.sv mrn_job_if.sv mrn_eng_if.sv mrn_rpt_if.sv mrn_cpl_if.sv mrn_ctl_if.sv mrn_lock_if.sv mrn_err_if.sv mrn_fifo.sv mrn_ram_1r1w.sv mrn_tmr_copy.sv mrn_tmr_reg.sv mrn_tmr_ram.sv mrn_sched_arb.sv mrn_sched_fetch.sv mrn_sched_table.sv mrn_sched_tag.sv mrn_sched_retire.sv mrn_sched_tag_share.sv mrn_sched_ring.sv mrn_sched_log.sv mrn_sched_queue.sv mrn_sched.sv mutant.sv miter.sv --top miter_cfg
+read_slang -DMRN_BUILD_FORMAL mrn_cfg_pkg.sv mrn_pkg.sv mrn_qctl_if.sv mrn_rd_if.sv mrn_job_if.sv mrn_eng_if.sv mrn_rpt_if.sv mrn_cpl_if.sv mrn_ctl_if.sv mrn_lock_if.sv mrn_err_if.sv mrn_fifo.sv mrn_ram_1r1w.sv mrn_tmr_copy.sv mrn_tmr_reg.sv mrn_tmr_ram.sv mrn_sched_arb.sv mrn_sched_fetch.sv mrn_sched_table.sv mrn_sched_tag.sv mrn_sched_retire.sv mrn_sched_tag_share.sv mrn_sched_retire_order.sv mrn_sched_retire_offer.sv mrn_sched_ring.sv mrn_sched_log.sv mrn_sched_queue.sv mrn_sched.sv mutant.sv miter.sv --top miter_cfg
 prep -top miter
 flatten
 memory_map
@@ -45,6 +45,8 @@ $MRN_ROOT/rtl/sched/mrn_sched_table.sv
 $MRN_ROOT/rtl/sched/mrn_sched_tag.sv
 $MRN_ROOT/rtl/sched/mrn_sched_retire.sv
 $MRN_ROOT/rtl/sched/mrn_sched_tag_share.sv
+$MRN_ROOT/rtl/sched/mrn_sched_retire_order.sv
+$MRN_ROOT/rtl/sched/mrn_sched_retire_offer.sv
 $MRN_ROOT/rtl/sched/mrn_sched_ring.sv
 $MRN_ROOT/rtl/sched/mrn_sched_log.sv
 $MRN_ROOT/rtl/sched/mrn_sched_queue.sv

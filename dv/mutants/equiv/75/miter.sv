@@ -1,6 +1,6 @@
 // =============================================================================
 // miter.sv
-// mrn_sched_retire against its mutated copy
+// mrn_sched_retire against a copy with the mutated offers
 // =============================================================================
 
 module miter
@@ -110,7 +110,7 @@ module miter
     .tag_ok_queue_o (tag_ok_queue[0])
   );
 
-  mrn_sched_retire_mut #(
+  mrn_sched_retire #(
     .NQ (NQ),
     .JE (JE),
     .SH (SH),
@@ -210,13 +210,13 @@ module miter
   // outputs' equality inductive.
   always_comb begin
     if (!init_q) begin
-      assert (u_gold.alloc_q == u_mut.alloc_q);
-      assert (u_gold.alloc_queue_q == u_mut.alloc_queue_q);
-      assert (u_gold.alloc_entry_q == u_mut.alloc_entry_q);
-      assert (u_gold.cand_q == u_mut.cand_q);
-      assert (u_gold.cand_share_q == u_mut.cand_share_q);
-      assert (u_gold.chain_share_q == u_mut.chain_share_q);
-      assert (u_gold.chain_queue_q == u_mut.chain_queue_q);
+      assert (u_gold.u_order.alloc_q == u_mut.u_order.alloc_q);
+      assert (u_gold.u_order.alloc_queue_q == u_mut.u_order.alloc_queue_q);
+      assert (u_gold.u_order.alloc_entry_q == u_mut.u_order.alloc_entry_q);
+      assert (u_gold.u_offer.cand_q == u_mut.u_offer.cand_q);
+      assert (u_gold.u_offer.cand_share_q == u_mut.u_offer.cand_share_q);
+      assert (u_gold.u_offer.chain_share_q == u_mut.u_offer.chain_share_q);
+      assert (u_gold.u_offer.chain_queue_q == u_mut.u_offer.chain_queue_q);
       assert (u_gold.mask_q == u_mut.mask_q);
       assert (u_gold.pick_valid_q == u_mut.pick_valid_q);
       assert (u_gold.pick_tag_q == u_mut.pick_tag_q);
@@ -226,32 +226,37 @@ module miter
       assert (u_gold.rec_entry_q == u_mut.rec_entry_q);
       assert (u_gold.rec_group_q == u_mut.rec_group_q);
       assert (u_gold.rec_q == u_mut.rec_q);
-      assert (u_gold.failed_q == u_mut.failed_q);
-      assert ((u_gold.chain_q == u_mut.chain_q) ||
-              (!u_gold.chain_q && u_mut.chain_q && !u_gold.pick_valid_q &&
-               (u_gold.chain_share_q == '0) && (u_gold.chain_queue_q == '0) &&
-               (u_gold.cand_q == '0)));
+      assert (u_gold.u_order.failed_q == u_mut.u_order.failed_q);
+      assert ((u_gold.u_offer.chain_q == u_mut.u_offer.chain_q) ||
+              (!u_gold.u_offer.chain_q && u_mut.u_offer.chain_q && !u_gold.pick_valid_q &&
+               (u_gold.u_offer.chain_share_q == '0) && (u_gold.u_offer.chain_queue_q == '0) &&
+               (u_gold.u_offer.cand_q == '0)));
     end
   end
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue_regs
     always_comb begin
       if (!init_q) begin
-        assert (u_gold.head_q[q] == u_mut.head_q[q]);
-        assert (u_gold.tail_q[q] == u_mut.tail_q[q]);
-        assert (u_gold.send_q[q] == u_mut.send_q[q]);
-        assert (u_gold.count_q[q] == u_mut.count_q[q]);
-        assert (u_gold.unsent_q[q] == u_mut.unsent_q[q]);
-        assert (u_gold.flight_q[q] == u_mut.flight_q[q]);
-        assert (u_gold.cand_index_q[q] == u_mut.cand_index_q[q]);
+        assert (u_gold.u_order.head_q[q] == u_mut.u_order.head_q[q]);
+        assert (u_gold.u_order.tail_q[q] == u_mut.u_order.tail_q[q]);
+        assert (u_gold.u_order.send_q[q] == u_mut.u_order.send_q[q]);
+        assert (u_gold.u_order.count_q[q] == u_mut.u_order.count_q[q]);
+        assert (u_gold.u_order.unsent_q[q] == u_mut.u_order.unsent_q[q]);
+        assert (u_gold.u_order.flight_q[q] == u_mut.u_order.flight_q[q]);
+        assert (u_gold.u_offer.cand_index_q[q] == u_mut.u_offer.cand_index_q[q]);
       end
     end
   end
 
   for (genvar e = 0; e < JE; e++) begin : g_entry_regs
     always_comb begin
-      if (!init_q) assert (u_gold.next_q[e] == u_mut.next_q[e]);
+      if (!init_q) assert (u_gold.u_order.next_q[e] == u_mut.u_order.next_q[e]);
     end
   end
 
 endmodule
+
+config miter_cfg;
+  design miter;
+  instance miter.u_mut.u_offer use mrn_sched_retire_offer_mut;
+endconfig
