@@ -28,6 +28,29 @@ mrn_sched           Queue state (SQ_CONS, pause, abort), eligibility, rule 8
                     log entries, wiring
 =================== ==========================================================
 
+The top level, the tag buffer and the retire point keep part of their logic
+in the child modules below, one file each.
+
+====================== ================ =============================================
+Module                 Instance         Contents
+====================== ================ =============================================
+mrn_sched_ring         u_ring           Registered SQ_PROD compares, last-slot flag
+                                        and descriptor address of each queue
+mrn_sched_queue        u_queue          SQ_CONS, tag base and hold, pause, abort and
+                                        stopped completion stream of each queue
+mrn_sched_log          u_log            Rule 8 error log entry
+mrn_sched_tag_share    u_tag.u_share    Abort order, share assignment, share
+                                        pointers and room, hand-off pointer
+mrn_sched_retire_order u_retire.u_order Allocation register, per-queue lists, write
+                                        results
+mrn_sched_retire_offer u_retire.u_offer Offers of each queue and share, candidate and
+                                        chain registers
+====================== ================ =============================================
+
+``mrn_sched_tag`` itself holds the entries, the clear marks, the combining
+fields and the record of a hand-off, and ``mrn_sched_retire`` the round
+robin, the pick and the record register.
+
 2. Ports
 ========
 
@@ -944,9 +967,10 @@ live share (``a_fill_owned``), no share to hold more reads than its entries
 fills and hand-offs of each share in index order (``a_fill_order``,
 ``a_hand_order``), and the span from the tag base to the clear mark of an
 aborting queue to fit the clear bits (``a_mark_span``, 5.7). That checker is
-bound to ``mrn_sched``, where ``tag_base_q`` is kept, and reads the tag
-buffer's registers through its instance. ``make formal-sched`` proves all of
-them at two queues and two engines, with two shares of four tag entries, to
+bound to ``mrn_sched`` and reads ``tag_base_q`` and the tag buffer's
+registers through their instances (``u_queue``, ``u_tag``,
+``u_tag.u_share``). ``make formal-sched`` proves all of them at two queues
+and two engines, with two shares of four tag entries, to
 a bound of 19 cycles. The registered grant moved the first tag record to step 17 and its
 earliest write result to step 18, so the bound reaches both. ``make
 formal-sched_cover`` reaches every cover by step 18 within its bound of 20
@@ -1025,8 +1049,9 @@ reported was not timed again.
 10.1 Voted registers
 --------------------
 
-On the large build every register of ``mrn_sched``, ``mrn_sched_arb`` and
-``mrn_sched_fetch`` is an instance of ``mrn_tmr_reg`` with three copies. The
+On the large build every register of ``mrn_sched`` and its ring, queue and
+log blocks, ``mrn_sched_arb`` and ``mrn_sched_fetch`` is an instance of
+``mrn_tmr_reg`` with three copies. The
 copies load the same next value, the logic reads their majority, and a held
 register reloads the majority, so an upset copy is repaired at the next
 edge. The small build instantiates the same primitive with one copy, which
@@ -1036,19 +1061,20 @@ keep the cycle timing of sections 3 to 7.
 Each register keeps its name for the voted value (``sq_cons_q``,
 ``grant_oh_q``, ``cap_stage_q``), and its next value is formed in a
 combinational block named after it with ``_d``. An array of registers has
-one instance per element. The table below lists the instances of the three
+one instance per element. The table below lists the instances of these
 modules.
 
 ================= ============================================ ===============
 Module            Instances                                    Reset
 ================= ============================================ ===============
-mrn_sched         ``u_paused``, ``u_cpl_stopped``,             yes
+mrn_sched         ``u_abort_hold``, ``u_pick_abort``           yes
+mrn_sched_ring    ``u_has_desc``, ``u_has_two``,               yes
+                  ``u_ring_on``, ``u_desc_addr`` per queue
+mrn_sched_queue   ``u_paused``, ``u_cpl_stopped``,             yes
                   ``u_aborting``, ``u_tag_hold``,
-                  ``u_has_desc``, ``u_has_two``, ``u_ring_on``,
-                  ``u_abort_hold``, ``u_pick_abort``,
-                  ``u_rule8_valid``, ``u_sq_cons`` and
-                  ``u_tag_base`` and ``u_desc_addr`` per queue
-mrn_sched         ``u_rule8_queue``, ``u_rule8_tag``,          no
+                  ``u_sq_cons`` and ``u_tag_base`` per queue
+mrn_sched_log     ``u_rule8_valid``                            yes
+mrn_sched_log     ``u_rule8_queue``, ``u_rule8_tag``,          no
                   ``u_rule8_slot``, ``u_rule8_base``,
                   ``u_rule8_next``, ``u_rule8_entry``
 mrn_sched_arb     ``u_grant_valid``, ``u_grant_oh``,           yes
@@ -1077,11 +1103,12 @@ register per entry, with the behaviour and timing of the shared FIFO.
 
 Every instance reports through ``upset_o`` that its copies differ in the
 current cycle. Each module ORs its instances into its own ``upset_o``
-(``own_upset`` at the top level). The top level ORs its own flag with those
-of the five blocks into the voted register ``u_upset``, which drives
-``qctl.upset`` one cycle after the upset. The register block and the
-statistics counter add the further stages of section 19 of the interface
-specification. The small build never raises the flag.
+(``own_upset`` at the top level, with the flags of ``u_ring``, ``u_queue``
+and ``u_log``), and a parent ORs in the flags of its children. The top level
+ORs its own flag with those of the five blocks into the voted register
+``u_upset``, which drives ``qctl.upset`` one cycle after the upset. The
+register block and the statistics counter add the further stages of section
+19 of the interface specification. The small build never raises the flag.
 
 10.3 Synthesis
 --------------
