@@ -1224,7 +1224,7 @@ Row         Earlier   File                          Fault
 176         12        ``mrn_dma_rd.sv``             outstanding count reset inverted
 177         21        ``mrn_rrec_lock.sv``          lock table reset inverted
 178         23        ``mrn_sc_dp.sv``              stage compare of the read align
-179         43        ``mrn_sched_retire.sv``       done queue compare
+179         43        ``mrn_sched_retire_order.sv`` done queue compare
 180         58        ``mrn_sched_retire.sv``       candidate mask AND to OR
 181         63        ``mrn_csr.sv``                SQ_PROD word compare
 =========== ========= ============================= ==========================
@@ -1300,7 +1300,9 @@ Because the sub-units are unchanged and start from equal registers, equal
 inputs keep their outputs equal, and the unit has no combinational loop
 through a sub-unit, so the proof holds for the whole unit. It takes about 15
 s. The earlier PDR runs on the whole unit did not prepare their model within
-the limit. The miter of row 187 compares the scrubber's write-back word only
+the limit. The miter of row 75 compares the whole retire point, with the
+mutated offers module (``mrn_sched_retire_offer``) in one copy only. The miter
+of row 187 compares the scrubber's write-back word only
 in the cycles in which a fix_o bit is set, because the register block loads
 the word only into the active word of such a queue. Its resets are free after
 the first cycle, so the word register without a reset can keep a value across
