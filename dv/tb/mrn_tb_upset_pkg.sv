@@ -22,6 +22,7 @@ package mrn_tb_upset_pkg;
   int unsigned target;
   int unsigned target_bit;
   int unsigned flips;
+  event        changed;
 
   function automatic int unsigned enrol(string path, int unsigned width);
     copy_t entry;
@@ -31,8 +32,18 @@ package mrn_tb_upset_pkg;
     return copies.size() - 1;
   endfunction
 
-  function automatic bit hits(int unsigned index);
-    return armed && target == index;
+  // Both are called between edges, and an upset is disarmed after exactly
+  // one edge.
+  function automatic void arm(int unsigned index, int unsigned bit_index);
+    target     = index;
+    target_bit = bit_index;
+    armed      = 1'b1;
+    ->changed;
+  endfunction
+
+  function automatic void disarm();
+    armed = 1'b0;
+    ->changed;
   endfunction
 
   function automatic void flipped();

@@ -15,20 +15,31 @@ module mrn_tmr_copy #(
 );
 
   (* keep *) logic [WIDTH-1:0] value_q;
+  logic [WIDTH-1:0]            flip = '0;
   int unsigned                 index;
 
   initial index = mrn_tb_upset_pkg::enrol($sformatf("%m"), WIDTH);
+
+  // Only the package event wakes this block, so the copy's per-cycle code is
+  // that of the shipped copy plus one XOR. The reset is read when the upset
+  // is armed, which gives its value at the next edge because it changes on
+  // edges alone.
+  always @(mrn_tb_upset_pkg::changed) begin
+    if (mrn_tb_upset_pkg::armed && mrn_tb_upset_pkg::target == index && rst_ni) begin
+      flip = WIDTH'(1) << mrn_tb_upset_pkg::target_bit;
+      mrn_tb_upset_pkg::flipped();
+    end else begin
+      flip = '0;
+    end
+  end
 
   // An armed upset flips one bit of the value loaded at this edge, so the copy
   // differs from its sisters for exactly the following cycle.
   always_ff @(posedge clk_i) begin
     if (HAS_RESET && !rst_ni) begin
       value_q <= RESET_VALUE;
-    end else if (rst_ni && mrn_tb_upset_pkg::hits(index)) begin
-      value_q <= d_i ^ (WIDTH'(1) << mrn_tb_upset_pkg::target_bit);
-      mrn_tb_upset_pkg::flipped();
     end else begin
-      value_q <= d_i;
+      value_q <= d_i ^ flip;
     end
   end
 

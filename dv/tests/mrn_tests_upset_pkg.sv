@@ -108,12 +108,10 @@ package mrn_tests_upset_pkg;
     task inject(int unsigned r, int c, int b, output int unsigned t);
       int unsigned flips_seen = mrn_tb_upset_pkg::flips;
       @(negedge vif.clk);
-      mrn_tb_upset_pkg::target     = regs[r].copy[c];
-      mrn_tb_upset_pkg::target_bit = b;
-      mrn_tb_upset_pkg::armed      = 1'b1;
+      mrn_tb_upset_pkg::arm(regs[r].copy[c], b);
       t = vif.cycle + 1;
       @(negedge vif.clk);
-      mrn_tb_upset_pkg::armed = 1'b0;
+      mrn_tb_upset_pkg::disarm();
       if (mrn_tb_upset_pkg::flips != flips_seen + 1)
         tb_error($sformatf("upset of %s copy %0d bit %0d at cycle %0d did not land", regs[r].path,
                            c, b, t));
