@@ -3,6 +3,10 @@
 // Register copy that a test can upset
 // =============================================================================
 
+// Line coverage is off in this file, because its counters would run in every
+// cycle of every copy and the coverage figures take the RTL files alone.
+/* verilator coverage_off */
+
 module mrn_tmr_copy #(
   parameter int unsigned      WIDTH       = 1,
   parameter bit               HAS_RESET   = 1'b1,
