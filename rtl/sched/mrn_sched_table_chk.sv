@@ -76,17 +76,17 @@ module mrn_sched_table_chk
 
 endmodule
 
-// The states go over as a packed vector, entry 0 in the low bits, because
-// their enum type is local to the table.
-bind mrn_sched_table mrn_sched_table_chk #(
+// The states go over as a packed vector, entry 0 in the low bits, so that
+// the checker needs no type of the table.
+bind mrn_sched_table_dispatch mrn_sched_table_chk #(
   .NQ (NQ),
   .JE (JE)
 ) u_table_chk (
   .clk_i     (clk_i),
   .rst_ni    (rst_ni),
-  .state     ({<<3{state_q}}),
-  .cnt_dec   (cnt_dec_q),
-  .queue     (queue_q),
+  .state     ({<<3{state_i}}),
+  .cnt_dec   (cnt_dec_i),
+  .queue     (queue_i),
   .job_new   (job_new_q),
   .job_entry (job_entry_q),
   .bad_cap   (bad_cap_q),
