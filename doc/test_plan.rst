@@ -1213,21 +1213,21 @@ although a line doing the same job was still in the RTL. They were killed when
 they left. Rows 171 to 181 bring them back, each with its original operator on
 the line that now does its job, as listed below.
 
-=========== ========= ============================= ==========================
-Row         Earlier   File                          Fault
-=========== ========= ============================= ==========================
-171         2         ``mrn_csr.sv``                single-error count AND to OR
-172         4         ``mrn_cpl.sv``                burst request valid compare
-173         5         ``mrn_cpl.sv``                pointer reset inverted
-174         9         ``mrn_sched_table.sv``        encode pending count AND to OR
-175         11        ``mrn_dma_wr.sv``             W channel reset inverted
-176         12        ``mrn_dma_rd.sv``             outstanding count reset inverted
-177         21        ``mrn_rrec_lock.sv``          lock table reset inverted
-178         23        ``mrn_sc_dp.sv``              stage compare of the read align
-179         43        ``mrn_sched_retire.sv``       done queue compare
-180         58        ``mrn_sched_retire.sv``       candidate mask AND to OR
-181         63        ``mrn_csr.sv``                SQ_PROD word compare
-=========== ========= ============================= ==========================
+=========== ========= =============================== ==========================
+Row         Earlier   File                            Fault
+=========== ========= =============================== ==========================
+171         2         ``mrn_csr.sv``                  single-error count AND to OR
+172         4         ``mrn_cpl.sv``                  burst request valid compare
+173         5         ``mrn_cpl.sv``                  pointer reset inverted
+174         9         ``mrn_sched_table_dispatch.sv`` encode pending count AND to OR
+175         11        ``mrn_dma_wr.sv``               W channel reset inverted
+176         12        ``mrn_dma_rd.sv``               outstanding count reset inverted
+177         21        ``mrn_rrec_lock.sv``            lock table reset inverted
+178         23        ``mrn_sc_dp.sv``                stage compare of the read align
+179         43        ``mrn_sched_retire.sv``         done queue compare
+180         58        ``mrn_sched_retire.sv``         candidate mask AND to OR
+181         63        ``mrn_csr.sv``                  SQ_PROD word compare
+=========== ========= =============================== ==========================
 
 The other rows that left are gone for the reasons below. Rows 35 and 52 were
 not killed when they left.

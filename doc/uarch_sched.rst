@@ -255,6 +255,32 @@ refusal.
 5. Job table
 ============
 
+``mrn_sched_table`` is a thin top level over the five modules below, which
+hold all of the job table's registers. It connects them, forms the retire
+point's view of each entry and gathers their copy disagreements. The entry
+states and the status precedence are declared in ``mrn_sched_table_pkg``.
+
+========================= ====================================================
+Module                    Contents
+========================= ====================================================
+mrn_sched_table_entry     Entry states, free entry choice, abort drop,
+                          allocation order
+mrn_sched_table_field     Fields written at allocation, capture and report,
+                          status, same-queue matrix
+mrn_sched_table_lock      Lock acquire pipeline and parameter RAM, release
+                          and invalidate at the record hand-off, lock flags
+mrn_sched_table_dispatch  Dispatch choice, snapshot store, job register,
+                          engine buffer reservations and entries, waiting
+                          counts
+mrn_sched_table_report    Report merge, recall, early record, owed engine
+                          reports
+========================= ====================================================
+
+The scheduler testbench reads ``state_q``, ``queue_q``, ``ring_idx_q``,
+``op_dec_q``, ``resv_q``, ``dec_pend_q``, ``enc_pend_q`` and ``early``
+through the instance ``u_table``, so these stay wires of the top level. The
+checker of the waiting counts is bound to ``mrn_sched_table_dispatch``.
+
 5.1 Entries
 -----------
 
