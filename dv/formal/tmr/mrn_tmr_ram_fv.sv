@@ -74,9 +74,12 @@ module mrn_tmr_ram_fv #(
     end
   end
 
+  logic reset_write_last;
+
   always_ff @(posedge clk_i) begin
-    flip_last    <= flip_i;
-    flipped_last <= flipped;
+    flip_last        <= flip_i;
+    flipped_last     <= flipped;
+    reset_write_last <= !rst_ni && we_i;
   end
 
   // ===========================================================================
@@ -96,12 +99,13 @@ module mrn_tmr_ram_fv #(
   // ===========================================================================
   // Reference array
   // ===========================================================================
-  // The words have no functional reset, so a bit is compared only once it has
-  // been written after reset. An address past the end reads zero.
+  // The words have no functional reset. A bit is compared once it has been
+  // written, in reset or after it, and a reset cycle without a write to its
+  // word leaves it undefined. An address past the end reads zero.
   logic [DEPTH-1:0][WIDTH-1:0] model_word;
-  logic [DEPTH-1:0][WIDTH-1:0] model_known;
+  logic [DEPTH-1:0][WIDTH-1:0] model_known = '0;
   logic [WIDTH-1:0]            model_rdata;
-  logic [WIDTH-1:0]            rdata_known;
+  logic [WIDTH-1:0]            rdata_known = '0;
   logic [WIDTH-1:0]            read_word;
   logic [WIDTH-1:0]            read_known;
 
@@ -126,14 +130,17 @@ module mrn_tmr_ram_fv #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      model_known <= '0;
-      rdata_known <= '0;
-    end else begin
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (we_i && (32'(waddr_i) == i)) model_known[i] <= model_known[i] | wmask_i;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (we_i && (32'(waddr_i) == i)) begin
+        model_known[i] <= model_known[i] | wmask_i;
+      end else if (!rst_ni) begin
+        model_known[i] <= '0;
       end
-      if (re_i) rdata_known <= read_known;
+    end
+    if (re_i) begin
+      rdata_known <= read_known;
+    end else if (!rst_ni) begin
+      rdata_known <= '0;
     end
   end
 
@@ -164,6 +171,9 @@ module mrn_tmr_ram_fv #(
 
   c_read_upset : cover property (@(posedge clk_i)
     started_q && rst_ni && (rdata_known == '1) && (flipped_last[3*DEPTH+:3] != '0));
+
+  c_reset_write : cover property (@(posedge clk_i)
+    started_q && rst_ni && re_i && (raddr_i == '0) && (model_known[0] == '1) && reset_write_last);
 
   c_upset_write : cover property (@(posedge clk_i)
     started_q && rst_ni && we_i && (waddr_i == '0) && (flipped_last[2:0] != '0));

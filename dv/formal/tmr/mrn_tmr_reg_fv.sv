@@ -69,8 +69,9 @@ module mrn_tmr_reg_fv #(
   // ===========================================================================
   // Reference register
   // ===========================================================================
-  // A register without a functional reset has no defined value until it is
-  // first written after reset, so it is compared from that write on.
+  // A register without a functional reset takes an enabled load in reset, and
+  // its value is undefined after a reset cycle without one, so it is compared
+  // only from a load on.
   logic [WIDTH-1:0] model_q;
   logic             known_q;
 
@@ -84,7 +85,7 @@ module mrn_tmr_reg_fv #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      known_q <= HAS_RESET;
+      known_q <= HAS_RESET || en_i;
     end else if (en_i) begin
       known_q <= 1'b1;
     end
@@ -92,10 +93,18 @@ module mrn_tmr_reg_fv #(
 
   logic [WIDTH-1:0] q_last;
   logic             held_last;
+  logic             reset_load_last;
+  logic [WIDTH-1:0] reset_data_last;
+  logic [WIDTH-1:0] reset_value_last;
 
+  // A load in a reset cycle is kept without a functional reset and loses to
+  // the reset value with one, as in the lone register.
   always_ff @(posedge clk_i) begin
-    q_last    <= q;
-    held_last <= started_q && rst_ni && !en_i;
+    q_last           <= q;
+    held_last        <= started_q && rst_ni && !en_i;
+    reset_load_last  <= !rst_ni && en_i;
+    reset_data_last  <= d_i;
+    reset_value_last <= HAS_RESET ? RESET_VALUE : d_i;
   end
 
   // ===========================================================================
@@ -104,6 +113,9 @@ module mrn_tmr_reg_fv #(
   a_value : assert property (@(posedge clk_i) !started_q || !known_q || (q == model_q));
 
   a_hold : assert property (@(posedge clk_i) !started_q || !held_last || (q == q_last));
+
+  a_reset_load : assert property (@(posedge clk_i)
+    !started_q || !reset_load_last || (q == reset_value_last));
 
   for (genvar c = 0; c < 3; c++) begin : g_check
     // Only the upset copy differs, by exactly the bits flipped one edge ago.
@@ -126,6 +138,9 @@ module mrn_tmr_reg_fv #(
   c_upset_write : cover property (@(posedge clk_i) started_q && rst_ni && upset && en_i);
 
   c_upset_reset : cover property (@(posedge clk_i) started_q && !rst_ni && upset);
+
+  c_reset_load : cover property (@(posedge clk_i)
+    started_q && rst_ni && reset_load_last && (reset_data_last != RESET_VALUE));
 
   c_upset_chain : cover property (@(posedge clk_i)
     started_q && (flipped_last != '0) && (flipped != '0) && (flipped != flipped_last));
