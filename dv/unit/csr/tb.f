@@ -13,6 +13,7 @@ rtl/common/mrn_tmr_reg.sv
 -f rtl/cpl/cpl.f
 -f rtl/csr/csr_chk.f
 -f rtl/cpl/cpl_chk.f
+-f rtl/common/tmr_chk.f
 dv/coverage/mrn_cov_scrub.sv
 dv/coverage/mrn_cov_scrub_bind.sv
 dv/unit/csr/tb_csrcpl.sv

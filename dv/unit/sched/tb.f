@@ -13,6 +13,7 @@ rtl/if/mrn_lock_if.sv
 -f rtl/common/copy.f
 -f rtl/sched/sched.f
 -f rtl/sched/sched_chk.f
+-f rtl/common/tmr_chk.f
 dv/unit/sched/sched_arb_pkg.sv
 dv/unit/sched/sched_tb_pkg.sv
 dv/unit/sched/tb.sv

@@ -1,0 +1,1 @@
+rtl/common/mrn_tmr_reg_chk.sv
