@@ -84,6 +84,7 @@ include dv/unit/dma/unit.mk
 include dv/unit/cons/unit.mk
 include dv/unit/rrec/unit.mk
 include dv/unit/engine/unit.mk
+include dv/unit/tmr/unit.mk
 include dv/tb/tb.mk
 include dv/tests/list_sweep.mk
 include dv/model/model.mk
