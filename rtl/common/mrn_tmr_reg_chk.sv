@@ -13,35 +13,29 @@ module mrn_tmr_reg_chk #(
   input logic             upset_o
 );
 
+  // The copies are read upward through the primitive's own names, so the
+  // checks hold with whichever copy module the build compiles. The vote and
+  // the repair are checked only in cycles flagged by the cheap compare below,
+  // because the large build binds this checker about 1,500 times.
   if (TRIPLE) begin : g_triple_chk
-    logic [WIDTH-1:0] copy [3];
-    logic             differ;
-    logic             pair;
-    logic [WIDTH-1:0] majority;
+    logic differ;
 
-    // The copies are read upward through the primitive's own names, so the
-    // checks hold with whichever copy module the build compiles.
-    assign copy[0] = g_triple.copy[0];
-    assign copy[1] = g_triple.copy[1];
-    assign copy[2] = g_triple.copy[2];
-
-    // Case equality leaves a register whose copies agree on an unknown value
-    // outside the checks, as four-state simulation needs.
-    assign differ   = (copy[0] !== copy[1]) || (copy[0] !== copy[2]);
-    assign pair     = (copy[0] === copy[1]) || (copy[0] === copy[2]) || (copy[1] === copy[2]);
-    assign majority = (copy[1] === copy[2]) ? copy[1] : copy[0];
+    assign differ = |((g_triple.copy[0] ^ g_triple.copy[1]) | (g_triple.copy[0] ^ g_triple.copy[2]));
 
     // two agreeing copies set the output
     a_vote : assert property (@(posedge clk_i)
-      pair |-> (q_o === majority));
+      differ |-> ((g_triple.copy[0] !== g_triple.copy[1]) || (q_o === g_triple.copy[0])) &&
+                 ((g_triple.copy[0] !== g_triple.copy[2]) || (q_o === g_triple.copy[0])) &&
+                 ((g_triple.copy[1] !== g_triple.copy[2]) || (q_o === g_triple.copy[1])));
 
-    // One copy that differs is rewritten at the next edge. The tests never
-    // upset one register at two edges in a row, which would hide the repair.
+    // A copy that differs is rewritten at the next edge. The tests never upset
+    // one register at two edges in a row, which would hide the repair.
     a_repair : assert property (@(posedge clk_i)
-      rst_ni && differ && pair |=> !differ);
+      rst_ni && differ |=>
+        (g_triple.copy[0] === g_triple.copy[1]) && (g_triple.copy[0] === g_triple.copy[2]));
 
     a_upset : assert property (@(posedge clk_i)
-      $isunknown(upset_o) || (upset_o == differ));
+      upset_o === differ);
   end
 
 endmodule
