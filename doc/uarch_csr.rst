@@ -241,11 +241,11 @@ instance holds three copies, on the small build one. The active words are
 instances with TRIPLE cleared on both builds, because SECDED and the
 scrubber protect them. Registers that only carry data (the capture and
 commit stages, the read address and the scrubber's word) have no functional
-reset, but their copies are reset on the large build so that the copies
-compare equal from reset. The read address is the exception among them. Its
-copies are reset only in reset cycles without a setup phase, so that an
-access whose setup phase falls in the last reset cycle still reads its own
-register, as it did with one copy.
+reset. On the large build their copies take the reset value in a reset cycle
+without a load, so that the copies compare equal from reset, and a load in a
+reset cycle is kept, as the lone register of the small build keeps it. An
+access whose setup phase falls in the last reset cycle therefore reads its own
+register on both builds.
 
 The disagreement flags of all instances are ORed into ``own_upset``. An
 upset in cycle t reaches UPSET_STATUS and ``cq.upset`` as listed below, and

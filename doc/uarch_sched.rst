@@ -1066,8 +1066,12 @@ mrn_sched_fetch   ``u_pend`` per pending read, ``u_low_beat``, no
                   ``u_cap_stage`` per stage, ``u_err_entry``
 ================= ============================================ ===============
 
-A register without a functional reset keeps its copies reset on the large
-build, so their compare is known from the first cycle after reset. The
+On the large build the copies of a register without a functional reset take
+the reset value in every reset cycle without a load, so their compare is
+known from the first cycle after reset. A load in a reset cycle is kept, as
+in the small build's lone register. A register that loads in every cycle
+must therefore not take its own value as its next value, because its copies
+would then keep an unknown start value in a four-state simulation. The
 FIFO of pending reads (3.3) is built in ``mrn_sched_fetch`` rather than from
 ``mrn_fifo``, from a write pointer, a read pointer, a count and one voted
 register per entry, with the behaviour and timing of the shared FIFO.
