@@ -70,6 +70,14 @@ test-unit-cons     mrn_cons tables against the model and the construction vector
 test-unit-rrec     mrn_rrec against the model's rate recovery and combining, and the
                    lock table against a reference
 test-unit-engine   mrn_sc, mrn_list and mrn_sel against the model's decoder
+test-unit-tmr      mrn_tmr_reg (1 and 4 bits, with and without reset) and
+                   mrn_tmr_ram, each with three copies and with one side by side
+                   on the same random loads, writes, reads and resets of one to
+                   six cycles, with loads in the first and last reset cycle and
+                   in the first cycle after reset. Both builds must match a
+                   reference register wherever its value is defined, keep a
+                   load in the last reset cycle and show the reset value after
+                   a reset without a load
 ================== ==================================================================
 
 4. Top-level tests
@@ -712,6 +720,8 @@ captures. The top-level testbench builds of both simulators take a copy
 module of their own in place of ``mrn_tmr_copy``, which behaves as the
 shipped one until a test arms it to flip one bit of the value it loads at the
 next clock edge, so every upset runs through the shipped vote and rewrite.
+The bound checker ``mrn_tmr_reg_chk`` (section 6) checks the vote and the
+repair of every upset.
 
 ===================== ==========================================================
 Test                  Stimulus and check
@@ -885,8 +895,9 @@ queues, two engines, four job-table entries, two combining buffers), two at a
 time, each under the time limit of its own file. An undecided proof or a
 time-out is a failure. Their properties are written once, as clocked
 expressions in checker modules that are also bound into every simulation,
-except for the scrubber properties and the tmr proof, as given below. Each
-harness states its environment as assumptions.
+except for the scrubber properties and the part of the tmr proof that names
+the flipped bits, as given below. Each harness states its environment as
+assumptions.
 
 =============== ================================================ ============
 Proof           Properties                                       Mode
@@ -921,8 +932,9 @@ sched_resend    Reachability of a failed tag record, a rewind    cover, 22
 tmr             Output of ``mrn_tmr_reg`` and read data of       unbounded
                 ``mrn_tmr_ram`` against plain registers under    (PDR)
                 upsets, every copy equal to the others one
-                cycle after an upset, and ``upset_o`` high
-                exactly while the copies differ
+                cycle after an upset, ``upset_o`` high
+                exactly while the copies differ, and a load
+                in a reset cycle held after it
 =============== ================================================ ============
 
 The scheduler and context proofs read every scheduler and register-block
@@ -1063,36 +1075,100 @@ free input sets. In any cycle the free inputs may set any number of bits of
 one copy, but never bits of two copies, and none while reset is asserted. A
 different copy may be upset in the next cycle. For the array the rule spans
 every copy of every word and of the read data register. The properties of
-this proof stand in its harness and are not bound into the simulations,
-because they name the flipped bits, which only the proof copy has.
+this proof stand in its harness, because they name the flipped bits, which
+only the proof copy has. The checker described below carries the vote and
+the repair into every simulation.
 
 The output is compared with a plain register that takes the same en_i and
 d_i, and the array's read data with a plain array that takes the same writes,
 masks and reads. A register without a functional reset, and every array bit,
-is compared from its first write after reset on, because its value before
-that write is undefined. Each copy must equal the voted value, inverted in
-exactly the bits that were flipped at the edge before, and ``upset_o`` must be
-high in exactly the cycles after an upset. A held register must keep its
-output. The table below gives the tasks of ``dv/formal/tmr/tmr.sby``.
+is compared from its first load on, in reset or after it. A reset cycle
+without a load leaves it undefined until the next load, because the large
+build's copies then take the reset value while the small build's register
+holds. In the cycle after a reset cycle with a load, the register must hold
+the loaded value without a functional reset and the reset value with one.
+Each copy must equal the voted value, inverted in exactly the bits that were
+flipped at the edge before, and ``upset_o`` must be high in exactly the cycles
+after an upset. A held register must keep its output. The table below gives
+the tasks of ``dv/formal/tmr/tmr.sby``.
 
-============== ============================================= ============
-Task           Design under proof                            Mode
-============== ============================================= ============
-reg1           ``mrn_tmr_reg``, 1 bit, reset value 1         unbounded
-reg1_noreset   ``mrn_tmr_reg``, 1 bit, no functional reset   unbounded
-reg4           ``mrn_tmr_reg``, 4 bits, reset value 0x5      unbounded
-reg4_noreset   ``mrn_tmr_reg``, 4 bits, no functional reset  unbounded
-ram            ``mrn_tmr_ram``, three words of 2 bits, with  unbounded
-               a read of the unused fourth address
-reg_cover      Upsets of the 4-bit register while it holds,  cover, 8
-               while it loads, in reset, in two copies on    cycles
-               consecutive cycles and in all bits of a copy
-ram_cover      Upsets of a word that is read, of a word that cover, 8
-               is written and of the read data register      cycles
-============== ============================================= ============
+=================== ============================================= ============
+Task                Design under proof                            Mode
+=================== ============================================= ============
+reg1                ``mrn_tmr_reg``, 1 bit, reset value 1         unbounded
+reg1_noreset        ``mrn_tmr_reg``, 1 bit, no functional reset   unbounded
+reg4                ``mrn_tmr_reg``, 4 bits, reset value 0x5      unbounded
+reg4_noreset        ``mrn_tmr_reg``, 4 bits, no functional reset  unbounded
+ram                 ``mrn_tmr_ram``, three words of 2 bits, with  unbounded
+                    a read of the unused fourth address
+reg_cover           Upsets of the 4-bit register while it holds,  cover, 8
+                    while it loads, in reset, in two copies on    cycles
+                    consecutive cycles and in all bits of a copy,
+                    and a load in the last reset cycle
+reg_cover_noreset   The same covers without a functional reset    cover, 8
+                                                                  cycles
+ram_cover           Upsets of a word that is read, of a word that cover, 8
+                    is written and of the read data register,     cycles
+                    and a read of a word written in the last
+                    reset cycle
+=================== ============================================= ============
 
 ``make formal-tmr`` runs the tasks one after another. Each task ended within
-2 s, and every cover was reached at step 3.
+2 s, and every cover was reached by step 3.
+
+``mrn_tmr_reg_chk`` is bound to every instance of ``mrn_tmr_reg`` and so to
+every word and read register of ``mrn_tmr_ram``. Its file list
+``rtl/common/tmr_chk.f`` is part of the checker list of the top-level
+testbench and of the unit tests of the scheduler, the register block and the
+primitive, so it runs in every simulator and Verilator run of those
+testbenches. It reads the copies upward through the primitive's own names, so
+it checks the shipped copy and the testbench's upsettable one alike. An
+instance with one copy has nothing to check. The array needs no checker of
+its own, because every word and the read register are instances of the
+register. The table below gives its properties.
+
+=========== ====================================================================
+Property    Check
+=========== ====================================================================
+a_vote      When the copies differ, ``q_o`` equals any two of them that are
+            equal.
+a_repair    When the copies differ in a cycle out of reset, all three are equal
+            in the next cycle.
+a_upset     ``upset_o`` equals the checker's own compare of the copies.
+=========== ====================================================================
+
+``a_repair`` holds only while no register is upset at two edges in a row,
+which the tests never do, because the upset injector arms one upset at a time
+and waits at least two edges between them. The vote and the repair are
+checked only in cycles in which the checker's compare flags a difference,
+because the large build holds about 1,500 instances. The checks use case
+equality, so a register whose copies agree on an unknown value in a
+four-state run passes them.
+
+The table below gives the cost of the checker on the large build's top-level
+testbench in Verilator. The builds ran with
+``make build/tb/large/vlt/Vtb_top TB_VLT_JOBS=1`` and the runs with
+``make build/tb/large/vlt/random_mix.res``, without the checker from a checker
+list that leaves out ``rtl/common/tmr_chk.f``. The two runs of a pair were
+started together on the shared build machine. The first form of the checker
+held the vote, the pair compare and the copies as signals of its own and
+checked the vote in every cycle.
+
+================================== ================= ================= ========
+Measure                            Without checker   With checker      Change
+================================== ================= ================= ========
+Generated C++, first form          232.1 MB          263.0 MB          +13.3 %
+Generated C++, final form          232.1 MB          247.7 MB          +6.7 %
+Build CPU (wall), final, pair 1    705 s (12.1 min)  549 s (9.5 min)   -22 %
+Build CPU (wall), final, pair 2    790 s (13.2 min)  606 s (10.1 min)  -23 %
+random_mix run, first form         18.7 s            20.7 s            +10.8 %
+random_mix run, final, mean of 3   19.9 s            20.5 s            +3.3 %
+================================== ================= ================= ========
+
+The first form added about 11 % to the run, so the final form replaced it. In
+both pairs the build with the checker took less time than the build without
+it, so these build times do not resolve the checker's share, and the size of
+the generated C++ is the steadier figure of its build cost.
 
 Every Verilator run of a top-level test is built with line coverage and the
 covergroups and writes its own coverage file. ``make coverage-report`` merges
