@@ -134,7 +134,6 @@ module mrn_sched_table_field
   logic [JE-1:0]              ent_cap;
   logic [JE-1:0]              ent_report;
   status_e                    status_d    [JE];
-  logic [JE-1:0]              status_load;
   logic [$bits(status_e)-1:0] status_bits [JE];
 
   always_comb begin
@@ -155,14 +154,6 @@ module mrn_sched_table_field
           (state_i[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE})) begin
         status_d[i] = ST_ABORTED;
       end
-
-      // The status loads only on these events, so that a reset without one
-      // leaves every copy at its reset value.
-      status_load[i] = ent_alloc[i] || ent_cap[i] ||
-                       ((state_i[i] == E_RUN) && (main_hit_i[i] || rrec_hit_i[i])) ||
-                       (lock_bad_i && (acq_entry_i == JW'(i))) ||
-                       (abort_mark_i[queue_q[i]] && !sent_i[i] &&
-                        (state_i[i] inside {E_FETCH, E_WAIT, E_RUN, E_DONE}));
     end
   end
 
@@ -223,14 +214,14 @@ module mrn_sched_table_field
       .upset_o (cnt_dec_upset[i])
     );
 
-    // status and report
+    // The status holds through d_i with its enable tied high, so it takes a
+    // reset, which leaves every copy known after one.
     mrn_tmr_reg #(
-      .WIDTH     ($bits(status_e)),
-      .HAS_RESET (1'b0)
+      .WIDTH ($bits(status_e))
     ) u_status (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .en_i    (status_load[i]),
+      .en_i    (1'b1),
       .d_i     (status_d[i]),
       .q_o     (status_bits[i]),
       .upset_o (status_upset[i])
