@@ -365,9 +365,11 @@ module mrn_csr_chk
   a_upset_sched :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_upset_q |-> cq.upset);
 
-  a_upset_one_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !TRIPLE_STATE |-> cq.upset == sched_upset_q);
+  // one copy, so only the scheduler can report an upset
+  if (!TRIPLE_STATE) begin : g_one_copy
+    a_upset_one_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cq.upset == sched_upset_q);
+  end
 
 endmodule
 
