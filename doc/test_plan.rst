@@ -1447,12 +1447,13 @@ Row   Killed by
 7.6 Results
 -----------
 
-``make mutants`` ran over all 119 rows in the CI run of the revision whose
-commit message begins "Netlist simulation of the hardened units", whose RTL
-is that of this revision, with six slots (``.ci/run`` on six cores). Its
-outcomes are given below. The two-core CI run of the revision whose commit
-message begins "README: the hardening among the features" gave the same
-outcomes.
+``make mutants`` ran over all 119 rows in the two-core CI run of the
+revision whose commit message begins "Job table: the status register takes
+its reset again", whose RTL is that of this revision, with two slots
+(``.ci/run`` on two cores). Its outcomes are given below. The rows that the
+split of the scheduler and the register block moved into new files, and the
+rows of the triplicated register, were also run alone on the branches of
+that work with the same outcomes.
 
 =========================================== ================================
 Outcome                                     Rows
