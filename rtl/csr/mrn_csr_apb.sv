@@ -59,12 +59,7 @@ module mrn_csr_apb
   // path runs from the APB address to prdata_o or pready_o. Both are loaded
   // before every access, so they have no functional reset, and a setup phase
   // in the last reset cycle still loads them.
-  always_comb begin
-    read_stat_d = read_stat_q;
-    if (setup) begin
-      read_stat_d = !pwrite_i && is_stat;
-    end
-  end
+  assign read_stat_d = !pwrite_i && is_stat;
 
   mrn_tmr_reg #(
     .WIDTH    (1),
