@@ -636,36 +636,12 @@ module tb_csrcpl;
     endcase
   endfunction
 
-  // A read whose setup phase falls in the last reset cycle completes in the
-  // first cycle after reset, with the register's reset value.
-  task automatic read_across_reset(input string what, input logic [11:0] addr);
-    logic [31:0] expected;
-    expected = reset_value(addr);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = addr;
-    pwdata  = '0;
-    @(negedge clk);
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    #1;
-    if (pready !== 1'b1 || prdata !== expected) begin
-      $error("%s: read %h, PREADY %b, expected %h", what, prdata, pready, expected);
-      errors++;
-    end
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  // A statistics read set up in the last reset cycle takes its two wait
-  // states after reset and returns the cleared counter.
-  task automatic stat_read_across_reset(input string what, input logic [11:0] addr);
+  // A read whose setup phase falls in the last reset cycle completes after
+  // reset with the expected wait states: none outside the statistics, where
+  // the register's reset value is read, and two for a statistics read, which
+  // returns the cleared counter.
+  task automatic read_across_reset(input string what, input logic [11:0] addr,
+                                   input logic [31:0] expected, input int unsigned exp_waits);
     int unsigned waits;
     @(negedge clk);
     rst_n = 1'b0;
@@ -685,9 +661,9 @@ module tb_csrcpl;
       waits++;
       #1;
     end
-    if (pready !== 1'b1 || waits != 2 || prdata !== 32'h0) begin
-      $error("%s: read %h, PREADY %b after %0d wait states, expected 0 after 2", what, prdata,
-             pready, waits);
+    if (pready !== 1'b1 || waits != exp_waits || prdata !== expected) begin
+      $error("%s: read %h, PREADY %b after %0d wait states, expected %h after %0d", what, prdata,
+             pready, waits, expected, exp_waits);
       errors++;
     end
     @(posedge clk);
@@ -1845,9 +1821,9 @@ module tb_csrcpl;
 
     // reads with their setup phase in the last reset cycle
     wr_reg(R_AGE_LIMIT, 32'h77);
-    read_across_reset("AGE_LIMIT set up in reset", R_AGE_LIMIT);
-    read_across_reset("VERSION set up in reset", R_VERSION);
-    stat_read_across_reset("STAT_AXI set up in reset", 12'hC40);
+    read_across_reset("AGE_LIMIT set up in reset", R_AGE_LIMIT, reset_value(R_AGE_LIMIT), 0);
+    read_across_reset("VERSION set up in reset", R_VERSION, reset_value(R_VERSION), 0);
+    read_across_reset("STAT_AXI set up in reset", 12'hC40, 32'h0, 2);
 
     // random ring traffic against the index rules
     wr_reg(qreg(last_q, Q_CQ_BASE), 32'h4000_0000);
