@@ -93,10 +93,11 @@ doorbell written then is acted on.
 5.1 Access rules
 ----------------
 
-Every register is 32 bits wide at a word address. Accesses complete with no
-wait state except statistics reads, which take exactly two. Reads of unused
-addresses return 0 and writes to them are ignored. ``pslverr_o`` is asserted
-only for the refused writes named below.
+Every register is 32 bits wide at a word address. A field without a stated
+reset value resets to 0. Accesses complete with no wait state except
+statistics reads, which take exactly two. Reads of unused addresses return 0
+and writes to them are ignored. ``pslverr_o`` is asserted only for the refused
+writes named below.
 
 The block registers the address of every access in its setup phase (PSEL
 high, PENABLE low), and ``prdata_o`` is selected by that registered address.
@@ -466,6 +467,11 @@ when any of the following holds:
 8. A combining job without COMB_FIRST finds its buffer valid with another
    (OP, A, E).
 
+Rules 1, 2 and 4 to 6 add a BAD_DESC entry to the error log with the TAG as
+information and the descriptor address, as rule 8 does (section 16). Rule 3
+adds only the ECC_DOUBLE entry of section 7.3, and rule 7 adds none. Rule 8
+is applied before rule 7.
+
 9. Data formats
 ===============
 
@@ -579,10 +585,10 @@ At L = 1 an information leaf adds nothing to the metric, and a repetition
 node adds the penalty of the value it decides.
 
 The parity register of clause 5.3.1.2 is kept per path. It rotates on every u
-index, frozen ones included, and the bit of an information or parity-check
-position is XORed in after the rotation, so a parity-check leaf takes y0
-after its rotation. Special nodes step through their u bits (the node's
-decided bits times G) in leaf order.
+index, frozen ones included. The bit of an information position is XORed in
+after the rotation, and a parity-check leaf takes y0 after its rotation and
+leaves the register as it is. Special nodes step through their u bits (the
+node's decided bits times G) in leaf order.
 
 For DEC_DCI the CRC is checked through syndrome columns. The column of a
 payload bit is the CRC remainder of that bit alone, the column of CRC bit i
@@ -623,7 +629,7 @@ Word   Bits     Field
 0      [23:20]  Queue
 0      [30:24]  Descriptor index
 1      [15:0]   Captured generation
-1      [31:16]  Winning path metric, 0 for an encode or a job that did not decode
+1      [31:16]  Winning path metric for a decode that ends OK or CRC_FAIL, else 0
 2      [31:0]   Cycles the job occupied its engine or the encoder
 3      [31:0]   0
 ====== ======== ================================================================
@@ -731,11 +737,12 @@ w + 1 of an acknowledge that completes in cycle w keeps it set.
 The error log holds up to 8 entries in arrival order. An entry that finds it
 full is dropped and sets the overflow flag. The codes are: 1 DOORBELL,
 2 ECC_DOUBLE, 3 AXI_READ, 4 AXI_WRITE, 5 CPL_WRITE, 6 BAD_DESC, 7 SCRUB. AXI
-entries carry the failing transaction's address. A SCRUB entry carries the
-queue, with information and address 0. Entries offered in one cycle are
-stored in the order csr (DOORBELL or SCRUB), scheduler (ECC_DOUBLE, BAD_DESC), DMA
-(AXI_READ, AXI_WRITE, CPL_WRITE). A pop in the same cycle frees its entry for
-the entries of that cycle.
+entries carry queue 0, the burst's AXI ID as information and the failing
+transaction's address. A SCRUB entry carries the queue, with information and
+address 0. Entries offered in one cycle are stored in the order csr (DOORBELL
+or SCRUB), scheduler (ECC_DOUBLE, BAD_DESC), DMA (AXI_READ, AXI_WRITE,
+CPL_WRITE). A pop in the same cycle frees its entry for the entries of that
+cycle.
 
 15. AXI behaviour
 =================
@@ -790,10 +797,11 @@ retirement with OK or CRC_FAIL the current slot flips and contents-valid is
 set, or cleared after COMB_LAST. A job that ends otherwise leaves the buffer
 as it was, except that a COMB_FIRST job clears contents-valid. A job refused
 under rule 8 of section 8.3 leaves the buffer as it is, and its record has
-COMB_VALID 1. The refusal also adds a BAD_DESC entry to the error log with
-the descriptor TAG as its information and the descriptor address. COMB_INV
-clears contents-valid of a buffer without an owner. A combining sequence must
-use one queue.
+COMB_VALID 1. The refusal also adds a BAD_DESC entry to the error log with the
+descriptor TAG as its information and the descriptor address. COMB_INV clears
+contents-valid of a buffer without an owner. Reset clears contents-valid and
+makes slot 0 the current slot of every buffer. A combining sequence must use
+one queue.
 
 17. Pause, abort and engine offline
 ===================================
@@ -803,7 +811,8 @@ use one queue.
 
 Pause stops fetching from the queue after any descriptor read already
 issued. Jobs already fetched complete normally, and PAUSED is set when none
-of the queue's jobs is in flight. Resume restarts fetching.
+of the queue's jobs is in flight. For a pause whose access completes in cycle
+p, SQ_CONS keeps the value it holds in cycle p + 3. Resume restarts fetching.
 
 17.2 Abort
 ----------
@@ -814,6 +823,9 @@ retired once with ABORTED, in index order, and the queue is left paused with
 SQ_CONS equal to SQ_PROD. A job is in flight from the issue of its
 descriptor read (the step of SQ_CONS) until its record completes (section
 12.3), whether the job held a job-table entry or was read for its tag.
+A decode whose payload write has been requested when the abort comes
+completes that write before its ABORTED record. No other aborted decode
+writes its payload.
 
 The abort marks only jobs whose record has not yet been handed to the
 completion writer. A record that is written again after a failed record
