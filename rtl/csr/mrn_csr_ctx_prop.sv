@@ -65,6 +65,7 @@ module mrn_csr_ctx_prop
   logic [GEN_W-1:0]      gen_ref      [NQ];
   logic [CTX_WORD_W-1:0] mask_ref     [NQ];
   logic [CTX_WORD_W-1:0] inject_ref;
+  logic [CTX_W-1:0]      scrub_ref    [NQ];
   logic [1:0]            cap_mask_flips;
   logic                  pend_valid_q;
   logic [QID_W-1:0]      pend_queue_q;
@@ -83,8 +84,8 @@ module mrn_csr_ctx_prop
   assign read_queue   = setup_addr_q[9:6];
   assign read_gen     = done && !pwrite_i && setup_seen_q && (setup_addr_q[11:10] == 2'b01) &&
                         (32'(read_queue) < NQ) && (setup_addr_q[5:2] == REG_GEN);
-  assign cap_mask_flips = ($countones(cap_mask) > 1) ? 2'd2 : 2'($countones(cap_mask));
-  assign pend_flips     = ($countones(pend_mask_q) > 1) ? 2'd2 : 2'($countones(pend_mask_q));
+  assign cap_mask_flips = ($countones(cap_mask) > 2) ? 2'd3 : 2'($countones(cap_mask));
+  assign pend_flips     = ($countones(pend_mask_q) > 2) ? 2'd3 : 2'($countones(pend_mask_q));
 
   // A read takes the register addressed in its setup phase.
   always_ff @(posedge clk_i) begin
@@ -119,9 +120,13 @@ module mrn_csr_ctx_prop
       pend_queue_q <= reg_queue[QID_W-1:0];
       pend_ctx_q   <= shadow_ref[reg_queue[QID_W-1:0]];
       pend_mask_q  <= inject_ref;
-      // a scrubber write-back leaves the word without its flipped bit
+      // A write-back stores the decoder's data with fresh check bits. With three
+      // or more flipped bits that data can differ from the committed context.
       for (int q = 0; q < NQ; q++) begin
-        if (scrub_fix[q]) mask_ref[q] <= '0;
+        if (scrub_fix[q]) begin
+          active_ref[q] <= scrub_ref[q];
+          mask_ref[q]   <= '0;
+        end
       end
       if (pend_valid_q) begin
         active_ref[pend_queue_q] <= pend_ctx_q;
@@ -186,11 +191,13 @@ module mrn_csr_ctx_prop
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // SECDED fixes the outcome of one and two flipped bits only, so a word with
+  // three or more (exp_flips 3) has no expected capture result.
   a_ctx_gen : assert property (@(posedge clk_i)
     !rst_ni || !exp_valid || (cap_gen == exp_gen));
 
   a_ctx_data : assert property (@(posedge clk_i)
-    !rst_ni || !exp_valid || (exp_flips == 2'd2) || (!cap_ecc_dbl && (cap_ctx == exp_ctx)));
+    !rst_ni || !exp_valid || (exp_flips >= 2'd2) || (!cap_ecc_dbl && (cap_ctx == exp_ctx)));
 
   a_ctx_double : assert property (@(posedge clk_i)
     !rst_ni || !exp_valid || (exp_flips != 2'd2) || cap_ecc_dbl);
@@ -208,24 +215,39 @@ module mrn_csr_ctx_prop
   // ===========================================================================
   for (genvar q = 0; q < NQ; q++) begin : g_state
     logic [CTX_WORD_W-1:0] code;
+    logic [CTX_WORD_W-1:0] stored_ref;
+    logic [CTX_W-1:0]      stored_data;
+    logic [CTX_WORD_W-1:0] active_mask;
     logic [CTX_W-1:0]      shadow_now;
     logic [CTX_W-1:0]      shadow_held;
     logic [CTX_WORD_W-1:0] active_now;
     logic [GEN_W-1:0]      gen_now;
     logic [GEN_W-1:0]      gen_held;
-    logic [CTX_WORD_W-1:0] active_mask;
 
     mrn_csr_secded_enc u_enc (
       .data_i(active_ref[q]),
       .word_o(code)
     );
 
+    assign active_mask = mask_ref[q];
+    assign stored_ref  = code ^ active_mask;
+
+    // Past two flipped bits the decoder can miscorrect, and a write-back then
+    // stores its data, so only there the reference follows the decoder.
+    mrn_csr_secded_dec u_dec (
+      .word_i  (stored_ref),
+      .data_o  (stored_data),
+      .single_o(),
+      .double_o()
+    );
+
+    assign scrub_ref[q] = ($countones(active_mask) > 2) ? stored_data : active_ref[q];
+
     assign shadow_now  = state_shadow[q];
     assign shadow_held = shadow_ref[q];
     assign active_now  = state_active[q] ^ mask_ref[q];
     assign gen_now     = state_gen[q];
     assign gen_held    = gen_ref[q];
-    assign active_mask = mask_ref[q];
 
     a_ctx_shadow_state : assert property (@(posedge clk_i) !rst_ni || (shadow_now == shadow_held));
 
@@ -233,10 +255,8 @@ module mrn_csr_ctx_prop
 
     a_ctx_gen_state : assert property (@(posedge clk_i) !rst_ni || (gen_now == gen_held));
 
-    a_ctx_mask_state : assert property (@(posedge clk_i) !rst_ni || ($countones(active_mask) <= 2));
-
-    // The scrubber writes back a word with one flipped bit only, and never in
-    // the cycle in which a commit of the queue takes effect.
+    // The scrubber never writes back a clean word or one with two flipped
+    // bits, and never in the cycle in which a commit of the queue takes effect.
     logic fix_now;
     logic commit_now;
 
@@ -244,13 +264,11 @@ module mrn_csr_ctx_prop
     assign commit_now = pend_valid_q && (pend_queue_q == QID_W'(q));
 
     a_ctx_scrub_single : assert property (@(posedge clk_i)
-      !rst_ni || !fix_now || ($countones(active_mask) == 1));
+      !rst_ni || !fix_now || (($countones(active_mask) != 0) && ($countones(active_mask) != 2)));
 
     a_ctx_scrub_commit : assert property (@(posedge clk_i) !rst_ni || !fix_now || !commit_now);
   end
 
   a_ctx_inject_state : assert property (@(posedge clk_i) !rst_ni || (state_inject == inject_ref));
-
-  a_ctx_inject_bits : assert property (@(posedge clk_i) !rst_ni || ($countones(inject_ref) <= 2));
 
 endmodule

@@ -91,8 +91,8 @@ module mrn_ctx_fv
 
   assume property (@(posedge clk_i) started_q || !rst_ni);
 
-  // SECDED defines the outcome of one or two flipped bits only, so an
-  // ECC_INJECT write sets at most two.
+  // The proof covers the outcomes SECDED defines, so an ECC_INJECT write sets
+  // at most two bits here. The checkers themselves take any mask.
   logic inject_write;
 
   assign inject_write = psel_i && penable_i && pwrite_i && (paddr_i[11:2] == 10'h006);
