@@ -1289,6 +1289,125 @@ module tb_csrcpl;
   endtask
 
   // ===========================================================================
+  // Injection masks of any weight
+  // ===========================================================================
+  // Context word code, written apart from the RTL: data bit j at the j-th
+  // Hamming position from 3 that is not a power of two, check bits 0 to 4 in
+  // word bits 16 to 20 and the overall parity in bit 21.
+  function automatic int unsigned ham_position(int unsigned j);
+    int unsigned count;
+    count = 0;
+    for (int unsigned p = 3; p < 32; p++) begin
+      if ((p & (p - 1)) == 0) continue;
+      if (count == j) return p;
+      count++;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [21:0] ham_encode(logic [15:0] data);
+    logic [21:0] word;
+    word = {6'h0, data};
+    for (int unsigned j = 0; j < 16; j++) begin
+      for (int unsigned i = 0; i < 5; i++) begin
+        if (((ham_position(j) >> i) & 1) != 0) word[16+i] ^= data[j];
+      end
+    end
+    word[21] = ^word[20:0];
+    return word;
+  endfunction
+
+  // Outcome 0 clean, 1 corrected, 2 uncorrectable. An uncorrectable word
+  // keeps its data bits as stored.
+  function automatic logic [15:0] ham_decode(logic [21:0] word, output int outcome);
+    logic [4:0]  syndrome;
+    logic [15:0] data;
+    data     = word[15:0];
+    syndrome = word[20:16];
+    for (int unsigned j = 0; j < 16; j++) begin
+      for (int unsigned i = 0; i < 5; i++) begin
+        if (((ham_position(j) >> i) & 1) != 0) syndrome[i] ^= data[j];
+      end
+    end
+    outcome = 2;
+    if (!(^word)) begin
+      if (syndrome == '0) outcome = 0;
+      return data;
+    end
+    if (syndrome == '0 || $countones(syndrome) == 1) outcome = 1;
+    for (int unsigned j = 0; j < 16; j++) begin
+      if (32'(syndrome) == ham_position(j)) begin
+        data[j] ^= 1'b1;
+        outcome = 1;
+      end
+    end
+    return data;
+  endfunction
+
+  // Commits ctx with the given flips to queue q, and checks ACTIVE_CTX, a
+  // capture and ECC_COUNT against the code above.
+  task automatic wide_commit(input int q, input logic [15:0] ctx, input logic [21:0] flips,
+                             output logic [15:0] exp_ctx);
+    int outcome;
+    exp_ctx = ham_decode(ham_encode(ctx) ^ flips, outcome);
+    wr_reg(R_ECC_COUNT, 32'h0);
+    store_ctx(q, ctx, flips);
+    check_read("ECC_INJECT cleared by the commit", R_ECC_INJECT, 32'h0);
+    check_read($sformatf("ACTIVE_CTX of %h with flips %h", ctx, flips), qreg(q, Q_ACTIVE),
+               32'(exp_ctx));
+    capture(q);
+    if (cap_ctx_seen !== ctx_t'(exp_ctx) || cap_dbl_seen !== (outcome == 2)) begin
+      $error("capture of %h with flips %h: %h double %b, expected %h double %b", ctx, flips,
+             cap_ctx_seen, cap_dbl_seen, exp_ctx, outcome == 2);
+      errors++;
+    end
+    check_read($sformatf("ECC_COUNT of %h with flips %h", ctx, flips), R_ECC_COUNT,
+               {16'(outcome == 2), 16'(outcome == 1)});
+  endtask
+
+  // ECC_INJECT takes any mask of bits 21:0, and a commit flips every set bit.
+  task automatic wide_inject_tests();
+    logic [21:0] masks[3] = '{22'h000007, 22'h3FFFFF, 22'h010101};
+    logic [15:0] exp_ctx;
+    int unsigned w;
+    int          q;
+
+    q = 1;
+    scrub_reset();
+    foreach (masks[k]) begin
+      wr_reg(R_ECC_INJECT, 32'(masks[k]));
+      check_read("ECC_INJECT holds any mask", R_ECC_INJECT, 32'(masks[k]));
+    end
+
+    // Three flipped data bits (0x107 for 0x100 and 0x7) give a zero syndrome
+    // with odd parity, which the code takes as an error of the parity bit.
+    wide_commit(q, 16'h0100, 22'h000007, exp_ctx);
+    if (exp_ctx !== 16'h0107) begin
+      $error("code written apart gives %h for 0x100 with flips 0x7, expected 0107", exp_ctx);
+      errors++;
+    end
+    wide_commit(q, 16'h00A5, 22'h3FFFFF, exp_ctx);
+
+    // The flips of 0x10101 name data bit 10, so the scrubber writes back a
+    // miscorrected word, which reads and captures as clean afterwards.
+    wide_commit(q, 16'h0100, 22'h010101, exp_ctx);
+    start_scrub(w);
+    wait_to("scrub of a miscorrected word", scrub_first_read(w, q) + 2);
+    wr_reg(R_SCRUB_PERIOD, 32'h0);
+    check_read("SCRUB_COUNT after a miscorrected write-back", R_SCRUB_COUNT, 32'h1);
+    wr_reg(R_ECC_COUNT, 32'h0);
+    check_read("ACTIVE_CTX after a miscorrected write-back", qreg(q, Q_ACTIVE), 32'(exp_ctx));
+    capture(q);
+    if (cap_ctx_seen !== ctx_t'(exp_ctx) || cap_dbl_seen) begin
+      $error("capture after a miscorrected write-back: %h double %b, expected %h", cap_ctx_seen,
+             cap_dbl_seen, exp_ctx);
+      errors++;
+    end
+    check_read("ECC_COUNT after a miscorrected write-back", R_ECC_COUNT, 32'h0);
+    check_read("GEN after wide injections", qreg(q, Q_GEN), 32'h3);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -1858,6 +1977,7 @@ module tb_csrcpl;
 
     scrub_tests();
     upset_tests();
+    wide_inject_tests();
 `ifdef MRN_UPSET_COPY
     copy_upset_tests();
 `endif
