@@ -431,6 +431,14 @@ CQ_CONS writes, fetches and completions on one queue at three ring sizes
 (the first 64 entries) and checks every acceptance against the rule of
 section 4, written apart in the testbench.
 
+A last case starts from a reset and writes ECC_INJECT masks of three, 22
+and again three bits (0x7, 0x3FFFFF and 0x10101), each read back. Each mask
+is then committed with a context, and ACTIVE_CTX, a capture and ECC_COUNT
+are checked against the code of section 5, which the testbench implements
+apart from the RTL. A commit of 0x100 with 0x7 reads back 0x107. The flips
+of 0x10101 name data bit 10, so the scrubber writes back a miscorrected word,
+which is then read and captured as clean.
+
 The context properties of ``mrn_csr_ctx_prop`` compare every capture, GEN
 read, commit pulse and stored word with reference registers. They are bound
 into every simulation and proved by bounded model checking at two queues:
@@ -438,6 +446,17 @@ into every simulation and proved by bounded model checking at two queues:
 or two bits (``ctx_inject``). A GEN read takes its queue from the address of
 its setup phase, which the property registers itself. Seven cycles hold an injection, a commit and
 the check-stage result of a capture of the injected word.
+
+The properties accept an ECC_INJECT mask of any weight. A capture of a word
+with no or one flipped bit must give the committed context without a double
+error, and a word with exactly two must give a double error. A word with
+three or more flipped bits has no expected capture outcome, because the
+code can miscorrect it. When the scrubber writes back such a word, the
+reference takes the data of an instance of ``mrn_csr_secded_dec`` in the
+checker, so the stored-word property still holds after a miscorrection. The limit of two
+bits is an assumption on the ECC_INJECT writes in the harness of the proofs
+(``mrn_ctx_fv``), so the ``ctx_inject`` proof covers injections of one and
+two bits only.
 
 The scrubber and upset cases of the unit test start from a reset. Their
 expected cycles come from section 7.4 and section 19 of the interface
@@ -469,7 +488,10 @@ testbench can flip. The shipped vote and rewrite run unchanged.
 
 The runs after the split into sub-units are listed below. The mutant rows of
 the unit were moved to the lines that now hold their text, which is
-unchanged.
+unchanged. After the context properties were widened to masks of any
+weight, ``make lint``, ``make elab``, ``make test-unit-csr``,
+``make mutants-check`` and the three proofs were run again, and their rows
+give those results. The other rows were not run again.
 
 ================================================= ===============================================
 Command                                           Result
@@ -477,9 +499,10 @@ Command                                           Result
 ``make lint``                                     Verilator and slang clean on both builds
 ``make elab``                                     no latch, loop, undriven or multiply driven net
 ``make test-unit-csr``                            five simulator runs and the Verilator run passed
-``make formal-ctx``                               16-cycle bounded proof passed in 145 s
-``make formal-ctx_inject``                        7-cycle bounded proof passed in 20 s
-``make formal-ctx_scrub_cover``                   every cover point reached in 13 s
+``make formal-ctx``                               16-cycle bounded proof passed in 109 s
+``make formal-ctx_inject``                        7-cycle bounded proof passed in 19 s
+``make formal-ctx_scrub_cover``                   every cover point reached in 20 s
+``make mutants-check``                            119 rows, every one in place
 ``make synth-unit`` (both builds)                 figures of section 7
 ``make netsim-csr`` (both builds)                 the unit test passed on both netlists
 ``scripts/mutants.py run`` (the unit's rows)      15 killed, row 187 proved equivalent, row 61
