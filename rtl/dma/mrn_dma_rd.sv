@@ -193,13 +193,16 @@ module mrn_dma_rd
       .count_o     (info_count)
     );
 
-    // Issue only into buffer space already free. Four of the 16 read slots
-    // are kept for the descriptor client, so its four fetches never wait a
-    // memory round trip behind short reads of the other clients.
+    // Issue only into buffer space already free and below the total of 16
+    // reads. The other clients hold at most 12 slots among themselves, so four
+    // stay free for descriptor reads. The descriptor client may also take a
+    // slot that the others leave free, for the second burst of a tag read
+    // split at a 4 KB page.
     if (c == RD_DESC) begin : g_desc_slot
       assign slot_free[c] = (outstanding_q < OUT_W'(MAX_RD_OUT));
     end else begin : g_shared_slot
-      assign slot_free[c] = (outstanding_q - desc_out_q) < OUT_W'(MAX_RD_OUT - DESC_SLOTS);
+      assign slot_free[c] = (outstanding_q < OUT_W'(MAX_RD_OUT))
+                            && ((outstanding_q - desc_out_q) < OUT_W'(MAX_RD_OUT - DESC_SLOTS));
     end
 
     assign eligible[c]   = burst_valid[c] && slot_free[c]
