@@ -365,14 +365,51 @@ module mrn_dma_chk
   // Descriptor timing
   // ===========================================================================
   // With its dat_ready held high, the descriptor client sees the last beat
-  // of an aligned 32-byte read two cycles after the last R beat.
-  // An abort reads up to four descriptors at once for their tags.
+  // of an aligned read two cycles after the R beat that ends the request.
+  // An abort reads up to four descriptors at once for their tags, and such a
+  // read is split into two bursts at a 4 KB page, so the end of the request
+  // is found by counting its words rather than from RLAST.
   a_desc_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_valid[RD_DESC] |-> rd_req_addr[RD_DESC][4:0] == '0 && rd_req_len[RD_DESC][4:0] == '0
                               && rd_req_len[RD_DESC] >= 16'd32 && rd_req_len[RD_DESC] <= 16'd128);
 
+  logic [16:0] desc_words_q [REQ_DEPTH];
+  int unsigned desc_head_q;
+  int unsigned desc_tail_q;
+  int unsigned desc_beat_q;
+  logic        desc_r_beat;
+  logic        desc_r_end;
+
+  assign desc_r_beat = r_hs && m_axi_rid_i == AXI_ID_W'(RD_DESC);
+  assign desc_r_end  = desc_r_beat && desc_head_q != desc_tail_q
+                       && 32'(desc_words_q[desc_head_q % REQ_DEPTH]) == desc_beat_q + 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      desc_head_q <= 0;
+      desc_tail_q <= 0;
+      desc_beat_q <= 0;
+    end else begin
+      if (rd_req_valid[RD_DESC] && rd_req_ready[RD_DESC]) begin
+        desc_words_q[desc_tail_q % REQ_DEPTH] <=
+          ({1'b0, rd_req_len[RD_DESC]} + 17'(rd_req_addr[RD_DESC][3:0]) + 17'd15) >> 4;
+        desc_tail_q <= desc_tail_q + 1;
+      end
+      if (desc_r_end) begin
+        desc_head_q <= desc_head_q + 1;
+        desc_beat_q <= 0;
+      end else if (desc_r_beat) begin
+        desc_beat_q <= desc_beat_q + 1;
+      end
+    end
+  end
+
+  // The beat that ends a request closes its last burst.
+  a_desc_end_rlast: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_r_end |-> m_axi_rlast_i);
+
   a_desc_timing: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_hs && m_axi_rlast_i && m_axi_rid_i == AXI_ID_W'(RD_DESC) && rd_dat_ready[RD_DESC]
+    desc_r_end && rd_dat_ready[RD_DESC]
       ##1 rd_dat_ready[RD_DESC]
       |=> rd_dat_valid[RD_DESC] && rd_dat_last[RD_DESC]);
 
