@@ -18,6 +18,11 @@ package dma_tb_pkg;
   localparam int unsigned WR_SIZE   = 32'h0001_0000;
   localparam int unsigned IDS       = 1 << AXI_ID_W;
 
+  // AXI limits of the interface specification
+  localparam int unsigned RD_LIMIT    = 16;
+  localparam int unsigned WR_LIMIT    = 8;
+  localparam int unsigned BURST_LIMIT = 16;
+
   localparam logic [1:0] RESP_OKAY   = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
@@ -120,6 +125,7 @@ package dma_tb_pkg;
     int unsigned write_errors;
     int unsigned max_rd_out;
     int unsigned max_wr_out;
+    int unsigned phase_rd_out;
     int unsigned rd_out;
     int unsigned wr_out;
 
@@ -167,13 +173,28 @@ package dma_tb_pkg;
       return burst;
     endfunction
 
-    // handshakes of the cycle that ends at this edge
+    // An address burst must stay inside its 4 KB page and 16 beats.
+    function void check_shape(string channel, int unsigned addr, int unsigned len);
+      if (len >= BURST_LIMIT || addr / PAGE != (addr + BEAT_BYTES * len) / PAGE) begin
+        $error("dma tb: %s burst at 0x%0h of %0d beats", channel, addr, len + 1);
+      end
+    endfunction
+
+    // A transaction counts from its address handshake until its last beat
+    // or response has been taken, so an RLAST or B in the cycle of the
+    // handshake does not make room for it.
     function void sample();
       if (vif.arvalid && vif.arready) begin
         rd_q[vif.arid].push_back(new_burst(vif.araddr, vif.arlen, vif.arid));
         ar_drawn = 0;
+        check_shape("AR", vif.araddr, vif.arlen);
         rd_out++;
         if (rd_out > max_rd_out) max_rd_out = rd_out;
+        if (rd_out > phase_rd_out) phase_rd_out = rd_out;
+        if (rd_out > RD_LIMIT) begin
+          $error("dma tb: AR handshake on ID %0d makes %0d reads outstanding, limit %0d",
+                 vif.arid, rd_out, RD_LIMIT);
+        end
       end
 
       if (vif.rvalid && vif.rready) begin
@@ -197,8 +218,13 @@ package dma_tb_pkg;
       if (vif.awvalid && vif.awready) begin
         aw_q.push_back(new_burst(vif.awaddr, vif.awlen, vif.awid));
         aw_drawn = 0;
+        check_shape("AW", vif.awaddr, vif.awlen);
         wr_out++;
         if (wr_out > max_wr_out) max_wr_out = wr_out;
+        if (wr_out > WR_LIMIT) begin
+          $error("dma tb: AW handshake on ID %0d makes %0d writes outstanding, limit %0d",
+                 vif.awid, wr_out, WR_LIMIT);
+        end
       end
 
       if (vif.wvalid && vif.wready) write_beat();

@@ -241,6 +241,42 @@ module tb;
              readers[RD_DESC].max_latency);
     check_descriptor_latency(150);
 
+    // Descriptor reads hold five slots, one of them the second burst of a
+    // read split at a 4 KB page, before a long LLR read asks for 12 bursts.
+    // The LLR read may take only the 11 slots left.
+    mem.draw_errors(0, 0);
+    slave.configure(200, 200, 0, 0);
+    slave.phase_rd_out = 0;
+    readers[RD_DESC].start(0, 128);
+    readers[RD_DESC].add_directed(RD_BASE + 3 * PAGE - 32, 128);
+    for (int unsigned k = 0; k < 3; k++) begin
+      readers[RD_DESC].add_directed(RD_BASE + 5 * PAGE + 64 * k, DESC_BYTES);
+    end
+    readers[RD_RREC].start(0, 4096);
+    repeat (40) @(posedge clk);
+    readers[RD_RREC].add_directed(RD_BASE + 8 * PAGE, 4096);
+    wait_idle(20000, "slot limit phase");
+    $display("dma tb: at most %0d reads outstanding in the slot limit phase",
+             slave.phase_rd_out);
+    if (slave.phase_rd_out != RD_LIMIT) begin
+      $error("dma tb: the slot limit phase reached %0d reads outstanding, not %0d",
+             slave.phase_rd_out, RD_LIMIT);
+    end
+
+    // Tag reads of up to four descriptors over a 4 KB page, 1 to 3
+    // descriptors before it, with other reads beside them
+    slave.configure(20, 60, 2, 20);
+    readers[RD_DESC].start(0, 128);
+    for (int unsigned ahead = 1; ahead <= 3; ahead++) begin
+      for (int unsigned count = ahead + 1; count <= 4; count++) begin
+        readers[RD_DESC].add_directed(RD_BASE + (ahead + 9) * PAGE - ahead * DESC_BYTES,
+                                      count * DESC_BYTES);
+      end
+    end
+    readers[RD_RREC].start(6, 2048);
+    readers[RD_ENC].start(6, 512);
+    wait_idle(40000, "page crossing phase");
+
     // LLR stream rate at the throughput measurement's latency
     mem.draw_errors(0, 0);
     slave.configure(100, 100, 0, 0);
