@@ -55,9 +55,9 @@ m_axi_*       AXI4 master        Flat AXI4 signals of section 3 of the interface
 A request of ``req_len`` bytes at ``req_addr`` covers
 ceil((req_addr mod 16 + req_len) / 16) words. The splitter takes the request
 when it is idle and its client's request queue has room, and then offers one
-burst every second cycle. A burst has min(L, words left, words to the next
-4 KB boundary) beats, where L is 16, or 8 for the descriptor client because
-its buffer holds 8 beats and a burst must fit the buffer to get its credit.
+burst every second cycle. A burst has min(16, words left, words to the next
+4 KB boundary) beats. A read of up to four descriptors (8 beats) is therefore
+one burst, or two bursts when it crosses a 4 KB page.
 Bursts are never aligned to 16-beat boundaries first, so an unaligned request
 can give a short burst at each 4 KB page. The next burst's word and the
 words left are formed in the cycle that chooses the burst length, so taking
@@ -73,15 +73,21 @@ issued only when the client's free credit covers all of its beats. The
 credit is taken when the burst wins arbitration and returned beat by beat
 when the realigner pops the buffer. The R channel therefore never waits on a
 client, and ``m_axi_rready_o`` stays high except while an error report is
-waiting (section 5). Issue stops at 16 reads in flight, and four of those 16
-are kept for the descriptor client, so the other clients together have at
-most 12. A descriptor fetch therefore never waits a memory round trip for a
-free slot.
+waiting (section 5).
+
+A read is in flight from the cycle its burst enters the AR register until its
+RLAST is accepted. No client issues while 16 reads are in flight. Rate
+recovery and the encoder also stop while they hold 12 among themselves, so
+four slots are always left for descriptor reads. The descriptor client may
+take any free slot, which it needs for the second burst of a tag read split
+at a 4 KB page. Up to four descriptor bursts in flight therefore never wait a
+memory round trip for a slot, and a fifth waits until fewer than 16 reads are
+in flight.
 
 ======== ============== ============== ============ ==================================================
 Client   Buffer (beats) Request queue  Address FIFO Reason
 ======== ============== ============== ============ ==================================================
-RD_DESC  8              4              8            Four 32-byte descriptor reads in flight
+RD_DESC  31             4              16           About four reads of four descriptors in flight
 RD_RREC  192            8              16           One 16-beat burst on each of the 12 shared slots
 RD_ENC   16             8              16           Encoder payload, at most a few hundred bytes
 ======== ============== ============== ============ ==================================================
@@ -132,7 +138,8 @@ the step decision to the queue and buffer pointers. An R beat accepted in cycle 
 of t, packed at the end of t + 1 and shown on ``dat_valid`` in t + 2. For the
 descriptor client, which reads 32-byte aligned words and holds ``dat_ready``
 high, the last beat is therefore presented exactly two cycles after the last
-R beat is accepted.
+R beat of the request is accepted, which for a read split at a 4 KB page is
+the RLAST of its second burst.
 
 4. Write path
 =============
@@ -225,8 +232,8 @@ a_w_stable             W held with stable payload until WREADY
 a_dat_stable           Client read beat held stable until ``dat_ready``
 a_ar_shape             AR: at most 16 beats, aligned, inside one 4 KB page, fixed size, burst, cache, prot, known ID
 a_aw_shape             The same for AW
-a_rd_limit             At most 16 reads in flight
-a_wr_limit             At most 8 writes in flight
+a_rd_limit             At most 16 reads in flight at the AXI port, from AR handshake to RLAST
+a_wr_limit             At most 8 writes in flight at the AXI port, from AW handshake to B
 a_rd_no_issue_at_limit No AR handshake while 16 reads are in flight
 a_wr_no_issue_at_limit No AW handshake while 8 writes are in flight
 a_r_expected           R only for an ID with a read in flight
@@ -244,8 +251,9 @@ a_data_requested       Write data only for an accepted request
 a_client_last          Client ``dat_last`` on the last beat of its request
 a_req_len              Read request length within the rules of section 7
 a_req_beats            Write request length within the rules of section 7
-a_desc_shape           Descriptor reads are 32 bytes, 32-byte aligned
-a_desc_timing          Descriptor last beat two cycles after the last R beat
+a_desc_shape           Descriptor reads of 32 to 128 bytes in steps of 32, 32-byte aligned
+a_desc_end_rlast       The last R beat of a descriptor request carries RLAST
+a_desc_timing          Descriptor last beat two cycles after the last R beat of the request
 ====================== ========================================================
 
 Two cover properties, ``c_rd_limit`` and ``c_wr_limit``, are hit when 16
@@ -271,7 +279,16 @@ mid-traffic, a phase at 90 to 110 cycles of latency, and a phase of reads of
 at most 16 bytes and single-beat writes at the same latency with many error
 pages, which fills the 16 read and 8 write slots and makes read and write
 error reports meet. After each long-latency phase the longest descriptor
-read, from request to last beat, must be at most 150 cycles. A last phase
+read, from request to last beat, must be at most 150 cycles. The slave model
+counts a read from its AR handshake until its RLAST is taken and a write from
+its AW handshake until its B is taken, and fails the run at a handshake that
+makes more than 16 reads or 8 writes outstanding, and at a burst of more than
+16 beats or across a 4 KB page. A slot limit phase at a fixed latency of 200
+cycles puts five descriptor bursts in flight, one of them the second burst of
+a read split at a 4 KB page, and then asks for a 4,096-byte LLR read. It must
+reach exactly 16 reads outstanding. A page crossing phase reads two to four
+descriptors starting one to three descriptors below a 4 KB page, beside
+random reads of the other clients. A last phase
 measures the LLR stream of RD_RREC alone. One read of E bytes is issued at a
 fixed latency of 100 cycles, with no ready delay, no gaps and ``dat_ready``
 held high, and the time from its request handshake to its last beat is
@@ -304,12 +321,14 @@ E (bytes)           Cycles       Beats a cycle
 
 In the Verilator run every line and branch of ``rtl/dma`` is hit except the
 constant functions that size the read buffers, which are evaluated at
-elaboration, and two branches of the descriptor client's splitter (a burst
-limited by the buffer or by a 4 KB boundary), which 32-byte aligned reads
-cannot reach. Every run reaches 16 reads and 8 writes in flight, and the
-longest descriptor read was 116 to 138 cycles at 90 to 110 cycles of memory
-latency. The throughput target of the block is not measured by this
-testbench.
+elaboration. The counts are merged over the clients' instances of a module.
+A descriptor read has at most 8 beats, so the descriptor client's splitter
+never limits a burst to 16 beats. Its 4 KB branch is reached, because a merged
+tag read of a ring that crosses a 4 KB page is split there, and the page
+crossing phase gives such reads. Every run reaches 16 reads and 8 writes in
+flight, and the longest descriptor read was 117 to 140 cycles at 90 to 110
+cycles of memory latency. The throughput target of the block is not measured
+by this testbench.
 
 10. RAM wrappers
 ================
@@ -321,7 +340,11 @@ data. Where the depth or the number of macro rows is not a power of two, the
 word or row is selected by comparison with the address rather than by
 indexing, so an address past the end writes nothing and reads zero, and no
 read can pass the end of an array. ``mrn_fifo`` selects its head the same way.
-The macro chosen for an array is given below.
+Both wrappers give read data in the cycle after the read and hold it until
+the next read. A write of ``mrn_ram_1rw`` leaves ``rdata_o`` as it was,
+because the wrapper keeps the read enable low in a write cycle and neither the
+flip-flop mapping nor the macro updates its output without a read. The macro
+chosen for an array is given below.
 
 ============== ============================ ===================================
 Wrapper        Array (WIDTH, DEPTH)         Macro
