@@ -341,10 +341,9 @@ word or row is selected by comparison with the address rather than by
 indexing, so an address past the end writes nothing and reads zero, and no
 read can pass the end of an array. ``mrn_fifo`` selects its head the same way.
 Both wrappers give read data in the cycle after the read and hold it until
-the next read. A write of ``mrn_ram_1rw`` leaves ``rdata_o`` as it was,
-because the wrapper keeps the read enable low in a write cycle and neither the
-flip-flop mapping nor the macro updates its output without a read. The macro
-chosen for an array is given below.
+the next read. After a write of ``mrn_ram_1rw``, ``rdata_o`` is undefined
+until the next read. The flip-flop mapping and the macro models hold it, but
+no caller may rely on that. The macro chosen for an array is given below.
 
 ============== ============================ ===================================
 Wrapper        Array (WIDTH, DEPTH)         Macro
