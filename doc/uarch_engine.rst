@@ -111,8 +111,12 @@ the G operation of its parent, so no separate store operation exists.
 3.2 Tree walk
 -------------
 
-The walk starts with F at the root, which is always descended. At each node
-below the root the node map and leaf flags are read. A leaf becomes a DOP_NODE
+The root's entry of the node map is read before DOP_START, together with the
+start column of the CRC table. A marked root is visited as any other node
+in the cycle after DOP_START, and any other root is descended with F
+directly. Construction marks a root only on the large build at N = 32 and
+L > 1 (Rate-1 at K = 32, single parity check at K = 31). At each node below the
+root the node map and leaf flags are read. A leaf becomes a DOP_NODE
 of kind ZERO (frozen), REP (information) or PC. A node marked Rate-0 becomes a
 ZERO node of any size, and a node marked repetition of at most P leaves a REP
 node. For L > 1 a node marked Rate-1 or single-parity-check of at most P
@@ -120,7 +124,7 @@ leaves becomes a DOP_NODE of kind RATE1 or SPC, followed by one DOP_UBIT per
 leaf. Every other node is descended with F, then G after its left child.
 After a node, a left child continues with G at its parent and a right child
 issues DOP_COMBINE until the chain reaches a left child. The walk ends when
-node 3, the right child of the root, completes.
+the root completes, as a node of its own or with node 3, its right child.
 
 For L > 1 an information leaf, a REP node, a RATE1 node and an SPC node carry
 the ``fork_step`` flag. A DOP_UBIT takes two cycles, because the syndrome
@@ -167,6 +171,10 @@ t+2    f or g in P PEs and write into the child stage, or node reduction
        entry and its first level
 t+3    node reduction, one tree level a cycle
 ====== ====================================================================
+
+An F, G or NODE chunk at the root stage reads the channel buffer instead of
+the half-banks. A NODE chunk takes the channel group of its own chunk number
+as it is stored, which is the node's lane order.
 
 f is sign times minimum and g is the sat8 sum or difference with the partial
 sum bit that ``mrn_sel`` drives at t+2. A node of 2^s lanes below P enters the

@@ -85,6 +85,9 @@ module mrn_sc_ctl
   logic   [CHUNK_W-1:0] chunk_max;
   logic   [ UIDX_W-1:0] leaf_index;
   node_e                node_type;
+  logic                 visit_stop;
+  nk_e                  visit_kind;
+  logic                 root_done;
   logic                 list_job;
   logic                 special;
   logic                 cand_skip;
@@ -159,7 +162,7 @@ module mrn_sc_ctl
         op.kind  = DOP_NODE;
       end
       S_CLIMB: begin
-        op.valid = all_idle && (node_q != (NODE_W + 1)'(3));
+        op.valid = all_idle && !root_done;
         op.kind  = DOP_COMBINE;
       end
       S_UBIT: begin
@@ -221,12 +224,36 @@ module mrn_sc_ctl
   // Table reads
   // ===========================================================================
   assign leaf_index = node_q[UIDX_W-1:0] & ((UIDX_W'(1) << code_q.n_log) - 1'b1);
-  assign map_re_o = (state_q == S_VISIT_RD);
+  assign map_re_o = (state_q == S_TBL_RD) || (state_q == S_VISIT_RD);
   assign node_addr_o = node_q[9:4];
   assign flag_addr_o = leaf_index[9:6];
   assign node_type = node_e'(node_data_i[4*node_q[3:0]+:4]);
   assign crc_addr_o  = ((state_q == S_TBL_RD) || (state_q == S_START))
                      ? CRC_TBL_A_W'(code_q.k_len) : CRC_TBL_A_W'(info_q);
+
+  // ===========================================================================
+  // Node type of the visited node
+  // ===========================================================================
+  always_comb begin
+    visit_stop = 1'b1;
+    visit_kind = NK_ZERO;
+    if (stage_q == '0) begin
+      visit_kind = pc_i[leaf_index[5:0]] ? NK_PC : (frozen_i[leaf_index[5:0]] ? NK_ZERO : NK_REP);
+    end else if (node_type == NODE_RATE0) begin
+      visit_kind = NK_ZERO;
+    end else if ((node_type == NODE_REP) && (stage_q <= STAGE_W'(LOG_P))) begin
+      visit_kind = NK_REP;
+    end else if (list_job && (node_type == NODE_RATE1) && (stage_q <= STAGE_W'(LOG_P))) begin
+      visit_kind = NK_RATE1;
+    end else if (list_job && (node_type == NODE_SPC) && (stage_q <= STAGE_W'(LOG_P))) begin
+      visit_kind = NK_SPC;
+    end else begin
+      visit_stop = 1'b0;
+    end
+  end
+
+  // The walk ends with the root itself or with its right child.
+  assign root_done = (node_q[NODE_W:2] == '0);
 
   // ===========================================================================
   // Walk
@@ -257,6 +284,9 @@ module mrn_sc_ctl
             llr_err_q <= cand_llr_err_i;
             aborted_q <= abort_q_i[cand_job_i.queue];
             info_q    <= '0;
+            node_q    <= (NODE_W + 1)'(1);
+            stage_q   <= STAGE_W'(cand_code_i.n_log);
+            chunk_q   <= '0;
             state_q   <= cand_skip ? S_SKIP : S_TBL_RD;
           end
         end
@@ -265,33 +295,19 @@ module mrn_sc_ctl
 
         S_TBL_RD: state_q <= S_START;
 
+        // The root's map entry is read with the start column. A root that is
+        // a node of its own goes through S_VISIT, which costs one cycle only
+        // for such jobs.
         S_START: begin
-          if (fire_o) begin
-            node_q  <= (NODE_W + 1)'(1);
-            stage_q <= STAGE_W'(code_q.n_log);
-            chunk_q <= '0;
-            state_q <= S_F;
-          end
+          if (fire_o) state_q <= visit_stop ? S_VISIT : S_F;
         end
 
         S_VISIT_RD: state_q <= S_VISIT;
 
         S_VISIT: begin
           chunk_q <= '0;
-          if (stage_q == '0) begin
-            nk_q <= pc_i[leaf_index[5:0]] ? NK_PC : (frozen_i[leaf_index[5:0]] ? NK_ZERO : NK_REP);
-            state_q <= S_NODE;
-          end else if (node_type == NODE_RATE0) begin
-            nk_q    <= NK_ZERO;
-            state_q <= S_NODE;
-          end else if ((node_type == NODE_REP) && (stage_q <= STAGE_W'(LOG_P))) begin
-            nk_q    <= NK_REP;
-            state_q <= S_NODE;
-          end else if (list_job && (node_type == NODE_RATE1) && (stage_q <= STAGE_W'(LOG_P))) begin
-            nk_q    <= NK_RATE1;
-            state_q <= S_NODE;
-          end else if (list_job && (node_type == NODE_SPC) && (stage_q <= STAGE_W'(LOG_P))) begin
-            nk_q    <= NK_SPC;
+          if (visit_stop) begin
+            nk_q    <= visit_kind;
             state_q <= S_NODE;
           end else begin
             state_q <= S_F;
@@ -357,7 +373,7 @@ module mrn_sc_ctl
         end
 
         S_CLIMB: begin
-          if (node_q == (NODE_W + 1)'(3)) begin
+          if (root_done) begin
             state_q <= S_END;
           end else if (fire_o) begin
             if (node_q[1]) begin

@@ -91,7 +91,7 @@ module mrn_sc_dp
 
   assign is_fg   = (kind_i == DOP_F) || (kind_i == DOP_G);
   assign is_node = (kind_i == DOP_NODE);
-  assign is_root = is_fg && (stage_i == STAGE_W'(n_log_i));
+  assign is_root = (is_fg || is_node) && (stage_i == STAGE_W'(n_log_i));
 
   always_comb begin
     rd_addr_a = '0;
@@ -105,7 +105,8 @@ module mrn_sc_dp
     end
   end
 
-  // The two halves of the root sit in banks of opposite group parity.
+  // The two halves of the root sit in banks of opposite group parity. A node
+  // at the root reads group chunk, which is the first of the two.
   always_comb begin
     ch_group_a = '0;
     ch_group_b = '0;
@@ -321,13 +322,14 @@ module mrn_sc_dp
       end
     end
 
+    // A node at the root takes its lanes in channel order, as ch_a holds them.
     always_ff @(posedge clk_i) begin
-      if (s1_kind_q == DOP_NODE) begin
-        s2_a_q[l] <= node_word;
-        s2_b_q[l] <= '0;
-      end else if (s1_root_q) begin
+      if (s1_root_q) begin
         s2_a_q[l] <= ch_a;
         s2_b_q[l] <= ch_b;
+      end else if (s1_kind_q == DOP_NODE) begin
+        s2_a_q[l] <= node_word;
+        s2_b_q[l] <= '0;
       end else if (s1_stage_q > STAGE_W'(LOG_P)) begin
         s2_a_q[l] <= word_a;
         s2_b_q[l] <= word_b;
