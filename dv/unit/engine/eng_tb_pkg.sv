@@ -97,6 +97,14 @@ package eng_tb_pkg;
       mrn_model_rate_recover(op, a_len, e_len, llr_shift, llr, mother);
     endfunction
 
+    // channel LLRs given in transmission order
+    function void set_llrs(int values[$]);
+      byte llr[0:8191];
+      foreach (llr[i]) llr[i] = 0;
+      foreach (values[i]) llr[i] = 8'(values[i]);
+      mrn_model_rate_recover(op, a_len, e_len, llr_shift, llr, mother);
+    endfunction
+
     // mother LLRs drawn directly, with planted zeros and extremes
     function void random_mother();
       foreach (mother[i]) begin
@@ -613,6 +621,45 @@ package eng_tb_pkg;
       submit(coded(OP_DEC_DCI, 20, 100, 0, "after errors", 30, 10, 0));
     endtask
 
+    // A root of 32 leaves is a Rate-1 node at A = 21 and a single-parity-check
+    // node at A = 20 (E = 32). The large build marks both at L > 1, so they
+    // are decoded as one node. The small build descends them.
+    task automatic roots();
+      eng_job       job;
+      int           values      [$];
+      byte unsigned spec_payload[3];
+      bit           model_ok;
+
+      // The fixed case is checked against its result worked out by hand from
+      // the specification, so a model fault shows up here as well.
+      values = '{6, 9, 7, 5, 12, -8, -9, 12, 5, -4, 0, -3, -11, 14, 8, 0,
+                 -1, 4, -5, 0, 6, -1, 16, -5, -12, -13, -4, 3, 4, -16, 6, 5};
+      if (PE_PER_PATH >= 32) spec_payload = '{8'h3f, 8'h6f, 8'h05};
+      else spec_payload = '{8'h0c, 8'h5c, 8'h05};
+      for (int list_log2 = 1; list_log2 <= $clog2(MAX_L); list_log2++) begin
+        job = new(OP_DEC_UCI, 21, 32, list_log2, "root rate-1 fixed");
+        job.construct();
+        job.set_llrs(values);
+        job.predict();
+        model_ok = (job.exp_status == ST_CRC_FAIL) && (job.exp_metric == 0);
+        foreach (spec_payload[i]) if (job.exp_payload[i] != spec_payload[i]) model_ok = 1'b0;
+        if (!model_ok)
+          fail($sformatf("model gives status %0d metric %0d payload %h %h %h for the fixed root",
+                         job.exp_status, job.exp_metric, job.exp_payload[0], job.exp_payload[1],
+                         job.exp_payload[2]));
+        submit(job);
+      end
+
+      // noisy roots of both kinds
+      for (int list_log2 = 1; list_log2 <= $clog2(MAX_L); list_log2++) begin
+        for (int i = 0; i < 24; i++) begin
+          submit(coded(OP_DEC_UCI, 20 + i % 2, 32, list_log2,
+                       (i % 2 == 0) ? "root spc noisy" : "root rate-1 noisy",
+                       int'($urandom_range(4, 12)), int'($urandom_range(6, 20)), 0));
+        end
+      end
+    endtask
+
     // While offline, a complete buffer is recalled and a failed one is
     // reported as usual. A decode already running finishes.
     task automatic offline_recall();
@@ -783,6 +830,7 @@ package eng_tb_pkg;
       join_none
 
       directed();
+      roots();
       write_errors();
       offline_recall();
       aborts();
