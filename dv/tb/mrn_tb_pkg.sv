@@ -355,6 +355,10 @@ package mrn_tb_pkg;
     int          gap_pct_max  = 0;
     bit          reorder      = 1;
 
+    // A gap of r_gap_pct percent on the beats of every read, in place of a
+    // drawn one, while it is not negative
+    int          r_gap_pct    = -1;
+
     // error injection
     err_range_t  err_ranges[$];
     err_range_t  beat_err_ranges[$];
@@ -417,6 +421,12 @@ package mrn_tb_pkg;
     int unsigned wr_peak_id[16];
     int unsigned rd_full_cycles;
     int unsigned wr_full_cycles;
+
+    // port limits of the outstanding check, and handshakes that broke them
+    int unsigned rd_limit = 16;
+    int unsigned wr_limit = 8;
+    int unsigned rd_over;
+    int unsigned wr_over;
 
     function new(virtual mrn_tb_axi_if vif);
       this.vif = vif;
@@ -586,6 +596,15 @@ package mrn_tb_pkg;
       foreach (wr_outstanding_id[i]) wr_outstanding_id[i] = 0;
     endfunction
 
+    function string open_mix(bit is_read);
+      string text = "";
+      for (int id = 0; id < 16; id++) begin
+        int unsigned count = is_read ? rd_outstanding_id[id] : wr_outstanding_id[id];
+        if (count > 0) text = {text, $sformatf(" id%0d:%0d", id, count)};
+      end
+      return text;
+    endfunction
+
     function string peak_mix(bit is_read);
       string text = "";
       for (int id = 0; id < 16; id++) begin
@@ -641,7 +660,7 @@ package mrn_tb_pkg;
           txn.addr        = vif.araddr;
           txn.beats       = vif.arlen + 1;
           txn.ready_cycle = vif.cycle + latency;
-          txn.gap_pct     = draw_gap();
+          txn.gap_pct     = (r_gap_pct >= 0) ? r_gap_pct : draw_gap();
           last_byte       = {vif.araddr[31:4], 4'h0} + 16 * txn.beats - 1;
           txn.resp        = pick_resp(1'b1, txn.id, vif.araddr, last_byte);
           txn.draw_state  = 0;
@@ -977,6 +996,23 @@ package mrn_tb_pkg;
         ar_addr_hold = vif.araddr;
         aw_addr_hold = vif.awaddr;
 
+        // Outstanding limits at the port. A read is outstanding from its AR
+        // handshake to its last R beat and a write from AW to its B handshake,
+        // and a last beat or a response in the same cycle as the new handshake
+        // does not free its place.
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && rd_outstanding >= rd_limit) begin
+          rd_over++;
+          tb_error($sformatf("AXI AR id %0d addr 0x%08h len %0d at cycle %0d with %0d reads outstanding:%s",
+                             vif.arid, vif.araddr, vif.arlen + 1, vif.cycle, rd_outstanding,
+                             open_mix(1'b1)));
+        end
+        if (vif.awvalid === 1'b1 && vif.awready === 1'b1 && wr_outstanding >= wr_limit) begin
+          wr_over++;
+          tb_error($sformatf("AXI AW id %0d addr 0x%08h len %0d at cycle %0d with %0d writes outstanding:%s",
+                             vif.awid, vif.awaddr, vif.awlen + 1, vif.cycle, wr_outstanding,
+                             open_mix(1'b0)));
+        end
+
         // read side
         if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
           check_addr("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
@@ -987,8 +1023,6 @@ package mrn_tb_pkg;
             rd_outstanding_max = rd_outstanding;
             rd_peak_id         = rd_outstanding_id;
           end
-          if (rd_outstanding > 16)
-            tb_error($sformatf("AXI %0d reads outstanding", rd_outstanding));
         end
         if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1) begin
           rd_outstanding--;
@@ -1008,8 +1042,6 @@ package mrn_tb_pkg;
             wr_outstanding_max = wr_outstanding;
             wr_peak_id         = wr_outstanding_id;
           end
-          if (wr_outstanding > 8)
-            tb_error($sformatf("AXI %0d writes outstanding", wr_outstanding));
         end
         if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
           wr_outstanding--;
