@@ -773,6 +773,53 @@ upset_directed        Every register of each scheduler sub-unit and of the
 ``upset_random`` also runs on the large build with seeds of its own as
 ``upset_random_2`` and ``upset_random_3``.
 
+4.9 Bus limit and legal-input tests
+-----------------------------------
+
+The memory model counts the transactions outstanding at the AXI port in every
+top-level test. A read is outstanding from its AR handshake to its last R
+beat and a write from its AW handshake to its B handshake. An AR handshake
+with 16 reads outstanding, or an AW handshake with 8 writes outstanding,
+fails the test and reports the count of each ID. A last R beat or a B
+handshake in the same cycle as the new address handshake does not free its
+place. The tests below add stimulus for the read limit and for input that the
+interface specification allows (sections 5.2, 5.3, 7.3, 15.1 and 17.2). Every
+record in them is checked by the scoreboard.
+
+=============== ===============================================================
+Test            Stimulus and check
+=============== ===============================================================
+reads_in_flight Memory latency 100 cycles, ARREADY always high and R beats
+                offered in 60 % of cycles. Queues 1 to 3 get 64-entry rings of
+                DEC_UCI at A = 20 and E = 60, accepted while every engine is
+                offline. ENG_CTRL is then cleared, queue 0 gets four DEC_UCI
+                jobs at A = 40 and E = 8,192, and queues 1 to 3 are aborted by
+                consecutive writes 150 to 350 cycles after its doorbell in
+                steps of 25, one run from reset each. Each abort must leave its
+                queue paused with SQ_CONS equal to SQ_PROD, and its settle is
+                reported without a limit. The reads outstanding must reach 16
+                in at least one run
+ecc_inject_wide ECC_INJECT written with 0x7, 0x3FFFFF and 0x10101 and read back
+                each time, then commits of 0x100 with 0x7 and with 0x10101
+                armed. ECC_INJECT must read 0 and GEN one more after each
+                commit, and ECC_COUNT 0, because no job captured the word.
+                The code is given only as SECDED, so ACTIVE_CTX of a word with
+                three flipped bits may be its stored data bits (0x107 and
+                0x001) or these with one more data bit changed outside the
+                flipped ones, as a miscorrection gives. A clean commit and
+                four encodes follow
+tag_read_page   A 64-entry decode ring whose SQ_BASE lies 1, 3 and 31 slots
+                below a 4 KB page, with 64 descriptors accepted while every
+                engine is offline, is aborted, so each descriptor is read for
+                its tag and a merged tag read meets the page. Every record must
+                be ABORTED with its TAG and captured GEN, the queue must be left
+                paused with SQ_CONS equal to SQ_PROD, and the record bursts
+                are checked against rule V2. A fourth run at 1 slot below
+                commits the queue every two cycles until every tag has
+                arrived. The tag reads that end or start at the page are
+                reported
+=============== ===============================================================
+
 5. Cover points
 ===============
 
