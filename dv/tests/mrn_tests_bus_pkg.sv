@@ -17,13 +17,16 @@ package mrn_tests_bus_pkg;
   class mrn_bus_test extends mrn_settle_test;
     int rounds;
 
-    // Every round after the first starts from a reset with the APB bus idle.
+    // Every round after the first starts from a reset. The APB bus is held
+    // through it, because an access whose setup phase fell into the reset
+    // would reach the block with no setup phase of its own.
     task fresh_round();
       rounds++;
       if (rounds == 1) return;
+      env.poll_on = 0;
       env.apb.bus_lock.get();
-      env.apb.bus_lock.put();
       reset_dut();
+      env.apb.bus_lock.put();
       env.poll_on = 1;
     endtask
 
