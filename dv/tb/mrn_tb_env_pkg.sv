@@ -890,6 +890,9 @@ package mrn_tb_env_pkg;
         comb[job.comb_buf].data  = comb_out;
       end else if (comb_job && job.comb_first && exp_status == ST_AXI_ERR) begin
         comb[job.comb_buf].valid = 0;
+      end else if (comb_job && job.comb_first && exp_status == ST_BAD_DESC &&
+                   rule inside {4, 5, 7}) begin
+        comb[job.comb_buf].valid = 0;
       end else if (comb_job && job.comb_first && exp_status == ST_ABORTED) begin
         if (!clear_raised.exists(key)) comb[job.comb_buf].valid = 0;
         clear_raised[key] = 1;
@@ -899,12 +902,14 @@ package mrn_tb_env_pkg;
 
       // COMB_VALID is the buffer's contents-valid bit after the job, and 0 for an
       // aborted COMB_FIRST job, whose clear may have been raised at an earlier
-      // hand-off. A BAD_DESC job other than rule 8 is left out, because it may
-      // never have looked at its buffer.
+      // hand-off. A COMB_FIRST job refused under rule 4, 5 or 7 names a valid
+      // buffer and clears it. Other BAD_DESC jobs but rule 8 are left out,
+      // because they may never have looked at their buffer.
       exp_valid = comb_job ? comb[job.comb_buf].valid : 1'b0;
       if (comb_job && job.comb_first && exp_status == ST_ABORTED) exp_valid = 0;
       if (comb_job && status == exp_status &&
-          (exp_status != ST_BAD_DESC || rule == 8) && word[0][19] != exp_valid)
+          (exp_status != ST_BAD_DESC || rule == 8 || (job.comb_first && rule inside {4, 5, 7})) &&
+          word[0][19] != exp_valid)
         tb_error($sformatf("%s: COMB_VALID %0d, buffer %0d contents-valid is %0d", job.name(),
                            word[0][19], job.comb_buf, exp_valid));
 
