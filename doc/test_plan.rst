@@ -109,6 +109,14 @@ dec_alt_l        Back-to-back jobs alternating N while the list size changes
 dec_dci_rnti     DEC_DCI with the right and a wrong RNTI
 crc_fail         Blocks that fail their CRC
 dec_list         Decoding at L = 2, 4 and 8
+dec_root_node    DEC_UCI at E = 32 with a Rate-1 root (A = 21) and a
+                 single-parity-check root (A = 20). Directed blocks at L = 2
+                 and the build's largest L, where the Rate-1 block must end
+                 CRC_FAIL with metric 0 and payload 3F 6F 05 on the large
+                 build, which the model is first held to. Then at least 120
+                 jobs per list size at Es/N0 of 1 to 5 dB, and on the large
+                 build at least 8 per list size whose model outcome changes
+                 when the root is split into two children of 16
 axi_err_data     SLVERR and DECERR on LLR reads, payload writes, encoder reads and
                  writes, then more traffic
 desc_axi_err     SLVERR and DECERR on descriptor reads
@@ -152,6 +160,13 @@ comb_chain       A combining sequence with write-back and a final repetition, ru
 comb_cases       A sequence started without COMB_FIRST, a failed COMB_FIRST job,
                  COMB_INV, a write-back held behind another ID, and a write-back
                  SLVERR followed by more decodes
+comb_bad_desc    A COMB_FIRST job refused under rule 7 (A = 11, E = 8,193 or
+                 E = 8,292) behind a sequence start on its buffer and ahead of
+                 a repetition, in one doorbell. It must end BAD_DESC with
+                 COMB_VALID 0, and the repetition starts from zeros. Then more
+                 such jobs than the job table has entries on two buffers,
+                 followed by sequences on both, and new sequences on both
+                 buffers from another queue, which find no owner left
 abort            Abort of a full 64-entry ring of decodes at the build's largest L
                  on a descriptor read in steady state, with 100-cycle memory latency
                  and backpressure; the settle time, measured as section 4.4 gives,

@@ -14,6 +14,7 @@ dv/tests/mrn_tests_settle_pkg.sv
 dv/tests/mrn_tests_recover_pkg.sv
 dv/tests/mrn_tests_scrub_pkg.sv
 dv/tests/mrn_tests_upset_pkg.sv
+dv/tests/mrn_tests_edge_pkg.sv
 dv/coverage/mrn_cov_burst.sv
 dv/coverage/mrn_cov_top.sv
 dv/coverage/mrn_cov_sel.sv

@@ -40,9 +40,10 @@ TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb 
 TB_TESTS_SCRUB := scrub_regs scrub_single scrub_double_once scrub_commit_offsets scrub_period_zero \
                   scrub_capture_double scrub_doorbell_meet
 TB_TESTS_UPSET := upset_random
+TB_TESTS_EDGE := dec_root_node comb_bad_desc
 TB_TESTS      := $(TB_TESTS_BASE) $(TB_TESTS_RECFG) $(TB_TESTS_LIST) $(TB_TESTS_IRQ) $(TB_TESTS_COV) \
                  $(TB_TESTS_INFLIGHT) $(TB_TESTS_SETTLE) $(TB_TESTS_RECOVER) $(TB_TESTS_SCRUB) \
-                 $(TB_TESTS_UPSET)
+                 $(TB_TESTS_UPSET) $(TB_TESTS_EDGE)
 
 # Tests that need two engines or triplicated state, or a buffer count below
 # what COMB_BUF can name

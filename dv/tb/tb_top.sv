@@ -17,6 +17,7 @@ module tb_top;
   import mrn_tests_recover_pkg::*;
   import mrn_tests_scrub_pkg::*;
   import mrn_tests_upset_pkg::*;
+  import mrn_tests_edge_pkg::*;
 
   logic        clk = 1'b0;
   int unsigned cycle = 0;
@@ -137,6 +138,7 @@ module tb_top;
     if (test == null) test = mrn_recover_test_select(name);
     if (test == null) test = mrn_scrub_test_select(name);
     if (test == null) test = mrn_upset_test_select(name);
+    if (test == null) test = mrn_edge_test_select(name);
     if (test == null) begin
       $display("TEST %s FAIL (unknown test)", name);
       $error("unknown test %s", name);
