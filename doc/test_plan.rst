@@ -160,7 +160,11 @@ abort_cpl_stop   Abort of a queue whose completion stream is stopped, other queu
                  running, then recovery
 eng_offline      An engine, then the other, taken offline and back online under
                  random decodes, combining chains, encodes and commits, with
-                 ENG_STATUS polled (decoding bit 0 while the LLRs are still read)
+                 ENG_STATUS polled (decoding bit 0 while the LLRs are still read).
+                 Once the engine's payload address is held at AWREADY before it
+                 goes offline, and OFFLINE_IDLE must stay clear for 4,000 cycles.
+                 From the read that first shows OFFLINE_IDLE until ENG_CTRL
+                 clears it, the engine makes no AXI access (section 4.2)
 ================ ==================================================================
 
 4.1 Interrupt, statistics and bus limit tests
@@ -221,6 +225,16 @@ The reconfiguration tests below run in the same target. Every record and output
 buffer in them is checked by the scoreboard against the model, and every job
 must post exactly one record under the generation it captured.
 
+In ``eng_offline``, ``eng_offline_lock`` and ``eng_offline_all`` an engine
+makes no AXI access from the completion cycle of the ENG_STATUS read that
+first shows its OFFLINE_IDLE until the completion cycle of the ENG_CTRL write
+that puts it back online. The testbench lays an access to engine e where it
+carries ID 3 + e: an AWVALID cycle, the beats of the W burst that pairs with
+that address in order, and the B handshake. Rate recovery serves every engine
+on ID 1, so its AR and AW requests, write-back beats and responses count only
+while every engine is offline and idle. Reads and writes on the other IDs are
+not laid to an engine.
+
 ==================== ==============================================================
 Test                 Stimulus and check
 ==================== ==============================================================
@@ -230,9 +244,11 @@ eng_offline_dispatch ENG_CTRL written at every cycle from two before the
                      engine is offline and is decoded by the online one
 eng_offline_lock     A repetition holding its combining lock is recalled from an
                      engine taken offline while the waiting list is full and a later
-                     repetition waits for the lock
-eng_offline_all      Every engine offline: decodes wait and no payload is written,
-                     encodes complete; one engine back online decodes them all
+                     repetition waits for the lock; no AXI access of an offline and
+                     idle engine (section 4.2)
+eng_offline_all      Every engine offline: decodes wait, encodes complete and no
+                     engine makes an AXI access (section 4.2); one engine back
+                     online decodes them all
 eng_offline_toggle   ENG_CTRL changed every 150 to 600 cycles for 120 steps under
                      decodes, combining chains, encodes and commits
 abort_offline        Abort of a combining queue followed at once by an engine

@@ -1301,10 +1301,140 @@ package mrn_tests_pkg;
     endtask
   endclass
 
+  // ===========================================================================
+  // AXI accesses of engines that are offline and idle
+  // ===========================================================================
+  typedef struct {
+    int          slot;
+    string       what;
+    int unsigned first;
+    int unsigned last;
+  } engine_access_t;
+
+  // Payload writes of engine e carry ID 3 + e, and a W burst belongs to the AW
+  // it pairs with in order. Rate recovery serves every engine on ID 1, so its
+  // reads and write-backs are laid to the engines only while all of them are
+  // watched (slot ALL).
+  class mrn_offline_monitor;
+    localparam int ALL = 8;
+
+    virtual mrn_tb_axi_if vif;
+    int unsigned          start_cycle[ALL + 1];
+    int unsigned          end_cycle[ALL + 1];
+    int unsigned          seen[ALL + 1];
+    engine_access_t       recent[$];
+
+    // W bursts paired with their AW in order
+    int                   aw_ids[$];
+    int unsigned          early_first[$];
+    int unsigned          early_last[$];
+    int unsigned          burst_first;
+    bit                   burst_open;
+
+    function new(mrn_tb_env env);
+      vif = env.axi_vif;
+    endfunction
+
+    function int slot_of(int id);
+      if (id == 1) return ALL;
+      if (id >= 3 && id < 3 + NUM_ENGINES) return id - 3;
+      return -1;
+    endfunction
+
+    function void check(engine_access_t access);
+      int s = access.slot;
+      if (start_cycle[s] == 0 || access.last < start_cycle[s] || access.first > end_cycle[s]) return;
+      seen[s]++;
+      if (seen[s] > 1) return;
+      if (s == ALL)
+        tb_error($sformatf("ID 1 %s in cycle %0d, every engine offline and idle from cycle %0d",
+                           access.what, (access.first > start_cycle[s]) ? access.first : start_cycle[s],
+                           start_cycle[s]));
+      else
+        tb_error($sformatf("engine %0d %s in cycle %0d, offline and idle from cycle %0d", s,
+                           access.what, (access.first > start_cycle[s]) ? access.first : start_cycle[s],
+                           start_cycle[s]));
+    endfunction
+
+    function void note(int id, string what, int unsigned first, int unsigned last);
+      engine_access_t access;
+      access.slot  = slot_of(id);
+      access.what  = what;
+      access.first = first;
+      access.last  = last;
+      if (access.slot < 0) return;
+      recent.push_back(access);
+      check(access);
+    endfunction
+
+    // The monitor may have seen the cycle of the status read already, so the
+    // accesses of the last few cycles are checked again.
+    function void watch(int slot, int unsigned cycle);
+      start_cycle[slot]  = cycle;
+      end_cycle[slot] = 32'hFFFF_FFFF;
+      seen[slot]  = 0;
+      foreach (recent[i]) if (recent[i].slot == slot) check(recent[i]);
+    endfunction
+
+    function void release_at(int slot, int unsigned cycle);
+      if (start_cycle[slot] != 0 && end_cycle[slot] == 32'hFFFF_FFFF) end_cycle[slot] = cycle;
+    endfunction
+
+    function void pair(int id, int unsigned first, int unsigned last);
+      string what = (id == 1) ? "write-back data" : "payload data";
+      note(id, what, first, last);
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        while (recent.size() > 0 && recent[0].last + 8 < vif.cycle) void'(recent.pop_front());
+        if (vif.rst_n !== 1'b1) begin
+          aw_ids.delete();
+          early_first.delete();
+          early_last.delete();
+          burst_open = 0;
+          continue;
+        end
+
+        // address requests, taken or not
+        if (vif.awvalid === 1'b1)
+          note(vif.awid, (vif.awid == 1) ? "write-back address" : "payload address", vif.cycle,
+               vif.cycle);
+        if (vif.arvalid === 1'b1 && vif.arid == 1) note(1, "read address", vif.cycle, vif.cycle);
+        if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+          if (early_first.size() > 0)
+            pair(vif.awid, early_first.pop_front(), early_last.pop_front());
+          else aw_ids.push_back(vif.awid);
+        end
+
+        // data beats, by burst
+        if (vif.wvalid === 1'b1 && !burst_open) begin
+          burst_open  = 1;
+          burst_first = vif.cycle;
+        end
+        if (vif.wvalid === 1'b1 && vif.wready === 1'b1 && vif.wlast === 1'b1) begin
+          burst_open = 0;
+          if (aw_ids.size() > 0) pair(aw_ids.pop_front(), burst_first, vif.cycle);
+          else begin
+            early_first.push_back(burst_first);
+            early_last.push_back(vif.cycle);
+          end
+        end
+
+        // responses
+        if (vif.bvalid === 1'b1 && vif.bready === 1'b1)
+          note(vif.bid, (vif.bid == 1) ? "write-back response" : "payload response", vif.cycle,
+               vif.cycle);
+      end
+    endtask
+  endclass
+
   class test_eng_offline extends mrn_test;
-    int engine = NUM_ENGINES - 1;
-    bit stop_feed;
-    int feeders;
+    int                 engine = NUM_ENGINES - 1;
+    bit                 stop_feed;
+    int                 feeders;
+    mrn_offline_monitor access_monitor;
 
     task feed_plain(int q);
       feeders++;
@@ -1379,13 +1509,11 @@ package mrn_tests_pkg;
         tb_error($sformatf("ENG_STATUS 0x%03h with no job in the block", value[11:0]));
     endtask
 
-    // Takes the engine offline and polls ENG_STATUS until it is offline and idle.
-    task offline_polled(int e, int mask, output int unsigned idle_cycle);
+    // Polls ENG_STATUS until the engine is offline and idle, and from that read
+    // on no AXI access of the engine is allowed.
+    task idle_polled(int e, int mask, int unsigned start);
       bit [31:0]   value;
-      int unsigned start;
-      env.engines_offline(mask);
-      start      = env.apb.last_cycle;
-      idle_cycle = 0;
+      int unsigned idle_cycle = 0;
       while (env.apb_vif.cycle < start + 10000) begin
         env.apb.read(REG_ENG_STATUS, value);
         if (value[e] && value[8 + e])
@@ -1396,30 +1524,75 @@ package mrn_tests_pkg;
         end
         env.clocks(4);
       end
-      if (idle_cycle == 0) tb_error($sformatf("engine %0d not offline and idle 10000 cycles after ENG_CTRL", e));
-      else tb_info($sformatf("engine %0d offline and idle %0d cycles after ENG_CTRL", e, idle_cycle - start));
+      if (idle_cycle == 0) begin
+        tb_error($sformatf("engine %0d not offline and idle 10000 cycles after ENG_CTRL", e));
+        return;
+      end
+      tb_info($sformatf("engine %0d offline and idle %0d cycles after ENG_CTRL", e,
+                        idle_cycle - start));
+      access_monitor.watch(e, idle_cycle);
+      if (NUM_ENGINES == 1 && mask == env.all_engines())
+        access_monitor.watch(access_monitor.ALL, idle_cycle);
     endtask
 
-    // The payload count is taken a while after OFFLINE_IDLE, because the last
-    // decode may write its payload after its input buffer is released.
-    task online_checked(int e, int mask, int unsigned payloads);
+    task offline_polled(int e, int mask);
+      env.engines_offline(mask);
+      idle_polled(e, mask, env.apb.last_cycle);
+    endtask
+
+    // The engine's payload write is held at AWREADY from its first address
+    // request, and the engine is taken offline. OFFLINE_IDLE stays clear until
+    // the write is let go.
+    task offline_held(int e);
+      bit [31:0]   value;
+      bit          requested = 0;
+      int unsigned start = env.apb_vif.cycle;
+      env.axi.hold_aw[3 + e] = 1;
+      while (!requested && env.apb_vif.cycle < start + 20000) begin
+        @(posedge env.apb_vif.clk);
+        requested = env.axi_vif.awvalid === 1'b1 && env.axi_vif.awid == 3 + e;
+      end
+      if (!requested) begin
+        env.axi.hold_aw[3 + e] = 0;
+        tb_error($sformatf("engine %0d wrote no payload in 20000 cycles", e));
+        return;
+      end
+      env.engines_offline(1 << e);
+      start = env.apb.last_cycle;
+      while (env.apb_vif.cycle < start + 4000) begin
+        env.apb.read(REG_ENG_STATUS, value);
+        if (value[8 + e]) begin
+          tb_error($sformatf("ENG_STATUS 0x%03h in cycle %0d: engine %0d offline and idle with its payload write held",
+                             value[11:0], env.apb.last_cycle, e));
+          break;
+        end
+        env.clocks(4);
+      end
+      tb_info($sformatf("engine %0d payload write held for %0d cycles after ENG_CTRL", e,
+                        env.apb_vif.cycle - start));
+      env.axi.hold_aw[3 + e] = 0;
+      idle_polled(e, 1 << e, start);
+    endtask
+
+    task online_checked(int e, int mask);
       bit [31:0] value;
-      if (env.sb.aw_count[3 + e] != payloads)
-        tb_error($sformatf("engine %0d wrote %0d payloads while offline and idle", e,
-                           env.sb.aw_count[3 + e] - payloads));
       env.apb.read(REG_ENG_STATUS, value);
       if (!value[8 + e] || value[e])
         tb_error($sformatf("ENG_STATUS 0x%03h while engine %0d is offline", value[11:0], e));
       env.engines_offline(mask);
+      access_monitor.release_at(e, env.apb.last_cycle);
+      access_monitor.release_at(access_monitor.ALL, env.apb.last_cycle);
       env.clocks(4);
       env.apb.read(REG_ENG_STATUS, value);
       if (value[8 + e]) tb_error($sformatf("engine %0d still offline after ENG_CTRL cleared it", e));
     endtask
 
     virtual task body();
-      int unsigned idle_cycle;
-      int unsigned payloads;
       int unsigned decodes;
+      access_monitor = new(env);
+      fork
+        access_monitor.run();
+      join_none
       env.setup_queue(0, 5, dec_ctx(MAX_LIST_LOG2, 0, 0, 1));
       env.setup_queue(1, 5, dec_ctx(1, 1, 1'b1));
       env.setup_queue(2, 4, enc_ctx());
@@ -1437,24 +1610,26 @@ package mrn_tests_pkg;
       env.clocks(4000);
 
       // offline in mid traffic, and back online
-      offline_polled(engine, 1 << engine, idle_cycle);
+      offline_polled(engine, 1 << engine);
       decodes = env.sb.decodes_ok;
-      env.clocks(600);
-      payloads = env.sb.aw_count[3 + engine];
-      env.clocks(4400);
+      env.clocks(5000);
       if (NUM_ENGINES > 1 && env.sb.decodes_ok == decodes)
         tb_error("no decode completed on the online engine");
-      online_checked(engine, 0, payloads);
+      online_checked(engine, 0);
       env.clocks(3000);
+
+      // offline with a payload write held back
+      offline_held(engine);
+      env.clocks(2000);
+      online_checked(engine, 0);
+      env.clocks(2000);
 
       // a commit on a queue while its jobs may be recalled
       env.commit(0, dec_ctx($urandom_range(MAX_LIST_LOG2, 0), 0, 0, 1));
-      offline_polled(0, 1, idle_cycle);
+      offline_polled(0, 1);
       env.commit(1, dec_ctx(MAX_LIST_LOG2, 0, 1'b1));
-      env.clocks(600);
-      payloads = env.sb.aw_count[3];
-      env.clocks(3400);
-      online_checked(0, 0, payloads);
+      env.clocks(4000);
+      online_checked(0, 0);
       stop_feed = 1;
       wait (feeders == 0);
     endtask

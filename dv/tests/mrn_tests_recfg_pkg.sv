@@ -229,6 +229,8 @@ package mrn_tests_recfg_pkg;
   class test_eng_offline_lock extends mrn_recfg_test;
     localparam int BUFFER = 11;
 
+    mrn_offline_monitor access_monitor;
+
     virtual task body();
       int        first = 0;
       int        second = other_engine(0);
@@ -238,6 +240,11 @@ package mrn_tests_recfg_pkg;
       bit        seen;
       bit        idle;
       int        reads;
+
+      access_monitor = new(env);
+      fork
+        access_monitor.run();
+      join_none
 
       env.axi.latency   = 100;
       env.axi.b_latency = 40;
@@ -249,6 +256,7 @@ package mrn_tests_recfg_pkg;
       if (NUM_ENGINES > 1) begin
         env.engines_offline(1 << second);
         wait_offline_idle(second, 5000, idle);
+        if (idle) access_monitor.watch(second, env.apb.last_cycle);
       end
 
       // a long decode, then the chain's first repetition in the engine's second buffer
@@ -263,7 +271,10 @@ package mrn_tests_recfg_pkg;
       if (!seen) tb_error("first repetition never read its LLRs");
 
       // the second engine back, and more decodes to fill the waiting list
-      if (NUM_ENGINES > 1) env.engines_offline(0);
+      if (NUM_ENGINES > 1) begin
+        env.engines_offline(0);
+        access_monitor.release_at(second, env.apb.last_cycle);
+      end
       for (int i = 0; i < 6; i++) begin
         mrn_tb_job job = dec_job((i < 3) ? 0 : 2, OP_DEC_UCI, 117, 1024, 3.0);
         fill.push_back(job);
@@ -276,13 +287,15 @@ package mrn_tests_recfg_pkg;
       // first engine offline while the repetition holds its lock
       env.engines_offline(1 << first);
       wait_offline_idle(first, 10000, idle);
+      if (idle) begin
+        access_monitor.watch(first, env.apb.last_cycle);
+        if (NUM_ENGINES == 1) access_monitor.watch(access_monitor.ALL, env.apb.last_cycle);
+      end
       if (NUM_ENGINES == 1) begin
-        int unsigned payloads;
-        env.clocks(600);
-        payloads = env.sb.aw_count[3];
-        watch_offline(1, 3400);
-        if (env.sb.aw_count[3] != payloads) tb_error("payload written with no engine online");
+        watch_offline(1, 4000);
         env.engines_offline(0);
+        access_monitor.release_at(first, env.apb.last_cycle);
+        access_monitor.release_at(access_monitor.ALL, env.apb.last_cycle);
       end
       env.wait_done(200000);
       reads = llr_reads(chain[0]);
@@ -292,6 +305,7 @@ package mrn_tests_recfg_pkg;
       if (NUM_ENGINES > 1 && env.sb.engine_of(chain[0]) != second)
         tb_error($sformatf("recalled repetition decoded by engine %0d", env.sb.engine_of(chain[0])));
       env.engines_offline(0);
+      access_monitor.release_at(first, env.apb.last_cycle);
       repeat (3) env.submit(comb_job(1, BUFFER, 117, 8192, 1'b1, 1'b1, -6.0));
     endtask
   endclass
@@ -300,12 +314,17 @@ package mrn_tests_recfg_pkg;
   // Every engine offline: decodes wait, encodes go on
   // ===========================================================================
   class test_eng_offline_all extends mrn_recfg_test;
+    mrn_offline_monitor access_monitor;
+
     virtual task body();
       mrn_tb_job decodes[$];
       mrn_tb_job encodes[$];
       bit        idle;
-      int unsigned payloads[2];
 
+      access_monitor = new(env);
+      fork
+        access_monitor.run();
+      join_none
       env.setup_queue(0, 4, dec_ctx(MAX_LIST_LOG2, 0));
       env.setup_queue(1, 4, enc_ctx());
       env.setup_queue(2, 4, dec_ctx(1, 0, 1'b1));
@@ -314,11 +333,11 @@ package mrn_tests_recfg_pkg;
 
       // every engine offline while decodes run
       env.engines_offline(env.all_engines());
-      for (int e = 0; e < NUM_ENGINES; e++) wait_offline_idle(e, 10000, idle);
-
-      // The last decode may write its payload after its input buffer is released.
-      env.clocks(600);
-      for (int e = 0; e < NUM_ENGINES; e++) payloads[e] = env.sb.aw_count[3 + e];
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        wait_offline_idle(e, 10000, idle);
+        if (idle) access_monitor.watch(e, env.apb.last_cycle);
+      end
+      if (idle) access_monitor.watch(access_monitor.ALL, env.apb.last_cycle);
       for (int i = 0; i < 6; i++) begin
         mrn_tb_job job = dec_job((i % 2) ? 2 : 0, OP_DEC_UCI, 60, 512, 2.0);
         job.comb_buf   = 2;
@@ -337,18 +356,18 @@ package mrn_tests_recfg_pkg;
       foreach (decodes[i])
         if (decodes[i].done_count != 0)
           tb_error($sformatf("%s: decode completed with every engine offline", decodes[i].name()));
-      for (int e = 0; e < NUM_ENGINES; e++)
-        if (env.sb.aw_count[3 + e] != payloads[e])
-          tb_error($sformatf("engine %0d wrote a payload while offline and idle", e));
 
       // one engine back online takes all the decodes
       env.engines_offline(env.all_engines() & ~1);
+      access_monitor.release_at(0, env.apb.last_cycle);
+      access_monitor.release_at(access_monitor.ALL, env.apb.last_cycle);
       env.wait_done(100000);
       foreach (decodes[i])
         if (env.sb.engine_of(decodes[i]) != 0)
           tb_error($sformatf("%s: decoded by engine %0d, only engine 0 is online",
                              decodes[i].name(), env.sb.engine_of(decodes[i])));
       env.engines_offline(0);
+      for (int e = 1; e < NUM_ENGINES; e++) access_monitor.release_at(e, env.apb.last_cycle);
       repeat (4) env.submit(dec_job(0, OP_DEC_UCI, 117, 1024, 3.0));
     endtask
   endclass
