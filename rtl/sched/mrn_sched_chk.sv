@@ -230,7 +230,9 @@ module mrn_sched_chk
   a_enc_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
     enc_valid |-> main_pend[enc_id]);
 
-  // Rate recovery reports every combining job and every job it fails.
+  // Rate recovery reports every combining job and every job it fails, ahead
+  // of the engine. A job that construction rejects never reaches it, so the
+  // engine report ends the wait.
   a_rrec_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rrec_valid |-> rrec_pend[rrec_id] || main_pend[rrec_id]);
 
@@ -475,7 +477,10 @@ module mrn_sched_chk
           recalled[buf_job[e][rel_buf[e]]]   <= 1'b1;
           if (cmd_abort[job_queue[buf_job[e][rel_buf[e]]]]) abort_recall[buf_job[e][rel_buf[e]]] <= 1'b1;
         end
-        if (eng_valid[e]) main_pend[eng_id[e]] <= 1'b0;
+        if (eng_valid[e]) begin
+          main_pend[eng_id[e]] <= 1'b0;
+          rrec_pend[eng_id[e]] <= 1'b0;
+        end
       end
       if (enc_valid) main_pend[enc_id] <= 1'b0;
       if (rrec_valid) rrec_pend[rrec_id] <= 1'b0;

@@ -159,6 +159,18 @@ module mrn_sched_table_entry
   // ===========================================================================
   // Entry state
   // ===========================================================================
+  // Rate recovery reports a job before the job's input buffer completes, and
+  // construction does not forward a job that it rejects, which completes its
+  // buffer with the header alone. No rate-recovery report follows the
+  // engine report, so that report also ends the wait for one.
+  logic [JE-1:0] rrec_over;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JE; i++) begin
+      rrec_over[i] = rrec_hit_i[i] || main_hit_i[i];
+    end
+  end
+
   ent_state_e                    state_d     [JE];
   logic [$bits(ent_state_e)-1:0] state_bits  [JE];
   logic                          need_main_d [JE];
@@ -192,7 +204,7 @@ module mrn_sched_table_entry
         end
         E_RUN: begin
           if (main_hit_i[i]) need_main_d[i] = 1'b0;
-          if (rrec_hit_i[i]) need_rrec_d[i] = 1'b0;
+          if (rrec_over[i]) need_rrec_d[i] = 1'b0;
           if (recall_hit_i[i] || recall_end_i[i]) begin
             state_d[i]     = recall_end_i[i] ? E_DONE : E_WAIT;
             need_main_d[i] = 1'b0;
@@ -201,7 +213,7 @@ module mrn_sched_table_entry
             state_d[i]     = E_DONE;
             need_main_d[i] = 1'b0;
           end else if (!(need_main_q[i] && !main_hit_i[i]) &&
-                       !(need_rrec_q[i] && !rrec_hit_i[i])) begin
+                       !(need_rrec_q[i] && !rrec_over[i])) begin
             state_d[i] = E_DONE;
           end
         end
