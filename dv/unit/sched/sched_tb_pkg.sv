@@ -13,6 +13,9 @@ package sched_tb_pkg;
   localparam int NE = NUM_ENGINES;
   localparam int JE = JOB_ENTRIES;
 
+  // low TAG bits of a decode job that the construction stand-in rejects
+  localparam logic [3:0] CONS_BAD_TAG = 4'h5;
+
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
@@ -51,6 +54,7 @@ package sched_tb_pkg;
     bit          main_done;
     bit          need_rrec;
     bit          rrec_done;
+    bit          cons_bad;
     bit          presented;
     bit          lock_held;
     bit          lock_bad;
@@ -82,6 +86,12 @@ package sched_tb_pkg;
       status = main_status;
       if (need_rrec && status_rank(rrec_status) > status_rank(status)) status = rrec_status;
       return status;
+    endfunction
+
+    // Construction forwards no job that it rejects, so rate recovery never
+    // reports one.
+    function bit rrec_owed();
+      return need_rrec && !cons_bad && !rrec_done;
     endfunction
   endclass
 
@@ -195,6 +205,8 @@ package sched_tb_pkg;
     int          hold_prev_cons [NQ];
     int          hold_checks;
     int          recall_ended;
+    int          cons_bad_records;
+    int          cons_bad_first;
     int          inv_outside;
     int          group_one_err;
     int          owed_cnt [NQ];
@@ -996,6 +1008,9 @@ package sched_tb_pkg;
       end
       it.dispatched = 1'b1;
       it.need_rrec  = it.desc.op[3] && it.ctx.comb_en;
+      // construction stand-in: one decode job in sixteen, picked by its TAG,
+      // breaks the limits of A and E
+      it.cons_bad   = it.desc.op[3] && (it.desc.tag[3:0] == CONS_BAD_TAG);
       if (it.need_rrec && (!it.lock_held || it.lock_released || it.job_id != int'(s_job.job_id) ||
                            lk_owner[it.desc.comb_buf] != it)) begin
         fail($sformatf("queue %0d index %0d dispatched without the lock of buffer %0d", it.queue,
@@ -1011,7 +1026,7 @@ package sched_tb_pkg;
         if (resv[s_job.engine][s_job.ibuf]) fail("dispatch to a reserved input buffer");
         resv[s_job.engine][s_job.ibuf] = 1'b1;
         eng_fifo[s_job.engine].push_back(uj);
-        if (it.need_rrec) begin
+        if (it.need_rrec && !it.cons_bad) begin
           unit_job rj;
           rj = new();
           rj.job = s_job;
@@ -1061,7 +1076,7 @@ package sched_tb_pkg;
         int          exp_status;
         bit          exp_comb_valid;
         if (!it.read_err && !it.bad && !it.lock_bad && !(it.aborted && !it.dispatched) &&
-            (!it.main_done || (it.need_rrec && !it.rrec_done)) &&
+            (!it.main_done || it.rrec_owed()) &&
             !(it.aborted && it.desc.op[3] && (!it.need_rrec || it.rrec_done))) begin
           fail($sformatf("queue %0d record %0d before its reports", q, it.idx));
         end
@@ -1120,6 +1135,19 @@ package sched_tb_pkg;
         end
         if (it.lock_held && !it.lock_released) begin
           fail($sformatf("queue %0d record %0d handed over without its lock release", q, it.idx));
+        end
+
+        // a combining job that construction rejected retires with its lock,
+        // and a COMB_FIRST one leaves its buffer invalid
+        if (it.cons_bad && it.need_rrec) begin
+          cons_bad_records++;
+          if (it.desc.comb_first && it.lock_held) begin
+            cons_bad_first++;
+            if (s_cpl_rec.comb_valid) begin
+              fail($sformatf("queue %0d record %0d: COMB_FIRST job rejected in construction has COMB_VALID 1",
+                             q, it.idx));
+            end
+          end
         end
         if (s_cpl_group != int'(it.ctx.irq_group) % IRQ_GROUPS && !it.read_err) begin
           fail($sformatf("queue %0d record %0d interrupt group %0d", q, it.idx, s_cpl_group));
@@ -1331,7 +1359,7 @@ package sched_tb_pkg;
       // that it decodes waits for the stop and its report
       if (it.aborted && it.dispatched && it.desc.op[3] && !it.eng_started &&
           (!it.need_rrec || it.rrec_done)) return 1;
-      return it.dispatched && it.main_done && (!it.need_rrec || it.rrec_done);
+      return it.dispatched && it.main_done && !it.rrec_owed();
     endfunction
 
     function void check_record_order(bit cpl_hs);
@@ -1649,9 +1677,11 @@ package sched_tb_pkg;
       job_ready = (cycle < held_until || held_arm()) ? 1'b0 : chance(70);
 
       // Engines take one job at a time in dispatch order. A job becomes
-      // complete in its input buffer at ready_at. An offline engine recalls
-      // it, once rate recovery has reported a combining job, or now and then
-      // releases it as failed before decoding.
+      // complete in its input buffer at ready_at, and a combining job not
+      // before rate recovery has reported it. An offline engine recalls it,
+      // or now and then releases it as failed before decoding. A job that
+      // construction rejected completes with its header alone, and is
+      // reported BAD_DESC without a decode, also while offline or aborting.
       for (int e = 0; e < NE; e++) begin
         eng_rel[e]    = 1'b0;
         eng_recall[e] = 1'b0;
@@ -1667,7 +1697,9 @@ package sched_tb_pkg;
           skipped      = 1'b0;
           stopped      = 1'b0;
           if (uj.ready_at == 0) uj.ready_at = cycle + urand(3, 120);
-          if (!uj.started && cycle >= uj.ready_at) begin
+          if (!uj.started && cycle >= uj.ready_at && it.cons_bad) begin
+            failed_early = 1'b1;
+          end else if (!uj.started && cycle >= uj.ready_at && !it.rrec_owed()) begin
             if (!eng_offline[e] && live_aborting[uj.job.queue]) begin
               skipped = !it.need_rrec || it.rrec_done;
             end else if (!eng_offline[e]) begin
@@ -1693,7 +1725,8 @@ package sched_tb_pkg;
             uj = eng_fifo[e].pop_front();
             eng_rpt_valid[e]  = 1'b1;
             eng_rpt_job[e]    = uj.job;
-            eng_rpt_status[e] = failed_early ? (chance(50) ? ST_BAD_DESC : ST_AXI_ERR) :
+            eng_rpt_status[e] = it.cons_bad ? ST_BAD_DESC :
+                                failed_early ? (chance(50) ? ST_BAD_DESC : ST_AXI_ERR) :
                                 chance(70) ? ST_OK : (chance(60) ? ST_CRC_FAIL :
                                 (chance(50) ? ST_BAD_DESC : ST_AXI_ERR));
             eng_rpt_metric[e] = 16'($urandom);

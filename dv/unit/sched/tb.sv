@@ -434,6 +434,12 @@ module tb;
              env.abort_recall_timed, env.recall_ended);
     $display("sched unit: records of aborted jobs that left before their engine report: %0d (%0d taken by the table)",
              env.early_records, env.early_seen);
+    $display("sched unit: combining jobs rejected in construction: %0d records, %0d of them COMB_FIRST with a lock",
+             env.cons_bad_records, env.cons_bad_first);
+    if (env.cons_bad_records == 0 || env.cons_bad_first == 0) begin
+      $error("no record of a combining COMB_FIRST job rejected in construction");
+      total_errors++;
+    end
     if (env.abort_held) begin
       $display("sched unit: abort with a job of the queue in the job register: %0d", env.held_aborts);
       if (env.held_aborts == 0) begin
