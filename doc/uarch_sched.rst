@@ -383,11 +383,20 @@ recalled one. Both hold their own buffers, so this costs no progress.
 -----------
 
 A dispatched job needs the report of its engine (decode) or of the encoder
-(encode), and a combining job also needs the report of rate recovery. The
-reports can arrive in any order and in one cycle. The status is merged with
-the precedence ABORTED > BAD_DESC > AXI_ERR > CRC_FAIL > OK, and metric and
-cycles are taken from the engine or encoder report. The entry is DONE when no
-report is outstanding.
+(encode), and a combining job also needs the report of rate recovery. Rate
+recovery reports a job before the job's engine input buffer is complete, so
+its report always comes ahead of the engine's. A decode job that
+construction rejects under rule 7 of the interface specification is not
+forwarded to rate recovery and gets no report from it, and its engine
+reports it BAD_DESC from the header alone, also while offline. The status
+is merged with the precedence ABORTED > BAD_DESC > AXI_ERR > CRC_FAIL > OK,
+and metric and cycles are taken from the engine or encoder report. An entry
+leaves RUN for DONE in the cycle of its engine or encoder report, which
+ends the wait for the rate-recovery report as well. It leaves RUN otherwise
+only at a recall (5.3) or an early record (5.6). A combining job that construction
+rejected therefore retires BAD_DESC (or ABORTED) and releases its lock with
+no flip at its record, as any job that ends otherwise, and a COMB_FIRST one
+leaves its buffer invalid.
 
 5.5 Combining locks
 -------------------
@@ -900,9 +909,15 @@ aborted COMB_FIRST record named a buffer outside the build (except on seed 5,
 whose aborting queue does not combine).
 
 The engine stand-ins take a job as complete in its input buffer after a
-random delay. An offline engine recalls it, once rate recovery has reported
-a combining job, or in about one case in seven releases it as failed before
-decoding, and ``busy`` is high only while a job decodes. The reference model
+random delay, and a combining job not before rate recovery has reported it.
+An offline engine recalls it, or in about one case in seven releases it as
+failed before decoding, and ``busy`` is high only while a job decodes. One
+decode job in sixteen, chosen by its TAG, stands for a job that construction
+rejects: rate recovery never reports it, and its engine reports it BAD_DESC
+without a decode, online, offline or aborting. The reference model expects
+such a combining job to retire with its record and release its lock with no
+flip, checks COMB_VALID 0 for a COMB_FIRST one, and the run fails when no
+COMB_FIRST combining job holding a lock was rejected. The reference model
 returns a recalled job to the waiting jobs with its lock and checks that it
 is dispatched again with its captured context and generation.
 The completion stand-in accepts several records of a queue and fails every
