@@ -247,8 +247,9 @@ module mrn_sched_fv
   // Units
   // ===========================================================================
   // Reports come only for dispatched jobs, once from the unit that ends the
-  // job and at most once from rate recovery. A combining job is reported by
-  // rate recovery before its engine reports it. Engines release only reserved
+  // job and at most once from rate recovery. Rate recovery reports a
+  // combining job before its engine reports it, or never when construction
+  // rejected the job. Engines release only reserved
   // buffers, and release a job's buffer before they report the job, because
   // the scheduler names a released buffer's job by its entry. An engine
   // recalls only while offline, and only a job whose rate recovery has
@@ -331,7 +332,7 @@ module mrn_sched_fv
     logic          recall_ok;
     logic [JW-1:0] rel_job;
 
-    assign eng_ok = eng_pend[e][eng_id[e]] && !rrec_pend[eng_id[e]] && !in_buffer[eng_id[e]] &&
+    assign eng_ok = eng_pend[e][eng_id[e]] && !in_buffer[eng_id[e]] &&
                     !(rrec_valid && (rrec_id == eng_id[e]));
     assign rel_ok = resv[e][rel_buf[e]];
     assign rel_job = buffer_job[e][rel_buf[e]];
@@ -494,6 +495,32 @@ module mrn_sched_fv
   c_tag_rewind : cover property (@(posedge clk_i) rst_ni && started_q && (rewind != '0));
 
   c_tag_fail_rewind : cover property (@(posedge clk_i) rst_ni && tag_failed_q && (rewind != '0));
+
+  // The lock release of a combining job that its engine reported without a
+  // rate-recovery report, which stands for a job that construction rejected.
+  // It is reached at step 21, past the bound of the other cover task.
+  logic [JE-1:0] no_rrec_q;
+  logic [JW-1:0] owner_q [NB];
+  logic [JW-1:0] acq_job_q;
+  logic [JW-1:0] rel_owner;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      no_rrec_q <= '0;
+    end else begin
+      if (job_fire) no_rrec_q[job.job.job_id] <= 1'b0;
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (eng_valid[e] && rrec_pend[eng_id[e]]) no_rrec_q[eng_id[e]] <= 1'b1;
+      end
+    end
+    if (lock.acq_valid) acq_job_q <= lock.acq_job_id;
+    if (acq_wait_q && acq_granted) owner_q[acq_buf_q] <= acq_job_q;
+  end
+
+  assign rel_owner = owner_q[lock.rel_buf];
+
+  c_comb_no_rrec_release : cover property (@(posedge clk_i)
+    rst_ni && lock.rel_valid && no_rrec_q[rel_owner]);
 `else
   c_retire : cover property (@(posedge clk_i) rst_ni && cpl_done && !cpl_done_err);
 
@@ -523,6 +550,7 @@ module mrn_sched_fv
   c_recall_record : cover property (@(posedge clk_i) rst_ni && recalled_q && cpl_fire && (cpl.rec.status == ST_OK));
 
   c_ring_resize : cover property (@(posedge clk_i) rst_ni && retired_q && (size_write != '0));
+
 `endif
 
   // the writer holds at most JE records, as mrn_cpl holds its slots
