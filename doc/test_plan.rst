@@ -932,8 +932,10 @@ sched_cover     Reachability of a retired record, a lock         cover, 20
                 engines reserved, a recall, a record after a
                 recall and a ring resize after a retire
 sched_resend    Reachability of a failed tag record, a rewind    cover, 22
-                of tag reads and a record written again after a  cycles
-                failed write
+                of tag reads, a record written again after a     cycles
+                failed write and the lock release of a
+                combining job reported by its engine without a
+                rate-recovery report
 tmr             Output of ``mrn_tmr_reg`` and read data of       unbounded
                 ``mrn_tmr_ram`` against plain registers under    (PDR)
                 upsets, every copy equal to the others one
@@ -962,9 +964,9 @@ reads.
 ====================== ========= ==================
 Target                 Depth     Time
 ====================== ========= ==================
-formal-sched           19        349 s
-formal-sched_cover     20        141 s
-formal-sched_resend    22        243 s
+formal-sched           19        351 s
+formal-sched_cover     20        217 s
+formal-sched_resend    22        368 s
 formal-ctx             16        132 s
 formal-ctx_inject      7         30 s
 formal-ctx_scrub_cover 8         20 s
@@ -1042,8 +1044,9 @@ The cover proofs give the length of the scheduler's sequences at the formal
 configuration. From reset they reach a recall at step 13, an ABORTED record
 at step 14, a retired record at step 15, a ring resize after a retire at
 step 16, a tag record, a record after a recall and both engines reserved at
-step 17, a lock release and a failed tag record at step 18, and a resend
-after a failed write at step 20. The main proof's 19 cycles (steps 0 to 18)
+step 17, a lock release and a failed tag record at step 18, a resend
+after a failed write at step 20, and the lock release of a combining job
+that its engine reported without a rate-recovery report at step 21. The main proof's 19 cycles (steps 0 to 18)
 hold the write result of a job-table record, the hand-off of a tag record
 and the earliest write result of one, which comes no sooner than the cycle
 after its hand-off, so the pending counts, the share checks and the

@@ -1016,8 +1016,12 @@ a bound of 19 cycles. The registered grant moved the first tag record to step 17
 earliest write result to step 18, so the bound reaches both. ``make
 formal-sched_cover`` reaches every cover by step 18 within its bound of 20
 cycles, the lock release last. The resend of a failed record
-(``c_resend``), reached at step 20, runs alone in ``make
-formal-sched_resend`` with a bound of 22 cycles. Section 6 of the test plan
+(``c_resend``), reached at step 20, runs in ``make formal-sched_resend``
+with a bound of 22 cycles, together with the lock release of a combining
+job that its engine reported without a rate-recovery report
+(``c_comb_no_rrec_release``, step 21). The proof's engines may report a
+combining job before rate recovery has, which then never reports it, as for
+a job that construction rejected. Section 6 of the test plan
 gives the steps of each cover and the run times.
 
 Mutant rows in the tag buffer, the retire stages, the queue state and the
