@@ -138,6 +138,8 @@ module mrn_sc_dp
   nk_e                    s2_nk_q;
   logic                   s1_root_q;
   logic                   s1_swap_q;
+  logic                   s1_deep_q;
+  logic [    STAGE_W-1:0] s1_half_q;
   logic [      MAX_L-1:0] active_q;
   logic [      LOG_P-1:0] s2_shift_q;
   logic [PE_PER_PATH-1:0] s2_lanes_q;
@@ -160,6 +162,8 @@ module mrn_sc_dp
     s1_nk_q    <= node_kind_i;
     s1_root_q  <= is_root;
     s1_swap_q  <= ch_swap;
+    s1_deep_q  <= (stage_i > STAGE_W'(LOG_P));
+    s1_half_q  <= stage_i - 1'b1;
     s2_kind_q  <= s1_kind_q;
     s2_stage_q <= s1_stage_q;
     s2_chunk_q <= s1_chunk_q;
@@ -279,10 +283,12 @@ module mrn_sc_dp
   word_t               ch_b;
   logic  [STAGE_W-1:0] half_log;
 
-  assign half_log = s1_stage_q - 1'b1;
+  // The stage decodes that steer the lane shifters are registered with the
+  // stage, because the shifter selects fan out over every path and lane.
+  assign half_log = s1_half_q;
 
   always_comb begin
-    if (s1_stage_q > STAGE_W'(LOG_P)) begin
+    if (s1_deep_q) begin
       ch_a = widen(ch_data_i[s1_swap_q]);
       ch_b = widen(ch_data_i[!s1_swap_q]);
     end else begin
@@ -312,7 +318,7 @@ module mrn_sc_dp
       node_word = '0;
       if (s1_stage_q == '0) begin
         node_word[0] = word_a[0];
-      end else if (s1_stage_q > STAGE_W'(LOG_P)) begin
+      end else if (s1_deep_q) begin
         node_word = (s1_chunk_q >= CHUNK_W'(1 << (int'(s1_stage_q) - 1 - LOG_P))) ? word_b : word_a;
       end else begin
         node_word = shift_down(word_a, half_log);
@@ -330,7 +336,7 @@ module mrn_sc_dp
       end else if (s1_kind_q == DOP_NODE) begin
         s2_a_q[l] <= node_word;
         s2_b_q[l] <= '0;
-      end else if (s1_stage_q > STAGE_W'(LOG_P)) begin
+      end else if (s1_deep_q) begin
         s2_a_q[l] <= word_a;
         s2_b_q[l] <= word_b;
       end else begin
