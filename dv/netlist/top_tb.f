@@ -24,4 +24,6 @@ dv/tests/mrn_tests_settle_pkg.sv
 dv/tests/mrn_tests_recover_pkg.sv
 dv/tests/mrn_tests_scrub_pkg.sv
 dv/tests/mrn_tests_upset_pkg.sv
+dv/tests/mrn_tests_bus_pkg.sv
+dv/tests/mrn_tests_edge_pkg.sv
 dv/tb/tb_top.sv
