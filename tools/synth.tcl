@@ -133,6 +133,12 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   lappend synth_options -stages $::env(SYNTH_STAGES)
 }
 
+# SYNTH_EFFORT raises the mapping effort of a run (low, medium, high, max).
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  lappend synth_options -effort $::env(SYNTH_EFFORT)
+  puts "effort           $::env(SYNTH_EFFORT)"
+}
+
 set start [clock milliseconds]
 synthesize {*}$synth_options
 set seconds [expr {([clock milliseconds] - $start) / 1000.0}]
