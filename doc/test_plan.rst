@@ -1528,13 +1528,13 @@ Row   Killed by
 7.6 Results
 -----------
 
-``make mutants`` ran over all 119 rows in the two-core CI run of the
-revision whose commit message begins "Job table: the status register takes
-its reset again", whose RTL is that of this revision, with two slots
-(``.ci/run`` on two cores). Its outcomes are given below. The rows that the
-split of the scheduler and the register block moved into new files, and the
-rows of the triplicated register, were also run alone on the branches of
-that work with the same outcomes.
+``make mutants`` ran over all 119 rows in the CI run on six cores of the
+revision whose commit message begins "Synthesis script: SYNTH_EFFORT sets
+the mapping effort", whose RTL is that of this revision, with six slots
+(``.ci/run`` pinned to six cores). Its outcomes are given below. Rows 22,
+36, 42, 45, 46, 176 and 178 follow lines that this revision moved, and row
+178's line now tests the registered compare of the LLR datapath's stage
+with the PE width.
 
 =========================================== ================================
 Outcome                                     Rows
