@@ -596,22 +596,17 @@ package mrn_tb_pkg;
       foreach (wr_outstanding_id[i]) wr_outstanding_id[i] = 0;
     endfunction
 
-    function string open_mix(bit is_read);
+    function string id_mix(int unsigned counts[16]);
       string text = "";
       for (int id = 0; id < 16; id++) begin
-        int unsigned count = is_read ? rd_outstanding_id[id] : wr_outstanding_id[id];
-        if (count > 0) text = {text, $sformatf(" id%0d:%0d", id, count)};
+        if (counts[id] > 0) text = {text, $sformatf(" id%0d:%0d", id, counts[id])};
       end
       return text;
     endfunction
 
     function string peak_mix(bit is_read);
-      string text = "";
-      for (int id = 0; id < 16; id++) begin
-        int unsigned count = is_read ? rd_peak_id[id] : wr_peak_id[id];
-        if (count > 0) text = {text, $sformatf(" id%0d:%0d", id, count)};
-      end
-      return text;
+      if (is_read) return id_mix(rd_peak_id);
+      return id_mix(wr_peak_id);
     endfunction
 
     function void drive_idle();
@@ -1004,13 +999,13 @@ package mrn_tb_pkg;
           rd_over++;
           tb_error($sformatf("AXI AR id %0d addr 0x%08h len %0d at cycle %0d with %0d reads outstanding:%s",
                              vif.arid, vif.araddr, vif.arlen + 1, vif.cycle, rd_outstanding,
-                             open_mix(1'b1)));
+                             id_mix(rd_outstanding_id)));
         end
         if (vif.awvalid === 1'b1 && vif.awready === 1'b1 && wr_outstanding >= wr_limit) begin
           wr_over++;
           tb_error($sformatf("AXI AW id %0d addr 0x%08h len %0d at cycle %0d with %0d writes outstanding:%s",
                              vif.awid, vif.awaddr, vif.awlen + 1, vif.cycle, wr_outstanding,
-                             open_mix(1'b0)));
+                             id_mix(wr_outstanding_id)));
         end
 
         // read side
