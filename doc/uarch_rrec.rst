@@ -234,6 +234,11 @@ view decides between a pending and an immediate abort invalidate from the
 owners registered at the end of the request cycle, which include a grant of
 that cycle.
 
+A COMB_INV that meets an acquire of the same buffer decides the grant again
+from that buffer's own entry, by the same rule as the acquire. The acquire's
+buffer number therefore reaches the table update through an index compare
+only, and not through the acquire's selects.
+
 7. Storage
 ==========
 

@@ -199,13 +199,19 @@ module mrn_rrec_lock
   // Invalidate by register
   // ---------------------------------------------------------------------------
   // Ignored on an owned buffer and on one granted in the same cycle, because
-  // the buffer has an owner from that cycle on.
+  // the buffer has an owner from that cycle on. The grant is decided again
+  // from the invalidated entry, so that the acquire's buffer meets only an
+  // index compare on its way to the table update. On a free buffer this is
+  // the grant rule of the acquire.
   logic [IDX_W-1:0] inv_idx;
+  logic             inv_granted;
   logic             inv_apply;
 
-  assign inv_idx   = comb.inv_buf[IDX_W-1:0];
-  assign inv_apply = comb.inv_valid && (32'(comb.inv_buf) < NB) && !owned[inv_idx]
-                     && !(acq_grant && (acq_idx == inv_idx));
+  assign inv_idx     = comb.inv_buf[IDX_W-1:0];
+  assign inv_granted = lock.acq_valid && acq_in_range && (acq_idx == inv_idx) &&
+                       (lock.acq_first || !cvalid[inv_idx] || (seq_q[inv_idx] == acq_seq));
+  assign inv_apply   = comb.inv_valid && (32'(comb.inv_buf) < NB) && !owned[inv_idx]
+                       && !inv_granted;
 
   // ---------------------------------------------------------------------------
   // Table update
