@@ -404,8 +404,10 @@ leaves its buffer invalid.
 The oldest waiting entry that is the head of its queue, is a combining job,
 holds no lock and is not aborted asks for the lock of its COMB_BUF. The acquire takes three cycles: the job's (OP, A, E) is read from a
 small parameter RAM written at capture, ``acq_valid`` is raised for one
-cycle, and the answer is taken in the next. Only one acquire is in that
-pipeline at a time. The answers are handled as below.
+cycle, and the answer is taken in the next. The entry's COMB_BUF and
+COMB_FIRST are registered in the read cycle beside the parameters, so the
+whole request leaves the scheduler from registers. Only one acquire is in
+that pipeline at a time. The answers are handled as below.
 
 ============= ================================================================
 Answer        Action

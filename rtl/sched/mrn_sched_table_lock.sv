@@ -104,7 +104,7 @@ module mrn_sched_table_lock
   logic          lock_bad;
   logic [NQ-1:0] lock_wait;
   logic [NQ-1:0] lock_wait_q;
-  logic [3:0]    acq_upset;
+  logic [5:0]    acq_upset;
   logic          lock_wait_upset;
   logic          seq_upset;
 
@@ -187,6 +187,33 @@ module mrn_sched_table_lock
     .upset_o (acq_upset[3])
   );
 
+  // The entry's buffer fields are registered in the read stage, so that the
+  // request reaches the lock table's decision straight from registers.
+  logic [CBUF_W-1:0] acq_buf_q;
+  logic              acq_first_q;
+
+  mrn_tmr_reg #(
+    .WIDTH (CBUF_W)
+  ) u_acq_buf (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (acq_read_q),
+    .d_i     (cbuf_i[acq_entry_q]),
+    .q_o     (acq_buf_q),
+    .upset_o (acq_upset[4])
+  );
+
+  mrn_tmr_reg #(
+    .WIDTH (1)
+  ) u_acq_first (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .en_i    (acq_read_q),
+    .d_i     (cfirst_i[acq_entry_q]),
+    .q_o     (acq_first_q),
+    .upset_o (acq_upset[5])
+  );
+
   assign cap_seq = '{op: cap_job_i.op, a_len: cap_job_i.a_len, e_len: cap_job_i.e_len};
 
   mrn_tmr_ram #(
@@ -207,8 +234,8 @@ module mrn_sched_table_lock
 
   assign acq_valid_o  = acq_req_q;
   assign acq_job_id_o = acq_entry_q;
-  assign acq_buf_o    = cbuf_i[acq_entry_q];
-  assign acq_first_o  = cfirst_i[acq_entry_q];
+  assign acq_buf_o    = acq_buf_q;
+  assign acq_first_o  = acq_first_q;
   assign acq_op_o     = acq_seq.op;
   assign acq_a_len_o  = acq_seq.a_len;
   assign acq_e_len_o  = acq_seq.e_len;
