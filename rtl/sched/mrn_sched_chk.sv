@@ -204,24 +204,35 @@ module mrn_sched_chk
       dist_new > dist_last);
 
   for (genvar e = 0; e < NE; e++) begin : g_eng
+    logic [JOB_ID_W-1:0] rel_job;
+    logic                rel_aborting;
+
+    assign rel_job      = buf_job[e][rel_buf[e]];
+    assign rel_aborting = q_aborting[job_queue[rel_job]] || aborting_prev[job_queue[rel_job]];
+
     a_rel_reserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_valid[e] |-> resv[e][rel_buf[e]]);
 
     a_eng_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
       eng_valid[e] |-> main_pend[eng_id[e]]);
 
-    // A recall comes only from an offline engine, for a job whose engine
-    // report is still owed and whose rate-recovery report has arrived, so
-    // no report of the recalled run can reach the job after it waits again.
+    // An idle offline engine recalls a job whose rate-recovery report has
+    // arrived, so no report of the recalled run can reach the job after it
+    // waits again. Any engine may also drop a buffered job of an aborting
+    // queue, also one that rate recovery never reports, because the
+    // scheduler then ends the job. A busy engine drops only the buffer
+    // behind its decode.
     a_recall_offline : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rel_valid[e] && rel_recall[e] |-> eng_offline[e] || offline_q[e]);
+      rel_valid[e] && rel_recall[e] |-> eng_offline[e] || offline_q[e] || rel_aborting);
 
     a_recall_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rel_valid[e] && rel_recall[e] |->
-        main_pend[buf_job[e][rel_buf[e]]] && !rrec_pend[buf_job[e][rel_buf[e]]]);
+      rel_valid[e] && rel_recall[e] |-> main_pend[rel_job] && (!rrec_pend[rel_job] || rel_aborting));
 
     a_recall_not_busy : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rel_valid[e] && rel_recall[e] |-> !eng_busy[e]);
+      rel_valid[e] && rel_recall[e] |-> !eng_busy[e] || rel_aborting);
+
+    a_drop_behind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rel_valid[e] && rel_recall[e] && eng_busy[e] |-> rel_buf[e] != first_buf[e]);
   end
 
   // ===========================================================================
@@ -232,7 +243,7 @@ module mrn_sched_chk
 
   // Rate recovery reports every combining job and every job it fails, ahead
   // of the engine. A job that construction rejects never reaches it, so the
-  // engine report ends the wait.
+  // engine report or a drop ends the wait.
   a_rrec_report : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rrec_valid |-> rrec_pend[rrec_id] || main_pend[rrec_id]);
 
@@ -299,7 +310,7 @@ module mrn_sched_chk
     joined_q |-> cpl_valid);
 
   // An aborted decode job waiting in an engine input buffer may leave its
-  // record before the engine skips and reports it.
+  // record before the engine skips and reports it, or drops it.
   a_rec_after_reports : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_fire && !cpl_tag |-> !rrec_pend[cpl_entry] &&
                              (!main_pend[cpl_entry] || (cpl_rec.status == ST_ABORTED)));
@@ -474,6 +485,7 @@ module mrn_sched_chk
         if (rel_valid[e] && rel_recall[e]) begin
           dispatched[buf_job[e][rel_buf[e]]] <= 1'b0;
           main_pend[buf_job[e][rel_buf[e]]]  <= 1'b0;
+          rrec_pend[buf_job[e][rel_buf[e]]]  <= 1'b0;
           recalled[buf_job[e][rel_buf[e]]]   <= 1'b1;
           if (cmd_abort[job_queue[buf_job[e][rel_buf[e]]]]) abort_recall[buf_job[e][rel_buf[e]]] <= 1'b1;
         end
