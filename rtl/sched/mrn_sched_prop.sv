@@ -31,6 +31,7 @@ module mrn_sched_prop
   input logic [NUM_ENGINES-1:0] rel_valid,
   input logic [NUM_ENGINES-1:0] rel_buf,
   input logic [NUM_ENGINES-1:0] rel_recall,
+  input logic [NUM_QUEUES-1:0]  q_aborting,
 
   // reports
   input logic                   enc_valid,
@@ -58,7 +59,8 @@ module mrn_sched_prop
   input logic                   acq_done,
   input logic                   acq_granted,
   input logic                   lock_rel,
-  input logic [CBUF_W-1:0]      lock_rel_buf
+  input logic [CBUF_W-1:0]      lock_rel_buf,
+  input logic                   lock_flip
 );
 
   localparam int unsigned NQ = NUM_QUEUES;
@@ -436,6 +438,42 @@ module mrn_sched_prop
     !rst_ni || !lock_rel || (send && rel_holds && (rel_hold_buf == lock_rel_buf)));
 
   a_lock_released : assert property (@(posedge clk_i) !rst_ni || !cpl_valid || !cpl_holds);
+
+  // ===========================================================================
+  // Recall of a job of an aborting queue
+  // ===========================================================================
+  // The abort command marks the queue's jobs ABORTED at the edge that raises
+  // ABORTING, so such a recall ends the job. It is not dispatched again, its
+  // records are ABORTED and its lock is released with no flip.
+  logic [JE-1:0] dropped;
+  logic          job_dropped;
+  logic          cpl_dropped;
+  logic          rel_dropped;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dropped <= '0;
+    end else begin
+      if (table_pick) dropped[pick_entry] <= 1'b0;
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (rel_valid[e] && rel_recall[e] && q_aborting[entry_queue[buf_job[e][rel_buf[e]]]]) begin
+          dropped[buf_job[e][rel_buf[e]]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign job_dropped = dropped[job.job_id];
+  assign cpl_dropped = !cpl_tag && dropped[cpl_entry];
+  assign rel_dropped = dropped[send_entry];
+
+  a_drop_no_dispatch : assert property (@(posedge clk_i) !rst_ni || !job_fire || !job_dropped);
+
+  a_drop_record : assert property (@(posedge clk_i)
+    !rst_ni || !cpl_fire || !cpl_dropped || (cpl_rec.status == ST_ABORTED));
+
+  a_drop_no_flip : assert property (@(posedge clk_i)
+    !rst_ni || !lock_rel || !rel_dropped || !lock_flip);
 
   // ===========================================================================
   // Offers are held

@@ -21,6 +21,7 @@ bind mrn_sched mrn_sched_prop u_sched_prop (
   .rel_valid    (rel_valid),
   .rel_buf      (rel_buf),
   .rel_recall   (rel_recall),
+  .q_aborting   (qctl.q_aborting),
   .enc_valid    (rpt_enc.valid),
   .enc_id       (rpt_enc.job_id),
   .rrec_valid   (rpt_rrec.valid),
@@ -42,5 +43,6 @@ bind mrn_sched mrn_sched_prop u_sched_prop (
   .acq_done     (lock.acq_done),
   .acq_granted  (lock.acq_granted),
   .lock_rel     (lock.rel_valid),
-  .lock_rel_buf (lock.rel_buf)
+  .lock_rel_buf (lock.rel_buf),
+  .lock_flip    (lock.rel_flip)
 );

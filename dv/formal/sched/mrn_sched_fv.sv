@@ -251,9 +251,11 @@ module mrn_sched_fv
   // combining job before its engine reports it, or never when construction
   // rejected the job. Engines release only reserved
   // buffers, and release a job's buffer before they report the job, because
-  // the scheduler names a released buffer's job by its entry. An engine
-  // recalls only while offline, and only a job whose rate recovery has
-  // reported, and the recalled job is owed nothing until it is dispatched
+  // the scheduler names a released buffer's job by its entry. An offline
+  // engine recalls a job whose rate recovery has reported. Any engine, busy
+  // or not, may also recall a buffered job whose queue it sees aborting, in
+  // this cycle or the one before, also a combining job that rate recovery
+  // never reports. A recalled job is owed nothing until it is dispatched
   // again.
   logic [JE-1:0] enc_pend;
   logic [JE-1:0] eng_pend    [NE];
@@ -263,6 +265,8 @@ module mrn_sched_fv
   logic [1:0]    resv        [NE];
   logic [JE-1:0] in_buffer;
   logic [JW-1:0] buffer_job  [NE][2];
+  logic [QW-1:0] buffer_queue [NE][2];
+  logic [NQ-1:0] aborting_q;
   logic          job_fire;
   logic          job_decode;
 
@@ -308,7 +312,15 @@ module mrn_sched_fv
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_fire && job_decode) buffer_job[job.job.engine][job.job.ibuf] <= job.job.job_id;
+    if (job_fire && job_decode) begin
+      buffer_job[job.job.engine][job.job.ibuf]   <= job.job.job_id;
+      buffer_queue[job.job.engine][job.job.ibuf] <= job.job.queue[QW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) aborting_q <= '0;
+    else         aborting_q <= ctl.abort_q;
   end
 
   always_comb begin
@@ -326,24 +338,43 @@ module mrn_sched_fv
 
   assume property (@(posedge clk_i) !rst_ni || !rrec_valid || rrec_ok);
 
+  logic [NE-1:0] drop_fire;
+  logic [NE-1:0] drop_busy;
+  logic [NE-1:0] drop_owed;
+  logic [NE-1:0] drop_refused;
+  logic [JE-1:0] early_sent;
+  logic [JE-1:0] dropped_q;
+
   for (genvar e = 0; e < NE; e++) begin : g_eng
     logic          eng_ok;
     logic          rel_ok;
     logic          recall_ok;
+    logic          rel_aborting;
     logic [JW-1:0] rel_job;
+    logic [QW-1:0] rel_queue;
 
     assign eng_ok = eng_pend[e][eng_id[e]] && !in_buffer[eng_id[e]] &&
                     !(rrec_valid && (rrec_id == eng_id[e]));
     assign rel_ok = resv[e][rel_buf[e]];
     assign rel_job = buffer_job[e][rel_buf[e]];
-    assign recall_ok = offline_q[e] && eng_pend[e][rel_job] && !rrec_pend[rel_job] &&
-                       !(eng_valid[e] && (eng_id[e] == rel_job));
+    assign rel_queue = buffer_queue[e][rel_buf[e]];
+    assign rel_aborting = ctl.abort_q[rel_queue] || aborting_q[rel_queue];
+    assign recall_ok = eng_pend[e][rel_job] && !(eng_valid[e] && (eng_id[e] == rel_job)) &&
+                       ((offline_q[e] && !rrec_pend[rel_job]) || rel_aborting);
 
     assume property (@(posedge clk_i) !rst_ni || !eng_valid[e] || eng_ok);
 
     assume property (@(posedge clk_i) !rst_ni || !rel_valid[e] || rel_ok);
 
     assume property (@(posedge clk_i) !rst_ni || !rel_valid[e] || !rel_recall[e] || recall_ok);
+
+    // drops while another job of the engine is decoded, after an early
+    // record, and of a combining job that rate recovery never reported
+    assign drop_fire[e]    = rel_valid[e] && rel_recall[e] && rel_aborting;
+    assign drop_busy[e]    = drop_fire[e] && eng_busy[e] && !offline_q[e] && resv[e][!rel_buf[e]] &&
+                             (buffer_queue[e][!rel_buf[e]] != rel_queue);
+    assign drop_owed[e]    = drop_fire[e] && early_sent[rel_job];
+    assign drop_refused[e] = drop_fire[e] && rrec_pend[rel_job];
 
     assign eng[e].rel_valid      = rel_valid[e];
     assign eng[e].rel_buf        = rel_buf[e];
@@ -463,6 +494,25 @@ module mrn_sched_fv
   // ===========================================================================
   // Reachability
   // ===========================================================================
+  // A job-table record handed off while its engine still holds the job's
+  // buffer is the early record of an aborted job. A dropped job is kept
+  // until its record is written.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      early_sent <= '0;
+      dropped_q  <= '0;
+    end else begin
+      if (job_fire) early_sent[job.job.job_id] <= 1'b0;
+      if (cpl_done && !cpl_done_err && !head_id[JW]) dropped_q[head_id[JW-1:0]] <= 1'b0;
+      if (cpl.valid && cpl.ready && !cpl.job_id[JW] && in_buffer[cpl.job_id[JW-1:0]]) begin
+        early_sent[cpl.job_id[JW-1:0]] <= 1'b1;
+      end
+      for (int unsigned e = 0; e < NE; e++) begin
+        if (drop_fire[e]) dropped_q[buffer_job[e][rel_buf[e]]] <= 1'b1;
+      end
+    end
+  end
+
   logic resend;
   logic decode_record;
 
@@ -504,13 +554,24 @@ module mrn_sched_fv
   logic [JW-1:0] acq_job_q;
   logic [JW-1:0] rel_owner;
 
+  // The same for a combining job that its engine dropped without a
+  // rate-recovery report, reached at step 20. No lock release of a dropped
+  // job comes sooner, so the main proof's bound does not reach
+  // a_drop_no_flip, which rests on the unit test.
+  logic [JE-1:0] refused_drop_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      no_rrec_q <= '0;
+      no_rrec_q      <= '0;
+      refused_drop_q <= '0;
     end else begin
-      if (job_fire) no_rrec_q[job.job.job_id] <= 1'b0;
+      if (job_fire) begin
+        no_rrec_q[job.job.job_id]      <= 1'b0;
+        refused_drop_q[job.job.job_id] <= 1'b0;
+      end
       for (int unsigned e = 0; e < NE; e++) begin
         if (eng_valid[e] && rrec_pend[eng_id[e]]) no_rrec_q[eng_id[e]] <= 1'b1;
+        if (drop_refused[e]) refused_drop_q[buffer_job[e][rel_buf[e]]] <= 1'b1;
       end
     end
     if (lock.acq_valid) acq_job_q <= lock.acq_job_id;
@@ -521,6 +582,9 @@ module mrn_sched_fv
 
   c_comb_no_rrec_release : cover property (@(posedge clk_i)
     rst_ni && lock.rel_valid && no_rrec_q[rel_owner]);
+
+  c_drop_refused_release : cover property (@(posedge clk_i)
+    rst_ni && lock.rel_valid && refused_drop_q[rel_owner]);
 `else
   c_retire : cover property (@(posedge clk_i) rst_ni && cpl_done && !cpl_done_err);
 
@@ -548,6 +612,15 @@ module mrn_sched_fv
   c_recall : cover property (@(posedge clk_i) rst_ni && ((rel_valid & rel_recall) != '0));
 
   c_recall_record : cover property (@(posedge clk_i) rst_ni && recalled_q && cpl_fire && (cpl.rec.status == ST_OK));
+
+  c_drop_busy : cover property (@(posedge clk_i) rst_ni && (drop_busy != '0));
+
+  c_drop_owed : cover property (@(posedge clk_i) rst_ni && (drop_owed != '0));
+
+  c_drop_refused : cover property (@(posedge clk_i) rst_ni && (drop_refused != '0));
+
+  c_drop_record : cover property (@(posedge clk_i)
+    rst_ni && cpl_fire && !cpl.job_id[JW] && dropped_q[cpl.job_id[JW-1:0]]);
 
   c_ring_resize : cover property (@(posedge clk_i) rst_ni && retired_q && (size_write != '0));
 
