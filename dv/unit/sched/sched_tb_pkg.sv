@@ -66,6 +66,7 @@ package sched_tb_pkg;
     bit          inv_due;
     bit          rec_sent;
     bit          owed;
+    bit          dropped;
     bit          eng_started;
     bit          counted;
     bit          tag_read;
@@ -103,6 +104,8 @@ package sched_tb_pkg;
     int   ready_at;
     int   started_at;
     bit   started;
+    int   loaded_at;
+    int   drop_at;
   endclass
 
   // ===========================================================================
@@ -201,6 +204,11 @@ package sched_tb_pkg;
     bit          abort_timed;
     int          abort_recall_timed;
     bit          abort_offline;
+    // abort with a job buffered behind another queue's decode
+    bit          abort_drop;
+    bit          drop_refused;
+    int          drop_aborts;
+    int          drop_phases;
     bit          hold_hist [sched_arb_pkg::PICK_LATENCY + 2];
     int          hold_prev_cons [NQ];
     int          hold_checks;
@@ -212,6 +220,14 @@ package sched_tb_pkg;
     int          owed_cnt [NQ];
     int          early_records;
     int          early_seen;
+    int          drops;
+    int          drops_refused;
+    int          drops_owed;
+    int          drop_records;
+    int          drop_retired;
+    int          drop_releases;
+    bit          drop_now    [NE];
+    int          drop_entry  [NE];
     bit          lk_inv_pend [NUM_COMB_BUFS];
     bit          inv_pend;
     int          inv_pend_buf;
@@ -310,6 +326,8 @@ package sched_tb_pkg;
     bit           eng_rel_buf [NE];
     bit           eng_recall [NE];
     bit           eng_busy [NE];
+    bit           rel_prev [NE];
+    bit           drop_prev [NE];
     bit           resv [NE][2];
     unit_job      enc_fifo [$];
     bit           enc_rpt_valid;
@@ -501,6 +519,8 @@ package sched_tb_pkg;
       // the aborting queue of a plain abort keeps off the shared buffers, so
       // that its jobs reach the engines
       if (q == abort_q && !abort_on_recall) d.comb_buf = 6'(urand(4, NUM_COMB_BUFS - 1));
+      // half the jobs of a refused-drop abort are rejected in construction
+      if (q == abort_q && abort_drop && drop_refused && chance(50)) d.tag[3:0] = CONS_BAD_TAG;
       // a COMB_FIRST descriptor whose COMB_BUF lies above the build's buffers
       if (first_outside && NUM_COMB_BUFS < 64) begin
         d.op         = 4'h9;
@@ -1136,6 +1156,13 @@ package sched_tb_pkg;
         if (it.lock_held && !it.lock_released) begin
           fail($sformatf("queue %0d record %0d handed over without its lock release", q, it.idx));
         end
+        if (it.dropped) begin
+          drop_records++;
+          if (int'(s_cpl_rec.status) != ST_ABORTED) begin
+            fail($sformatf("queue %0d record %0d of a dropped job has status %0d", q, it.idx,
+                           s_cpl_rec.status));
+          end
+        end
 
         // a combining job that construction rejected retires with its lock,
         // and a COMB_FIRST one leaves its buffer invalid
@@ -1234,6 +1261,10 @@ package sched_tb_pkg;
           end
           if (lk_inv_pend[rel_buf] && rel_valid_after) begin
             fail($sformatf("release of buffer %0d leaves it valid after an abort invalidate", rel_buf));
+          end
+          if (it.dropped) begin
+            drop_releases++;
+            if (rel_flip) fail($sformatf("release of buffer %0d flips it for a dropped job", rel_buf));
           end
           lk_owned[rel_buf]    = 1'b0;
           lk_owner[rel_buf]    = null;
@@ -1462,6 +1493,12 @@ package sched_tb_pkg;
         end else begin
           if (idx != retire_next[q]) fail($sformatf("queue %0d record %0d written ahead of %0d", q,
                                                     idx, retire_next[q]));
+          if (items[q][retire_next[q]].dropped) begin
+            drop_retired++;
+            if (items[q][retire_next[q]].done) begin
+              fail($sformatf("queue %0d record %0d of a dropped job retired twice", q, idx));
+            end
+          end
           items[q][retire_next[q]].done = 1'b1;
           if (items[q][retire_next[q]].dispatched && !items[q][retire_next[q]].main_done) begin
             items[q][retire_next[q]].owed = 1'b1;
@@ -1496,6 +1533,28 @@ package sched_tb_pkg;
       recall_list.push_back(items[uj.job.queue][uj.job.ring_idx]);
     endfunction
 
+    // A drop releases the buffer behind the decode with no report, and the
+    // scheduler ends the job at the recall.
+    function void drop(int e);
+      unit_job uj;
+      job_item it;
+      uj = eng_fifo[e][1];
+      eng_fifo[e].delete(1);
+      it = items[uj.job.queue][uj.job.ring_idx];
+      it.dropped = 1'b1;
+      drops++;
+      // an early record may already be written
+      if (it.done) drop_retired++;
+      if (it.cons_bad && it.need_rrec) drops_refused++;
+      eng_rel[e]           = 1'b1;
+      eng_recall[e]        = 1'b1;
+      eng_rel_buf[e]       = uj.job.ibuf;
+      resv[e][uj.job.ibuf] = 1'b0;
+      drop_now[e]          = 1'b1;
+      drop_entry[e]        = int'(uj.job.job_id);
+      recall_list.push_back(it);
+    endfunction
+
     // The recalled job waits again with its entry, generation and lock, and
     // counts as waiting. Its queue and every decode queue may change
     // eligibility, so fetch picks near the recall are not compared.
@@ -1509,6 +1568,9 @@ package sched_tb_pkg;
     endfunction
 
     function void recall_book(job_item it);
+      if (it.dropped && !it.aborted) begin
+        fail($sformatf("queue %0d index %0d dropped but not aborted", it.queue, it.idx));
+      end
       // A job whose rate-recovery report failed, or whose queue was aborted
       // before the recall, is not run again: it retires with that status,
       // keeps its lock to the record and releases it with no flip (V3).
@@ -1682,10 +1744,12 @@ package sched_tb_pkg;
       // or now and then releases it as failed before decoding. A job that
       // construction rejected completes with its header alone, and is
       // reported BAD_DESC without a decode, also while offline or aborting.
+      // Releases are a cycle apart around a drop.
       for (int e = 0; e < NE; e++) begin
         eng_rel[e]    = 1'b0;
         eng_recall[e] = 1'b0;
-        if (!eng_rpt_valid[e] && eng_fifo[e].size() > 0) begin
+        drop_now[e]   = 1'b0;
+        if (!eng_rpt_valid[e] && !drop_prev[e] && eng_fifo[e].size() > 0) begin
           unit_job uj;
           job_item it;
           bit      failed_early;
@@ -1741,6 +1805,25 @@ package sched_tb_pkg;
           end
         end
         eng_busy[e] = (eng_fifo[e].size() > 0) && eng_fifo[e][0].started;
+
+        // The job behind a decode loads its input buffer meanwhile. Once the
+        // buffer is complete and the job's queue aborting, the engine drops
+        // it. Most drops come within a few cycles, and some much later, so
+        // that the early record of the job is written before the drop.
+        if (eng_fifo[e].size() > 1) begin
+          unit_job bj;
+          job_item bt;
+          bj = eng_fifo[e][1];
+          bt = items[bj.job.queue][bj.job.ring_idx];
+          if (bj.loaded_at == 0) bj.loaded_at = cycle + urand(3, 120);
+          if (eng_busy[e] && !eng_rel[e] && !rel_prev[e] && cycle >= bj.loaded_at &&
+              !bt.rrec_owed() && live_aborting[bj.job.queue]) begin
+            if (bj.drop_at == 0) bj.drop_at = cycle + (chance(75) ? urand(0, 3) : urand(20, 80));
+            if (cycle >= bj.drop_at) drop(e);
+          end
+        end
+        drop_prev[e] = drop_now[e];
+        rel_prev[e]  = eng_rel[e];
       end
 
       // encoder
@@ -1831,6 +1914,9 @@ package sched_tb_pkg;
         eng_rel[e]       = 1'b0;
         eng_recall[e]    = 1'b0;
         eng_busy[e]      = 1'b0;
+        rel_prev[e]      = 1'b0;
+        drop_prev[e]     = 1'b0;
+        drop_now[e]      = 1'b0;
       end
     endfunction
 
@@ -1846,11 +1932,44 @@ package sched_tb_pkg;
       abort_ctx.comb_en   = !abort_held;
       abort_ctx.list_log2 = 2'(urand(0, 1));
       // a queue at priority 0 seldom reaches an engine under this load
-      abort_ctx.prio      = abort_decoding ? 2'd3 : 2'd0;
+      abort_ctx.prio      = (abort_decoding || abort_drop) ? 2'd3 : 2'd0;
       abort_at            = -1;
       abort_load          = 1'b1;
       abort_target[abort_q] = 1'b1;
       age_limit           = abort_age_limit();
+    endfunction
+
+    // Abort of a combining decode queue while one of its jobs waits complete
+    // in the input buffer behind another queue's long decode, with its
+    // rate-recovery report in. The refused kind waits for a job that
+    // construction rejected instead, which rate recovery never reports.
+    // Queues left paused by an earlier abort are resumed to take load, and
+    // every other queue decodes. A resume written while the queue was still
+    // aborting restarted only its completion stream, so it is written again.
+    function void start_drop(bit refused);
+      for (int q = 0; q < NQ; q++) begin
+        if (abort_target[q]) begin
+          fw_paused[q] = 1'b1;
+          resume_at[q] = cycle;
+        end
+        abort_target[q] = 1'b0;
+      end
+      foreach (hold_hist[k]) hold_hist[k] = 1'b0;
+      abort_on_recall  = 1'b0;
+      abort_held       = 1'b0;
+      abort_decoding   = 1'b0;
+      abort_drop       = 1'b1;
+      drop_refused     = refused;
+      abort_seen       = 1'b0;
+      abort_live       = 1'b0;
+      abort_ended      = 1'b0;
+      abort_rewound    = 1'b0;
+      abort_recall_arm = 1'b0;
+      load_committed   = 1'b0;
+      abort_records    = 0;
+      abort_settle     = 0;
+      drop_phases++;
+      start_abort();
     endfunction
 
     function void abort_firmware();
@@ -1867,6 +1986,7 @@ package sched_tb_pkg;
           if (r == q || ring_apply[r] || ring_clear[r]) continue;
           shadow_ctx[r]      = active_ctx[r];
           shadow_ctx[r].prio = 2'(urand(1, 3));
+          if (abort_drop) shadow_ctx[r].is_decode = 1'b1;
           commit_now[r]      = 1'b1;
         end
       end
@@ -1891,6 +2011,15 @@ package sched_tb_pkg;
           submit(q, chance(15));
         end else begin
           abort_at = cycle + urand(0, 300);
+        end
+      end else if (abort_drop && cycle >= abort_at) begin
+        if (queue_behind_decode(q, drop_refused)) begin
+          abort_cmd[q] = 1'b1;
+          drop_aborts++;
+        end else if (cycle >= abort_at + 30000) begin
+          $display("[%0d] abort of queue %0d without a %sjob behind a decode", cycle, q,
+                   drop_refused ? "refused " : "");
+          abort_cmd[q] = 1'b1;
         end
       end else if (abort_held && cycle >= abort_at) begin
         // while a decode of the queue waits in the job register, which rate
@@ -1951,6 +2080,29 @@ package sched_tb_pkg;
       for (int e = 0; e < NE; e++) begin
         if (eng_fifo[e].size() > 0 && eng_fifo[e][0].started &&
             int'(eng_fifo[e][0].job.queue) == q) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // A complete combining job of the queue, refused or with its rate-recovery
+    // report in, in the buffer behind a decode of another queue with at least
+    // 20 cycles to run
+    function bit queue_behind_decode(int q, bit refused);
+      for (int e = 0; e < NE; e++) begin
+        unit_job bj;
+        job_item bt;
+        if (eng_fifo[e].size() < 2 || !eng_fifo[e][0].started ||
+            int'(eng_fifo[e][0].job.queue) == q || eng_fifo[e][0].ready_at < cycle + 20) begin
+          continue;
+        end
+        bj = eng_fifo[e][1];
+        bt = items[bj.job.queue][bj.job.ring_idx];
+        if (int'(bj.job.queue) != q || bj.loaded_at == 0 || cycle < bj.loaded_at || bt.rrec_owed()) begin
+          continue;
+        end
+        if (refused ? (bt.cons_bad && bt.need_rrec) : (!bt.cons_bad && bt.need_rrec && bt.rrec_done)) begin
           return 1;
         end
       end

@@ -301,9 +301,15 @@ module tb;
     if (env != null && rst_n) sample();
   end
 
-  // early records of aborted jobs taken by the job table
+  // early records of aborted jobs taken by the job table, and drops of jobs
+  // whose engine report the table still owes
   always @(posedge clk) begin
     if (env != null && rst_n && (u_dut.u_table.early != '0)) env.early_seen++;
+    if (env != null && rst_n) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (env.drop_now[e] && u_dut.u_table.owe_q[env.drop_entry[e]]) env.drops_owed++;
+      end
+    end
   end
 
   always @(negedge clk) begin
@@ -316,6 +322,17 @@ module tb;
   int total_completed;
   int total_errors;
   int pick_stats [9];
+
+  // kinds of single abort run, and the figures of each
+  bit abort_held;
+  bit abort_decoding;
+
+  task automatic report_abort();
+    $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, ended after %0d cycles with every other queue loaded",
+             env.abort_q, 1 << env.ring_log2[env.abort_q], env.abort_records, env.abort_settle);
+    abort_held     = abort_held || env.abort_held;
+    abort_decoding = abort_decoding || env.abort_decoding;
+  endtask
 
   // fetch picks of both halves of the run, before and after the reset
   task automatic add_pick_stats();
@@ -334,6 +351,7 @@ module tb;
 
   initial begin
     int seed;
+    int phase_start;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -393,20 +411,41 @@ module tb;
     if (!env.abort_ended) env.fail("abort did not end");
     while (!env.drained() && env.cycle < RUN_CYCLES + 3 * DRAIN_CYCLES) @(posedge clk);
     if (!env.drained()) env.fail("traffic did not drain after the abort");
+    report_abort();
+
+    // aborts while a job of the queue waits complete behind another queue's
+    // decode, first one with its rate-recovery report in, then a refused
+    // combining job
+    for (int k = 0; k < 2; k++) begin
+      int limit;
+      limit = env.cycle + 2 * DRAIN_CYCLES;
+      env.start_drop(k == 1);
+      while (!env.abort_ended && env.cycle < limit) @(posedge clk);
+      if (!env.abort_ended) env.fail("abort with a buffered job did not end");
+      while (!env.drained() && env.cycle < limit + DRAIN_CYCLES) @(posedge clk);
+      if (!env.drained()) begin
+        env.dump();
+        env.fail("traffic did not drain after the abort with a buffered job");
+      end
+      report_abort();
+    end
+    env.abort_drop = 1'b0;
 
     // several queues aborted at once, then drain again
+    phase_start = env.cycle;
     env.start_many(1'b0);
-    while (!env.many_ended && env.cycle < RUN_CYCLES + 5 * DRAIN_CYCLES) @(posedge clk);
+    while (!env.many_ended && env.cycle < phase_start + 2 * DRAIN_CYCLES) @(posedge clk);
     if (!env.many_ended) env.fail("aborts of several queues did not end");
-    while (!env.drained() && env.cycle < RUN_CYCLES + 6 * DRAIN_CYCLES) @(posedge clk);
+    while (!env.drained() && env.cycle < phase_start + 3 * DRAIN_CYCLES) @(posedge clk);
     if (!env.drained()) env.fail("traffic did not drain after the aborts of several queues");
     env.many_report();
 
     // overlapping aborts written during the first one's tag reads
+    phase_start = env.cycle;
     env.start_many(1'b1);
-    while (!env.many_ended && env.cycle < RUN_CYCLES + 8 * DRAIN_CYCLES) @(posedge clk);
+    while (!env.many_ended && env.cycle < phase_start + 2 * DRAIN_CYCLES) @(posedge clk);
     if (!env.many_ended) env.fail("overlapping aborts did not end");
-    while (!env.drained() && env.cycle < RUN_CYCLES + 9 * DRAIN_CYCLES) @(posedge clk);
+    while (!env.drained() && env.cycle < phase_start + 3 * DRAIN_CYCLES) @(posedge clk);
     if (!env.drained()) env.fail("traffic did not drain after the overlapping aborts");
     env.many_report();
     repeat (20) @(posedge clk);
@@ -423,11 +462,8 @@ module tb;
              pick_stats[5], pick_stats[6], pick_stats[7], pick_stats[8]);
     $display("sched unit: %0d locks granted, %0d refused while owned, %0d refused as bad, %0d recalls (after the reset)",
              env.lock_grants, env.lock_refusals, env.lock_mismatches, env.recall_count);
-    $display("sched unit: abort of queue %0d, ring of %0d, %0d records after the command, %0d grouped tag reads of up to %0d, %0d invalidates, ended after %0d cycles",
-             env.abort_q, 1 << env.ring_log2[env.abort_q], env.abort_records, env.abort_groups,
-             env.abort_group_max, env.inv_seen, env.abort_settle);
-    $display("sched unit: abort settle %0d cycles with every other queue loaded, %0d cycles checked for other fetches during its tag reads",
-             env.abort_settle, env.hold_checks);
+    $display("sched unit: %0d grouped tag reads of up to %0d, %0d invalidates, %0d cycles checked for other fetches during the tag reads of single aborts",
+             env.abort_groups, env.abort_group_max, env.inv_seen, env.hold_checks);
     $display("sched unit: tag reads rewound after a failed record: %0d, records of rewound reads that left after the failure: %0d",
              env.rewinds, env.late_records);
     $display("sched unit: abort driven in the cycle of a recall of its job: %0d, recalled jobs retired without a rerun: %0d",
@@ -440,19 +476,32 @@ module tb;
       $error("no record of a combining COMB_FIRST job rejected in construction");
       total_errors++;
     end
-    if (env.abort_held) begin
+    if (abort_held) begin
       $display("sched unit: abort with a job of the queue in the job register: %0d", env.held_aborts);
       if (env.held_aborts == 0) begin
         $error("no abort with a job of the queue in the job register");
         total_errors++;
       end
     end
-    if (env.abort_decoding) begin
+    if (abort_decoding) begin
       $display("sched unit: abort while a job of the queue is decoded: %0d", env.decode_aborts);
       if (env.decode_aborts == 0) begin
         $error("no abort while a job of the queue is decoded");
         total_errors++;
       end
+    end
+    $display("sched unit: aborts with a job behind another queue's decode: %0d of %0d, drops of buffered jobs: %0d, %0d of them refused combining jobs, %0d with an engine report owed",
+             env.drop_aborts, env.drop_phases, env.drops, env.drops_refused, env.drops_owed);
+    $display("sched unit: dropped jobs: %0d records, %0d retired, %0d lock releases",
+             env.drop_records, env.drop_retired, env.drop_releases);
+    if (env.drop_aborts != env.drop_phases || env.drops == 0 || env.drops_refused == 0 ||
+        env.drop_releases == 0) begin
+      $error("no abort with a job behind another queue's decode, or no drop of a job or of a refused combining job");
+      total_errors++;
+    end
+    if (env.drop_retired != env.drops) begin
+      $error("%0d dropped jobs retired, %0d dropped", env.drop_retired, env.drops);
+      total_errors++;
     end
     $display("sched unit: grouped tag reads with an error on one descriptor: %0d, aborted COMB_FIRST records with COMB_BUF outside the build: %0d",
              env.group_one_err, env.inv_outside);
@@ -475,7 +524,7 @@ module tb;
       $error("no cycle of the abort's tag reads was checked");
       total_errors++;
     end
-    if (NUM_COMB_BUFS < 64 && !env.abort_held && env.inv_outside == 0) begin
+    if (NUM_COMB_BUFS < 64 && !abort_held && env.inv_outside == 0) begin
       $error("no aborted COMB_FIRST record with a COMB_BUF outside the build");
       total_errors++;
     end
