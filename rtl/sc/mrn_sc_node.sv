@@ -149,6 +149,10 @@ module mrn_sc_node
   // the later rounds in pairs. The last round always ends at a register, so
   // an even round count (P = 16) takes one cycle more than the pairing alone.
   //
+  // The first list of a merge holds lower lanes than the second, so a tie of
+  // the magnitude keys goes to the first list and the lane bits are left out
+  // of the comparison.
+  //
   // A merge needs one comparison per pair of entries and no adder. With
   // before[i][j] set when b[j] < a[i], row i is a run of ones followed by
   // zeros and column j a run of zeros followed by ones, so a[i] lands at
@@ -212,7 +216,9 @@ module mrn_sc_node
           first  = g_round[r-1].key_q[2*m];
           second = g_round[r-1].key_q[2*m+1];
           for (int unsigned i = 0; i < HALF; i++) begin
-            for (int unsigned j = 0; j < HALF; j++) lower[i][j] = (second[j] < first[i]);
+            for (int unsigned j = 0; j < HALF; j++) begin
+              lower[i][j] = (second[j][KEY_W-1:LOG_P] < first[i][KEY_W-1:LOG_P]);
+            end
           end
 
           // one-hot place of every entry in the merged list
