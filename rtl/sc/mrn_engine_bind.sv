@@ -1,6 +1,6 @@
 // =============================================================================
 // mrn_engine_bind.sv
-// Binds the engine checkers into mrn_sc, its node units, mrn_list and mrn_sel
+// Binds the engine checkers into mrn_sc, its datapath and node units, mrn_list and mrn_sel
 // =============================================================================
 
 bind mrn_sc mrn_sc_chk #(
@@ -28,6 +28,18 @@ bind mrn_sc mrn_sc_chk #(
     .offline      (eng.offline),
     .rel_valid    (eng.rel_valid),
     .rel_recall   (eng.rel_recall)
+);
+
+bind mrn_sc_dp mrn_sc_dp_chk #(
+    .GROUPS(GROUPS)
+) u_dp_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .s1_valid  (s1_valid_q),
+    .s1_stage  (s1_stage_q),
+    .s1_channel(pick_q[0][0].channel),
+    .bank      (bank_q),
+    .llr_ptr   (lane.llr_ptr)
 );
 
 bind mrn_list mrn_list_chk u_list_chk (

@@ -39,17 +39,6 @@ module mrn_sc_dp
   // ===========================================================================
   // Lane helpers
   // ===========================================================================
-  function automatic word_t shift_down(word_t word, logic [STAGE_W-1:0] log_h);
-    word_t result;
-    result = '0;
-    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-      for (int unsigned k = 0; k < LOG_P; k++) begin
-        if ((log_h == STAGE_W'(k)) && (i + (1 << k) < PE_PER_PATH)) result[i] = word[i+(1<<k)];
-      end
-    end
-    return result;
-  endfunction
-
   function automatic word_t shift_up(word_t word, logic [STAGE_W-1:0] log_h);
     word_t result;
     result = '0;
@@ -122,6 +111,114 @@ module mrn_sc_dp
   assign ch_addr_o[1] = CH_BANK_A_W'((ch_swap ? ch_group_a : ch_group_b) >> 1);
 
   // ===========================================================================
+  // Operand selection, cycle of the handshake
+  // ===========================================================================
+  // The bank, pointer and lane selects of S1 are decoded here and registered
+  // in copies, one per path and group of lanes, because a single register of
+  // the stage would steer every lane of every path. The copies load the same
+  // value and are kept apart in synthesis.
+  localparam int unsigned GROUP_LANES = 8;
+  localparam int unsigned GROUPS = PE_PER_PATH / GROUP_LANES;
+
+  // operand selects of one path and group of lanes
+  typedef struct packed {
+    logic             channel;
+    logic             node;
+    logic             a_word;
+    logic [LOG_P-1:0] a_down;
+    logic             b_word;
+    logic [LOG_P-1:0] b_down;
+  } pick_t;
+
+  // channel word selects of one group of lanes
+  typedef struct packed {
+    logic             a_second;
+    logic             b_first;
+    logic             b_second;
+    logic [LOG_P-1:0] b_down;
+  } ch_pick_t;
+
+  logic                                  deep;
+  logic     [    STAGE_W-1:0]            half_log;
+  logic                                  node_in_b;
+  pick_t                                 pick;
+  logic     [PE_PER_PATH-1:0]            node_b_lanes;
+  ch_pick_t                              ch_pick;
+  logic     [      MAX_L-1:0][MAX_L-1:0] bank_pick;
+
+  assign deep      = (stage_i > STAGE_W'(LOG_P));
+  assign half_log  = stage_i - 1'b1;
+  assign node_in_b = deep && (chunk_i >= CHUNK_W'(1 << (int'(stage_i) - 1 - LOG_P)));
+
+  // Lanes outside a node are masked by the node unit, so a leaf takes the
+  // whole word of bank A.
+  always_comb begin
+    pick = '0;
+    if (is_root) begin
+      pick.channel = 1'b1;
+    end else if (is_node) begin
+      pick.node = 1'b1;
+      if (deep || (stage_i == '0)) begin
+        pick.a_word = 1'b1;
+      end else begin
+        for (int unsigned k = 0; k < LOG_P; k++) pick.a_down[k] = (half_log == STAGE_W'(k));
+      end
+    end else if (deep) begin
+      pick.a_word = 1'b1;
+      pick.b_word = 1'b1;
+    end else begin
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        pick.a_down[k] = (half_log == STAGE_W'(k));
+        pick.b_down[k] = (half_log == STAGE_W'(k));
+      end
+    end
+  end
+
+  // lanes that a node below the root takes from bank B
+  always_comb begin
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      node_b_lanes[i] = deep ? node_in_b : ((i >= (1 << half_log)) && (i < (1 << stage_i)));
+    end
+  end
+
+  // The root's halves come in bank order, swapped when the first group is odd.
+  always_comb begin
+    ch_pick          = '0;
+    ch_pick.a_second = deep && ch_swap;
+    ch_pick.b_first  = deep && ch_swap;
+    ch_pick.b_second = deep && !ch_swap;
+    for (int unsigned k = 0; k < LOG_P; k++) ch_pick.b_down[k] = !deep && (half_log == STAGE_W'(k));
+  end
+
+  // bank named by each path's pointer for the stage
+  always_comb begin
+    for (int unsigned l = 0; l < MAX_L; l++) begin
+      logic [SLOT_W-1:0] ptr;
+      ptr = lane.llr_ptr[l][NUM_STAGES-1];
+      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
+        if (stage_i == STAGE_W'(s)) ptr = lane.llr_ptr[l][s];
+      end
+      for (int unsigned p = 0; p < MAX_L; p++) bank_pick[l][p] = (ptr == SLOT_W'(p));
+    end
+  end
+
+  (* keep *) logic [MAX_L-1:0][GROUPS-1:0][MAX_L-1:0] bank_q;
+  (* keep *) pick_t [MAX_L-1:0][GROUPS-1:0] pick_q;
+  (* keep *) logic [MAX_L-1:0][PE_PER_PATH-1:0] node_b_lanes_q;
+  (* keep *) ch_pick_t [GROUPS-1:0] ch_pick_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < MAX_L; l++) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        bank_q[l][g] <= bank_pick[l];
+        pick_q[l][g] <= pick;
+      end
+      node_b_lanes_q[l] <= node_b_lanes;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) ch_pick_q[g] <= ch_pick;
+  end
+
+  // ===========================================================================
   // Pipeline control
   // ===========================================================================
   logic                   s1_valid_q;
@@ -136,10 +233,6 @@ module mrn_sc_dp
   logic                   s2_last_q;
   nk_e                    s1_nk_q;
   nk_e                    s2_nk_q;
-  logic                   s1_root_q;
-  logic                   s1_swap_q;
-  logic                   s1_deep_q;
-  logic [    STAGE_W-1:0] s1_half_q;
   logic [      MAX_L-1:0] active_q;
   logic [      LOG_P-1:0] s2_shift_q;
   logic [PE_PER_PATH-1:0] s2_lanes_q;
@@ -160,10 +253,6 @@ module mrn_sc_dp
     s1_chunk_q <= chunk_i;
     s1_last_q  <= last_i;
     s1_nk_q    <= node_kind_i;
-    s1_root_q  <= is_root;
-    s1_swap_q  <= ch_swap;
-    s1_deep_q  <= (stage_i > STAGE_W'(LOG_P));
-    s1_half_q  <= stage_i - 1'b1;
     s2_kind_q  <= s1_kind_q;
     s2_stage_q <= s1_stage_q;
     s2_chunk_q <= s1_chunk_q;
@@ -277,72 +366,76 @@ module mrn_sc_dp
   // ===========================================================================
   // Operand alignment, S1
   // ===========================================================================
-  word_t [  MAX_L-1:0] s2_a_q;
-  word_t [  MAX_L-1:0] s2_b_q;
-  word_t               ch_a;
-  word_t               ch_b;
-  logic  [STAGE_W-1:0] half_log;
+  word_t [MAX_L-1:0] s2_a_q;
+  word_t [MAX_L-1:0] s2_b_q;
+  word_t             ch_first;
+  word_t             ch_second;
+  word_t             ch_a;
+  word_t             ch_b;
 
-  // The stage decodes that steer the lane shifters are registered with the
-  // stage, because the shifter selects fan out over every path and lane.
-  assign half_log = s1_half_q;
+  assign ch_first  = widen(ch_data_i[0]);
+  assign ch_second = widen(ch_data_i[1]);
 
   always_comb begin
-    if (s1_deep_q) begin
-      ch_a = widen(ch_data_i[s1_swap_q]);
-      ch_b = widen(ch_data_i[!s1_swap_q]);
-    end else begin
-      ch_a = widen(ch_data_i[0]);
-      ch_b = shift_down(ch_a, half_log);
+    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+      ch_pick_t sel;
+      sel = ch_pick_q[i/GROUP_LANES];
+      ch_a[i] = sel.a_second ? ch_second[i] : ch_first[i];
+      ch_b[i] = '0;
+      if (sel.b_first) ch_b[i] = ch_b[i] | ch_first[i];
+      if (sel.b_second) ch_b[i] = ch_b[i] | ch_second[i];
+      for (int unsigned k = 0; k < LOG_P; k++) begin
+        if (sel.b_down[k] && (i + (1 << k) < PE_PER_PATH)) ch_b[i] = ch_b[i] | ch_first[i+(1<<k)];
+      end
     end
   end
 
   for (genvar l = 0; l < MAX_L; l++) begin : g_align
     word_t word_a;
     word_t word_b;
-    word_t node_word;
-    logic [SLOT_W-1:0] read_ptr;
+    word_t next_a;
+    word_t next_b;
 
-    // The root stage has no pointer and reads the channel buffer instead.
+    // bank of the path's pointer, one AND-OR level
     always_comb begin
-      read_ptr = lane.llr_ptr[l][NUM_STAGES-1];
-      for (int unsigned s = 0; s < NUM_STAGES; s++) begin
-        if (s1_stage_q == STAGE_W'(s)) read_ptr = lane.llr_ptr[l][s];
-      end
-    end
-
-    assign word_a = bank_a_rdata[read_ptr];
-    assign word_b = bank_b_rdata[read_ptr];
-
-    always_comb begin
-      node_word = '0;
-      if (s1_stage_q == '0) begin
-        node_word[0] = word_a[0];
-      end else if (s1_deep_q) begin
-        node_word = (s1_chunk_q >= CHUNK_W'(1 << (int'(s1_stage_q) - 1 - LOG_P))) ? word_b : word_a;
-      end else begin
-        node_word = shift_down(word_a, half_log);
-        for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-          if ((i >= (1 << half_log)) && (i < (1 << s1_stage_q))) node_word[i] = word_b[i];
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        word_a[i] = '0;
+        word_b[i] = '0;
+        for (int unsigned p = 0; p < MAX_L; p++) begin
+          if (bank_q[l][i/GROUP_LANES][p]) begin
+            word_a[i] = word_a[i] | bank_a_rdata[p][i];
+            word_b[i] = word_b[i] | bank_b_rdata[p][i];
+          end
         end
       end
     end
 
     // A node at the root takes its lanes in channel order, as ch_a holds them.
-    always_ff @(posedge clk_i) begin
-      if (s1_root_q) begin
-        s2_a_q[l] <= ch_a;
-        s2_b_q[l] <= ch_b;
-      end else if (s1_kind_q == DOP_NODE) begin
-        s2_a_q[l] <= node_word;
-        s2_b_q[l] <= '0;
-      end else if (s1_deep_q) begin
-        s2_a_q[l] <= word_a;
-        s2_b_q[l] <= word_b;
-      end else begin
-        s2_a_q[l] <= shift_down(word_a, half_log);
-        s2_b_q[l] <= shift_down(word_b, half_log);
+    always_comb begin
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        pick_t sel;
+        sel       = pick_q[l][i/GROUP_LANES];
+        next_a[i] = '0;
+        next_b[i] = '0;
+        if (sel.channel) begin
+          next_a[i] = next_a[i] | ch_a[i];
+          next_b[i] = next_b[i] | ch_b[i];
+        end
+        if (sel.a_word) next_a[i] = next_a[i] | word_a[i];
+        if (sel.b_word) next_b[i] = next_b[i] | word_b[i];
+        for (int unsigned k = 0; k < LOG_P; k++) begin
+          if (i + (1 << k) < PE_PER_PATH) begin
+            if (sel.a_down[k]) next_a[i] = next_a[i] | word_a[i+(1<<k)];
+            if (sel.b_down[k]) next_b[i] = next_b[i] | word_b[i+(1<<k)];
+          end
+        end
+        if (sel.node && node_b_lanes_q[l][i]) next_a[i] = word_b[i];
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      s2_a_q[l] <= next_a;
+      s2_b_q[l] <= next_b;
     end
   end
 
