@@ -39,25 +39,6 @@ module mrn_sc_dp
   // ===========================================================================
   // Lane helpers
   // ===========================================================================
-  function automatic word_t shift_up(word_t word, logic [STAGE_W-1:0] log_h);
-    word_t result;
-    result = '0;
-    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-      for (int unsigned k = 0; k < LOG_P; k++) begin
-        if ((log_h == STAGE_W'(k)) && (i >= (1 << k))) result[i] = word[i-(1<<k)];
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic word_t lane_range(logic [STAGE_W-1:0] log_lo, logic [STAGE_W-1:0] log_hi);
-    word_t result;
-    for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
-      result[i] = ((i >= (1 << log_lo)) && (i < (1 << log_hi))) ? '1 : '0;
-    end
-    return result;
-  endfunction
-
   function automatic word_t widen(logic [PE_PER_PATH*LLR_CH_W-1:0] group);
     word_t result;
     for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
@@ -228,13 +209,11 @@ module mrn_sc_dp
   logic [    STAGE_W-1:0] s1_stage_q;
   logic [    STAGE_W-1:0] s2_stage_q;
   logic [    CHUNK_W-1:0] s1_chunk_q;
-  logic [    CHUNK_W-1:0] s2_chunk_q;
   logic                   s1_last_q;
   logic                   s2_last_q;
   nk_e                    s1_nk_q;
   nk_e                    s2_nk_q;
   logic [      MAX_L-1:0] active_q;
-  logic [      LOG_P-1:0] s2_shift_q;
   logic [PE_PER_PATH-1:0] s2_lanes_q;
 
   always_ff @(posedge clk_i) begin
@@ -255,9 +234,7 @@ module mrn_sc_dp
     s1_nk_q    <= node_kind_i;
     s2_kind_q  <= s1_kind_q;
     s2_stage_q <= s1_stage_q;
-    s2_chunk_q <= s1_chunk_q;
     s2_last_q  <= s1_last_q;
-    for (int unsigned k = 0; k < LOG_P; k++) s2_shift_q[k] <= (s1_stage_q == STAGE_W'(k + 2));
     for (int unsigned i = 0; i < PE_PER_PATH; i++) s2_lanes_q[i] <= (i < (1 << s1_stage_q));
     s2_nk_q <= s1_nk_q;
   end
@@ -271,64 +248,105 @@ module mrn_sc_dp
   end
 
   // ===========================================================================
-  // Half-banks of every path
+  // Write placement and PE selects, S1
   // ===========================================================================
-  // Stage s keeps element i below 2^(s-1) at bank A index 2^(s-1)+i and the
-  // element 2^(s-1)+i at the same index of bank B. Stage 0 is bank A index 0.
-  word_t [      MAX_L-1:0] bank_a_rdata;
-  word_t [      MAX_L-1:0] bank_b_rdata;
-  word_t [      MAX_L-1:0] pe_out;
-  logic                    wr_a_en;
-  logic                    wr_b_en;
-  logic  [BANK_ADDR_W-1:0] wr_addr_a;
-  logic  [BANK_ADDR_W-1:0] wr_addr_b;
-  word_t                   wr_mask_a;
-  word_t                   wr_mask_b;
-  logic  [    STAGE_W-1:0] child;
+  // The placement of an F or G result and the PE and shifter selects are
+  // decoded a cycle ahead and registered in copies per path, or per path and
+  // group of lanes, for the same reason as the operand selects.
 
-  assign child = s2_stage_q - 1'b1;
+  // write placement of one path
+  typedef struct packed {
+    logic                   a_en;
+    logic                   b_en;
+    logic [BANK_ADDR_W-1:0] a_addr;
+    logic [BANK_ADDR_W-1:0] b_addr;
+  } put_t;
+
+  // shifter selects of one path and group of lanes
+  typedef struct packed {
+    logic             whole;
+    logic [LOG_P-1:0] up;
+  } up_pick_t;
+
+  logic     [    STAGE_W-1:0] child;
+  put_t                       put;
+  logic     [PE_PER_PATH-1:0] put_lanes;
+  up_pick_t                   up_pick;
+
+  assign child = s1_stage_q - 1'b1;
 
   // write placement of an F or G result into the child stage
   always_comb begin
-    wr_a_en   = 1'b0;
-    wr_b_en   = 1'b0;
-    wr_addr_a = '0;
-    wr_addr_b = '0;
-    wr_mask_a = '0;
-    wr_mask_b = '0;
-    if (s2_valid_q && ((s2_kind_q == DOP_F) || (s2_kind_q == DOP_G))) begin
+    put       = '0;
+    put_lanes = '0;
+    if (s1_valid_q && ((s1_kind_q == DOP_F) || (s1_kind_q == DOP_G))) begin
       if (child == '0) begin
-        wr_a_en      = 1'b1;
-        wr_mask_a[0] = '1;
+        put.a_en     = 1'b1;
+        put_lanes[0] = 1'b1;
       end else if (child > STAGE_W'(LOG_P)) begin
-        if (s2_chunk_q >= CHUNK_W'(1 << (int'(child) - 1 - LOG_P))) begin
-          wr_b_en   = 1'b1;
-          wr_addr_b = BANK_ADDR_W'(s2_chunk_q);
-          wr_mask_b = '1;
+        put_lanes = '1;
+        if (s1_chunk_q >= CHUNK_W'(1 << (int'(child) - 1 - LOG_P))) begin
+          put.b_en   = 1'b1;
+          put.b_addr = BANK_ADDR_W'(s1_chunk_q);
         end else begin
-          wr_a_en   = 1'b1;
-          wr_addr_a = BANK_ADDR_W'((1 << (int'(child) - 1 - LOG_P)) + s2_chunk_q);
-          wr_mask_a = '1;
+          put.a_en   = 1'b1;
+          put.a_addr = BANK_ADDR_W'((1 << (int'(child) - 1 - LOG_P)) + s1_chunk_q);
         end
       end else begin
-        wr_a_en   = 1'b1;
-        wr_b_en   = 1'b1;
-        wr_mask_a = lane_range(child - 1'b1, child);
-        wr_mask_b = wr_mask_a;
+        put.a_en = 1'b1;
+        put.b_en = 1'b1;
+        for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+          put_lanes[i] = (i >= (1 << (child - 1'b1))) && (i < (1 << child));
+        end
       end
     end
   end
 
+  // A child stage smaller than a word is moved up to its place in bank A.
+  always_comb begin
+    for (int unsigned k = 0; k < LOG_P; k++) up_pick.up[k] = (s1_stage_q == STAGE_W'(k + 2));
+    up_pick.whole = (up_pick.up == '0);
+  end
+
+  (* keep *) put_t [MAX_L-1:0] put_q;
+  (* keep *) logic [MAX_L-1:0][PE_PER_PATH-1:0] put_lanes_q;
+  (* keep *) logic [MAX_L-1:0][GROUPS-1:0] pe_f_q;
+  (* keep *) up_pick_t [MAX_L-1:0][GROUPS-1:0] up_pick_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < MAX_L; l++) begin
+      put_q[l]       <= put;
+      put_lanes_q[l] <= put_lanes;
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        pe_f_q[l][g]    <= (s1_kind_q == DOP_F);
+        up_pick_q[l][g] <= up_pick;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Half-banks of every path
+  // ===========================================================================
+  // Stage s keeps element i below 2^(s-1) at bank A index 2^(s-1)+i and the
+  // element 2^(s-1)+i at the same index of bank B. Stage 0 is bank A index 0.
+  word_t [MAX_L-1:0] bank_a_rdata;
+  word_t [MAX_L-1:0] bank_b_rdata;
+  word_t [MAX_L-1:0] pe_out;
+
   for (genvar l = 0; l < MAX_L; l++) begin : g_bank
     word_t wdata_a;
     word_t wdata_b;
+    word_t wmask;
 
-    // A child stage smaller than a word is moved up to its place in bank A.
-    // The shift is decoded a cycle early because it follows the PEs.
     always_comb begin
-      wdata_a = (s2_shift_q == '0) ? pe_out[l] : '0;
-      for (int unsigned k = 0; k < LOG_P; k++) begin
-        if (s2_shift_q[k]) wdata_a = wdata_a | shift_up(pe_out[l], STAGE_W'(k));
+      for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
+        up_pick_t sel;
+        sel        = up_pick_q[l][i/GROUP_LANES];
+        wdata_a[i] = sel.whole ? pe_out[l][i] : '0;
+        for (int unsigned k = 0; k < LOG_P; k++) begin
+          if (sel.up[k] && (i >= (1 << k))) wdata_a[i] = wdata_a[i] | pe_out[l][i-(1<<k)];
+        end
+        wmask[i] = put_lanes_q[l][i] ? '1 : '0;
       end
     end
 
@@ -339,10 +357,10 @@ module mrn_sc_dp
         .DEPTH(BANK_WORDS)
     ) u_bank_a (
         .clk_i  (clk_i),
-        .we_i   (wr_a_en && active_q[l]),
-        .waddr_i(wr_addr_a),
+        .we_i   (put_q[l].a_en && active_q[l]),
+        .waddr_i(put_q[l].a_addr),
         .wdata_i(wdata_a),
-        .wmask_i(wr_mask_a),
+        .wmask_i(wmask),
         .re_i   (fire_i && !is_root),
         .raddr_i(rd_addr_a),
         .rdata_o(bank_a_rdata[l])
@@ -353,10 +371,10 @@ module mrn_sc_dp
         .DEPTH(BANK_WORDS)
     ) u_bank_b (
         .clk_i  (clk_i),
-        .we_i   (wr_b_en && active_q[l]),
-        .waddr_i(wr_addr_b),
+        .we_i   (put_q[l].b_en && active_q[l]),
+        .waddr_i(put_q[l].b_addr),
         .wdata_i(wdata_b),
-        .wmask_i(wr_mask_b),
+        .wmask_i(wmask),
         .re_i   (fire_i && !is_root),
         .raddr_i(rd_addr_b),
         .rdata_o(bank_b_rdata[l])
@@ -465,6 +483,8 @@ module mrn_sc_dp
     logic [PEN_W-1:0] pen_zero;
     logic [PEN_W-1:0] pen_one;
 
+    // Both g results are formed, so that the partial sum, which arrives late
+    // from mrn_sel, only selects between them.
     always_comb begin
       for (int unsigned i = 0; i < PE_PER_PATH; i++) begin
         logic [LLR_W-1:0] a;
@@ -472,18 +492,20 @@ module mrn_sc_dp
         logic [LLR_W-2:0] mag_a;
         logic [LLR_W-2:0] mag_b;
         logic [LLR_W-2:0] mag_min;
+        logic [LLR_W-1:0] f_out;
+        logic [LLR_W-1:0] g_sum;
+        logic [LLR_W-1:0] g_diff;
         a       = s2_a_q[l][i];
         b       = s2_b_q[l][i];
         mag_a   = mag8(a);
         mag_b   = mag8(b);
         mag_min = (mag_a < mag_b) ? mag_a : mag_b;
-        if (s2_kind_q == DOP_F) begin
-          pe_out[l][i] = (a[LLR_W-1] ^ b[LLR_W-1]) ? -{1'b0, mag_min} : {1'b0, mag_min};
-        end else if (bits.psum[l][i]) begin
-          pe_out[l][i] = sat8({b[LLR_W-1], b} - {a[LLR_W-1], a});
-        end else begin
-          pe_out[l][i] = sat8({b[LLR_W-1], b} + {a[LLR_W-1], a});
-        end
+        f_out   = (a[LLR_W-1] ^ b[LLR_W-1]) ? -{1'b0, mag_min} : {1'b0, mag_min};
+        g_sum   = sat8({b[LLR_W-1], b} + {a[LLR_W-1], a});
+        g_diff  = sat8({b[LLR_W-1], b} - {a[LLR_W-1], a});
+        if (pe_f_q[l][i/GROUP_LANES]) pe_out[l][i] = f_out;
+        else if (bits.psum[l][i]) pe_out[l][i] = g_diff;
+        else pe_out[l][i] = g_sum;
       end
     end
 
