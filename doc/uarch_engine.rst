@@ -144,7 +144,11 @@ index of bank B. Stage 0 is bank A index 0. An F or G chunk therefore reads
 one word from each bank and writes into one bank, or into both at lanes
 2^(s-2) to 2^(s-1)-1 when the child stage is smaller than a word. Every bank
 is read at one address by all paths, and each path selects the bank named by
-its pointer for the stage.
+its pointer for the stage. The pointer is read in the cycle in which the
+operation is taken, a cycle ahead of the bank read. It names the same bank
+in both cycles, because the chunks of an F or G operation only set the
+pointer of the child stage, and the update of a fork step ends before the
+next operation is taken (section 5.2).
 
 The half-banks, the channel LLR banks and the tables of the input buffers
 are built by ``mrn_sc_bank``, which registers the read address instead of
@@ -165,8 +169,10 @@ the operation is taken.
 ====== ====================================================================
 Cycle  Work
 ====== ====================================================================
-t      read address of the half-banks or the channel buffer, register
-t+1    bank read, bank selection by pointer, lane alignment, register
+t      read address of the half-banks or the channel buffer, bank and
+       lane selects of t+1, register
+t+1    bank read, bank selection by pointer, lane alignment, write placement
+       and PE selects of t+2, register
 t+2    f or g in P PEs and write into the child stage, or node reduction
        entry and its first level
 t+3    node reduction, one tree level a cycle
@@ -176,8 +182,17 @@ An F, G or NODE chunk at the root stage reads the channel buffer instead of
 the half-banks. A NODE chunk takes the channel group of its own chunk number
 as it is stored, which is the node's lane order.
 
+The selects of t+1 and t+2 are decoded a cycle ahead from the operation and
+registered in copies, so that no register steers every lane of every path.
+The bank, lane, shifter and PE selects have one copy per path and group of
+eight lanes, and the write placement and the lanes that a node takes from
+bank B one copy per path. Synthesis keeps the copies apart. The lanes of a
+leaf or node outside its size carry unused values, which the node unit
+masks.
+
 f is sign times minimum and g is the sat8 sum or difference with the partial
-sum bit that ``mrn_sel`` drives at t+2. A node of 2^s lanes below P enters the
+sum bit that ``mrn_sel`` drives at t+2. Both g results are formed, and the
+partial sum selects between them. A node of 2^s lanes below P enters the
 reduction at level log2(P) - s. Level 0 is the operand register itself, so
 a leaf reports at t+3 and a node of P lanes or more at t+2+log2(P). The
 reduction forms the penalty sums for decision 0 and 1 and the repetition
@@ -211,6 +226,9 @@ enters and are held, because no operation enters the datapath before the
 search has ended.
 
 A merge compares every entry of one list with every entry of the other, once.
+The first list holds lower lanes than the second, so a tie of magnitudes
+goes to the first list and the comparison leaves out the lane bits of the
+keys.
 Because both lists are sorted, each entry's comparison results form a run of
 ones followed by a run of zeros, and the point where the run changes gives
 the entry's place in the merged list. The place therefore needs no adder, and
