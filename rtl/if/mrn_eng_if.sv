@@ -9,9 +9,11 @@
 interface mrn_eng_if;
   logic rel_valid;
   logic rel_buf;
-  // rel_recall with rel_valid says that the job was not decoded because the
-  // engine is offline; the engine reports nothing else for it and the job
-  // goes back to the waiting list.
+  // rel_recall with rel_valid says that the job was not decoded and that the
+  // engine reports nothing else for it. The engine recalls a job while it is
+  // offline, which sends the job back to the waiting list, and drops a job of
+  // an aborted queue that waits behind a running decode, which the scheduler
+  // ends as aborted.
   logic rel_recall;
   logic busy;
   logic offline;

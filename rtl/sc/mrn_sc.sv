@@ -140,6 +140,8 @@ module mrn_sc
   // ===========================================================================
   // Controller
   // ===========================================================================
+  // While a job runs, the older buffer is the running one, so the other buffer
+  // is the one the controller may drop.
   logic              fire;
   logic              dp_idle;
   logic [NLOG_W-1:0] n_log;
@@ -153,6 +155,8 @@ module mrn_sc
       .cand_code_i   (code_q[older_q]),
       .cand_llr_err_i(llr_err_q[older_q]),
       .offline_i     (eng.offline),
+      .other_valid_i (occupied_q[!older_q] && complete[!older_q]),
+      .other_queue_i (job_q[!older_q].queue),
       .abort_q_i     (ctl.abort_q),
       .cur_buf_o     (cur_buf),
       .rel_o         (rel),

@@ -19,6 +19,10 @@ module mrn_sc_ctl
     input logic  cand_llr_err_i,
     input logic  offline_i,
 
+    // other buffer, behind the running job
+    input logic             other_valid_i,
+    input logic [QID_W-1:0] other_queue_i,
+
     input logic [NUM_QUEUES-1:0] abort_q_i,
 
     output logic              cur_buf_o,
@@ -92,13 +96,15 @@ module mrn_sc_ctl
   logic                 special;
   logic                 cand_skip;
   logic                 take;
+  logic                 idle_recall;
+  logic                 drop;
   logic                 decoding;
   logic                 abort_now;
 
   assign list_job = (job_q.ctx.list_log2 != '0);
 
   // ===========================================================================
-  // Take, recall and abort
+  // Take, recall, drop and abort
   // ===========================================================================
   // A job that failed before decoding, or whose queue is being aborted, is
   // reported without decoding, also while offline. Any other job is recalled
@@ -106,9 +112,17 @@ module mrn_sc_ctl
   // two releases never follow each other directly.
   assign cand_skip = cand_code_i.bad || cand_llr_err_i || abort_q_i[cand_job_i.queue];
   assign take = (state_q == S_IDLE) && cand_valid_i && !rel_q && (cand_skip || !offline_i);
-  assign recall_o = (state_q == S_IDLE) && cand_valid_i && !rel_q && !cand_skip && offline_i;
+  assign idle_recall = (state_q == S_IDLE) && cand_valid_i && !rel_q && !cand_skip && offline_i;
 
   assign decoding = !((state_q == S_IDLE) || (state_q == S_SKIP) || (state_q == S_ABORT));
+
+  // A complete job of an aborted queue in the other buffer is recalled at once
+  // rather than skipped after the running decode, which would hold its queue
+  // in the abort for up to a whole decode. The scheduler ends the recalled job
+  // as aborted. S_END is left out because its release may be in this cycle.
+  assign drop = decoding && (state_q != S_END) && other_valid_i && abort_q_i[other_queue_i]
+             && !rel_q;
+  assign recall_o = idle_recall || drop;
 
   // A running decode of an aborted queue stops between operations. DOP_END
   // is not cut, because the buffer is already released with it.
@@ -169,12 +183,13 @@ module mrn_sc_ctl
         op.valid = all_idle;
         op.kind  = DOP_UBIT;
       end
+      // A release of the running buffer waits out the cycle after a drop.
       S_END: begin
-        op.valid = all_idle;
+        op.valid = all_idle && !rel_q;
         op.kind  = DOP_END;
       end
       S_ABORT: begin
-        op.valid = all_idle;
+        op.valid = all_idle && !rel_q;
         op.kind  = DOP_SKIP;
       end
       default: ;
@@ -404,7 +419,7 @@ module mrn_sc_ctl
 
   assign cur_buf_o = cur_buf_q;
   assign rel_o     = recall_o || (fire_o && ((op.kind == DOP_END) || (op.kind == DOP_SKIP)));
-  assign rel_buf_o = recall_o ? cand_buf_i : cur_buf_q;
+  assign rel_buf_o = idle_recall ? cand_buf_i : (drop ? !cur_buf_q : cur_buf_q);
   assign busy_o    = decoding || (state_q == S_ABORT);
   assign n_log_o   = code_q.n_log;
 
