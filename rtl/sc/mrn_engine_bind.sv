@@ -24,10 +24,13 @@ bind mrn_sc mrn_sc_chk #(
     .llr_buf      (llr.buf_sel),
     .busy         (u_ctl.busy_o),
     .cur_buf      (cur_buf),
-    .take         (u_ctl.take || u_ctl.recall_o),
+    .take         (u_ctl.take || u_ctl.idle_recall),
     .offline      (eng.offline),
     .rel_valid    (eng.rel_valid),
-    .rel_recall   (eng.rel_recall)
+    .rel_buf      (eng.rel_buf),
+    .rel_recall   (eng.rel_recall),
+    .buf_complete (occupied_q & complete),
+    .buf_aborting ({ctl.abort_q[job_q[1].queue], ctl.abort_q[job_q[0].queue]})
 );
 
 bind mrn_list mrn_list_chk u_list_chk (

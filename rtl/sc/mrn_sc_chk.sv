@@ -32,23 +32,42 @@ module mrn_sc_chk
     input logic               take,
     input logic               offline,
     input logic               rel_valid,
-    input logic               rel_recall
+    input logic               rel_buf,
+    input logic               rel_recall,
+    input logic [        1:0] buf_complete,
+    input logic [        1:0] buf_aborting
 );
 
   logic       fire;
   logic       node_open_q;
   logic [1:0] taken_q;
+  logic       busy_q;
+  logic       cur_buf_q;
+  logic       offline_q;
+  logic       other_ready_q;
+  logic       dropped;
 
   assign fire = op_valid && op_ready_list && op_ready_sel;
 
+  // A recall while busy gives back a buffer that was never taken.
+  assign dropped = rel_valid && rel_recall && busy_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      node_open_q <= 1'b0;
-      taken_q     <= '0;
+      node_open_q   <= 1'b0;
+      taken_q       <= '0;
+      busy_q        <= 1'b0;
+      cur_buf_q     <= 1'b0;
+      offline_q     <= 1'b0;
+      other_ready_q <= 1'b0;
     end else begin
       if (fire && (op_kind == DOP_NODE) && op_last) node_open_q <= 1'b1;
       else if (dec_valid) node_open_q <= 1'b0;
-      taken_q <= taken_q + 2'(take) - 2'(rel_valid);
+      taken_q       <= taken_q + 2'(take) - 2'(rel_valid && !dropped);
+      busy_q        <= busy;
+      cur_buf_q     <= cur_buf;
+      offline_q     <= offline;
+      other_ready_q <= buf_complete[!cur_buf] && buf_aborting[!cur_buf];
     end
   end
 
@@ -85,7 +104,7 @@ module mrn_sc_chk
   else $error("engine %0d: LLR write into the running buffer", ENGINE);
 
   // ===========================================================================
-  // One release a job taken, recall only while offline
+  // One release a job taken, recall only while offline or as a drop
   // ===========================================================================
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid |-> (taken_q == 2'd1))
@@ -108,12 +127,18 @@ module mrn_sc_chk
   else $error("engine %0d: recall without a release", ENGINE);
 
   a_recall_offline :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall |-> $past(offline))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall && !busy_q |-> offline_q)
   else $error("engine %0d: job recalled while online", ENGINE);
 
   a_recall_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_recall |-> !$past(busy))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_recall && busy_q |-> (rel_buf != cur_buf_q))
   else $error("engine %0d: running decode recalled", ENGINE);
+
+  a_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_valid && busy_q && (rel_buf != cur_buf_q) |-> rel_recall && other_ready_q)
+  else $error("engine %0d: waiting buffer released but not dropped", ENGINE);
 
   a_busy_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> (taken_q == 2'd1))
