@@ -34,6 +34,7 @@ package eng_tb_pkg;
     bit           wr_err;
     bit           aborted;
     bit           released;
+    bit           dropped;
     int           queue;
     string        label;
 
@@ -242,6 +243,8 @@ package eng_tb_pkg;
     int                occupancy_list;
     int                rpt_stall_pct;
     int                gap_pct;
+    bit                filling;
+    int                sweep_drops;
 
     function new(virtual eng_tb_if tb, virtual mrn_tbl_if tbl, virtual mrn_llr_if llr,
                  virtual mrn_eng_if eng, virtual mrn_ctl_if ctl, virtual mrn_wr_if wr,
@@ -266,6 +269,7 @@ package eng_tb_pkg;
       this.occupancy_list = -1;
       this.rpt_stall_pct = 30;
       this.gap_pct       = 20;
+      this.sweep_drops   = 0;
     endfunction
 
     function void fail(string msg);
@@ -411,30 +415,42 @@ package eng_tb_pkg;
           if (buf_free[eng.rel_buf]) fail($sformatf("release of free buffer %0d", eng.rel_buf));
           buf_free[eng.rel_buf] = 1;
           if (buf_job[eng.rel_buf] != null) buf_job[eng.rel_buf].released = 1'b1;
-          if (eng.rel_recall) recall(buf_job[eng.rel_buf]);
+          if (eng.rel_recall) recall(buf_job[eng.rel_buf], int'(eng.rel_buf));
         end
       end
     endtask
 
     // A recalled job is taken off the expected reports, as the scheduler
-    // would put it back on its waiting list.
-    function void recall(eng_job job);
+    // would put it back on its waiting list or end it. The engine is still
+    // busy in the cycle of a recall that dropped a buffer behind its decode.
+    function void recall(eng_job job, int b);
       recalls++;
-      if (job == null || !job.decodes()) begin
-        fail("recall of a job that is not decodable");
+      if (job == null) begin
+        fail("recall of an empty buffer");
         return;
       end
-      if (!eng.offline) fail($sformatf("%s: recalled while online", job.label));
+      job.dropped = eng.busy;
+      if (job.dropped) begin
+        if (!ctl.abort_q[job.queue])
+          fail($sformatf("%s: dropped while its queue is not aborted", job.label));
+        if (buf_free[1 - b] || (buf_job[1 - b] == null) || buf_job[1 - b].released)
+          fail($sformatf("%s: dropped with no decode running", job.label));
+        if (pending.size() == 0 || pending[$] != job)
+          fail($sformatf("%s: dropped job is not the newest", job.label));
+      end else begin
+        if (!job.decodes()) fail($sformatf("%s: recall of a job that is not decodable", job.label));
+        if (!eng.offline) fail($sformatf("%s: recalled while online", job.label));
+      end
       // The previous job may still be writing its payload.
       foreach (pending[i]) begin
         if (pending[i] == job) begin
-          if (i > 1) fail($sformatf("%s: recalled out of order", job.label));
+          if ((i > 1) && !job.dropped) fail($sformatf("%s: recalled out of order", job.label));
           pending.delete(i);
           by_id.delete(job.job_id);
           break;
         end
       end
-      $display("recall %-28s", job.label);
+      $display("%s %-28s", job.dropped ? "drop  " : "recall", job.label);
     endfunction
 
     function void check_payload(eng_job job, eng_wr_rec rec);
@@ -760,6 +776,99 @@ package eng_tb_pkg;
       ctl.abort_q = '0;
     endtask
 
+    // A complete buffer of an aborted queue behind a running decode of
+    // another queue is recalled within a few cycles, with no report, and the
+    // decode goes on. The waiting job is complete, has a header marked bad,
+    // or is still being written when the abort rises.
+    task automatic drops();
+      eng_job running;
+      eng_job waiting;
+      int     recalls_before;
+      int     cycles;
+      bit     late;
+      for (int round = 0; round < 3; round++) begin
+        while (pending.size() != 0) @(negedge tb.clk_i);
+        running = coded(OP_DEC_UCI, 117, 1024, $clog2(MAX_L), "decoded past a drop", 20, 10, 0);
+        running.queue = 0;
+        submit(running);
+        while (!eng.busy) @(negedge tb.clk_i);
+
+        if (round == 1) begin
+          waiting          = new(OP_DEC_UCI, 30, 256, 0, "dropped bad header");
+          waiting.code_bad = 1'b1;
+        end else begin
+          waiting = coded(OP_DEC_DCI, 60, 300, 0,
+                          (round == 0) ? "dropped complete" : "dropped after filling", 20, 10, 0);
+        end
+        waiting.queue   = 1;
+        waiting.aborted = 1'b1;
+        recalls_before  = recalls;
+
+        if (round == 2) begin
+          filling = 1'b1;
+          fork
+            begin
+              submit(waiting);
+              filling = 1'b0;
+            end
+          join_none
+          repeat (20) @(negedge tb.clk_i);
+          if (!filling) fail("waiting buffer filled before the abort");
+          ctl.abort_q = NUM_QUEUES'(2);
+          while (filling) begin
+            @(negedge tb.clk_i);
+            if (waiting.released && filling) fail("buffer released while being written");
+          end
+        end else begin
+          submit(waiting);
+          repeat (10) @(negedge tb.clk_i);
+          ctl.abort_q = NUM_QUEUES'(2);
+        end
+
+        // the recall of the waiting buffer
+        cycles = 0;
+        while (!waiting.released && (cycles < 4)) begin
+          @(negedge tb.clk_i);
+          cycles++;
+        end
+        if (!waiting.released || !waiting.dropped || (recalls != recalls_before + 1))
+          fail($sformatf("%s: not recalled within 4 cycles of its abort", waiting.label));
+        if (running.released || !eng.busy)
+          fail($sformatf("%s: decode ended by the drop", running.label));
+
+        // An engine that missed the drop reports the job after the decode.
+        while (!waiting.released) @(negedge tb.clk_i);
+        ctl.abort_q = '0;
+        while (pending.size() != 0) @(negedge tb.clk_i);
+      end
+
+      // The abort of a waiting header marked bad is swept one cycle at a time
+      // across a short decode, so that it also meets its first and last
+      // operations and its end. Once the decode has ended the job is skipped
+      // with a report instead.
+      late = 1'b0;
+      for (int offset = 0; !late && (offset < 1000); offset++) begin
+        while (pending.size() != 0) @(negedge tb.clk_i);
+        running       = coded(OP_DEC_UCI, 12, 40, 0, "short decode", 30, 10, 0);
+        running.queue = 0;
+        submit(running);
+        while (!eng.busy) @(negedge tb.clk_i);
+        waiting          = new(OP_DEC_UCI, 30, 256, 0, "bad header swept");
+        waiting.code_bad = 1'b1;
+        waiting.queue    = 1;
+        waiting.aborted  = 1'b1;
+        submit(waiting);
+        repeat (offset) @(negedge tb.clk_i);
+        late        = running.released;
+        ctl.abort_q = NUM_QUEUES'(2);
+        while (!waiting.released) @(negedge tb.clk_i);
+        ctl.abort_q = '0;
+        if (waiting.dropped) sweep_drops++;
+      end
+      if (!late) fail("short decode still running after the last sweep step");
+      if (sweep_drops == 0) fail("no drop in the abort sweep");
+    endtask
+
     // Reset during a decode drops the job; a table write in the first cycle
     // after reset starts the next one.
     task automatic reset_mid_decode();
@@ -834,6 +943,7 @@ package eng_tb_pkg;
       write_errors();
       offline_recall();
       aborts();
+      drops();
       reset_mid_decode();
       random_jobs(random_count);
       drain();
@@ -842,6 +952,7 @@ package eng_tb_pkg;
       if (reports + recalls != submitted)
         fail($sformatf("%0d reports and %0d recalls for %0d jobs", reports, recalls, submitted));
       if (occupancy < 0) fail("occupancy job did not report");
+      $display("drops in the abort sweep: %0d", sweep_drops);
       $display("occupancy N=1024 K=128 L=1: %0d cycles", occupancy);
       $display("occupancy N=1024 K=128 L=%0d: %0d cycles", MAX_L, occupancy_list);
       if (errors == 0) $display("PASS test-unit-engine jobs=%0d", submitted);
