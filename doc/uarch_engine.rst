@@ -80,6 +80,19 @@ been presented is completed, because it may not be withdrawn, and the job is
 then reported with its decoded status, which the retire point replaces with
 ABORTED.
 
+A job of an aborted queue that waits in the other input buffer is dropped
+without waiting for the running decode to end. While the controller walks the
+tree of a job (from its table read up to the cycle in which the walk ends),
+the other buffer is released as soon as it is complete and the ``ctl.abort_q``
+bit of its queue is set. The release is an ``eng.rel_valid`` with
+``eng.rel_recall`` set, in the cycle after the decision, and the scheduler
+ends the job as ABORTED. Nothing of the job is decoded, no operation is issued
+for it and ``mrn_sel`` does not report it. A buffer that is still being
+written when the bit rises is dropped as soon as it completes. The running
+decode goes on unless its own queue is aborted. A drop waits while a release
+is in the cycle before, and DOP_END or the DOP_SKIP of an aborted decode waits
+one cycle after a drop, so two releases are always separated by an idle cycle.
+
 3. Operation stream
 ===================
 
@@ -411,9 +424,10 @@ mrn_dec_bit_if  psum, pc_bit   mrn_sel      G partial sums at t+2, next parity-c
 The bound checkers cover a held operation staying stable, exactly one
 decision per NODE operation and no operation while one is awaited, no input
 write into the running buffer, exactly one release per job taken, a take
-only after the previous release, a recall only with a release, only while
-offline and never of a running decode, ``busy`` only with a job taken, one
-report per job, stable
+only after the previous release, a recall only with a release, a recall of
+an idle engine only while offline, a release of the other buffer while busy
+only as the recall of a complete buffer whose queue is aborting, no recall of
+a running decode, ``busy`` only with a job taken, one report per job, stable
 write requests, data and reports while held, data beats only inside a request
 with the last flag on the last beat, contiguous strobes, the report after the
 write response, pointers inside the list, slot 0 pointing at its own banks
