@@ -35,7 +35,8 @@ TB_TESTS_IRQ   := axi_limits irq_coal stat_counters
 TB_TESTS_COV   := cov_abort_ops cov_abort_place cov_recall_place cov_uci_err cov_irq_groups \
                   cov_bursts cov_burst_lengths
 TB_TESTS_INFLIGHT := abort_inflight
-TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths abort_skip
+TB_TESTS_SETTLE := abort_hold abort_four abort_all abort_doorbell abort_lengths abort_skip \
+                   abort_skip_long abort_skip_refused abort_skip_refused_short
 TB_TESTS_RECOVER := abort_tag_slverr abort_comb_tag abort_recall abort_cpl_comb abort_comb_reread
 TB_TESTS_SCRUB := scrub_regs scrub_single scrub_double_once scrub_commit_offsets scrub_period_zero \
                   scrub_capture_double scrub_doorbell_meet

@@ -31,9 +31,9 @@ package mrn_tests_settle_pkg;
 
     // Each ring queue gets its own generation, so that a record carrying another
     // queue's generation or the reset value is caught.
-    task setup_ring(int q, int prio);
-      env.setup_queue(q, 6, dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio));
-      repeat (q + 1) env.commit(q, dec_ctx(MAX_LIST_LOG2, 0, 1'b0, prio));
+    task setup_ring(int q, int prio, bit comb = 1'b0);
+      env.setup_queue(q, 6, dec_ctx(MAX_LIST_LOG2, 0, comb, prio));
+      repeat (q + 1) env.commit(q, dec_ctx(MAX_LIST_LOG2, 0, comb, prio));
     endtask
 
     function mrn_tb_job ring_job(int q);
@@ -716,6 +716,180 @@ package mrn_tests_settle_pkg;
   endclass
 
   // ===========================================================================
+  // Abort of a ring that waits behind long decodes of another queue
+  // ===========================================================================
+  // Queue 0 at priority 3 gives each engine one decode at E = 1,024 and the
+  // build's largest L, at A = 700 (about 4,800 cycles) or A = 117. The highest
+  // queue at priority 0 gets a full ring 400 to 900 cycles later and is
+  // aborted 150 to 500 cycles after its doorbell, so its first jobs wait in
+  // construction, rate recovery or an input buffer behind decodes that
+  // outlast the settle limit. With refused set the aborted queue combines.
+  // Its first jobs, one more than there are engines, are COMB_FIRST jobs that
+  // construction refuses under rule 7, and the rest are COMB_FIRST decodes,
+  // job k on buffer k mod NB.
+  class test_abort_skip_long extends mrn_settle_test;
+    localparam int REFUSED_A = 11;
+    localparam int REFUSED_E = 8193;
+
+    int        front_a = 700;
+    bit        refused;
+    int        target  = NUM_QUEUES - 1;
+    int        marked[$];
+    mrn_tb_job front[$];
+    mrn_tb_job ring[$];
+
+    // An access started at the edge of cycle c completes in cycle c + 2.
+    task wait_until(int unsigned cycle);
+      while (env.apb_vif.cycle + 2 < cycle) @(posedge env.apb_vif.clk);
+    endtask
+
+    function mrn_tb_job ring_entry(int k);
+      mrn_tb_job job;
+      if (!refused) return ring_job(target);
+      if (k <= NUM_ENGINES) begin
+        if (k % 2 == 0) job = comb_job(target, k % NUM_COMB_BUFS, REFUSED_A, 1024, 1'b1, 1'b0);
+        else
+          job = comb_job(target, k % NUM_COMB_BUFS, 117, $urandom_range(8292, REFUSED_E), 1'b1,
+                         1'b0);
+      end else job = comb_job(target, k % NUM_COMB_BUFS, 117, 1024, 1'b1, 1'b0, 4.0);
+      job.abort_ok = 1;
+      return job;
+    endfunction
+
+    // Buffers named by the refused jobs, the first two decodes and the last
+    // job are left valid by short sequences without COMB_LAST, so that a clear
+    // the abort owes is seen by the repetitions after the resume.
+    task mark_buffers();
+      marked.delete();
+      for (int k = 0; k <= NUM_ENGINES + 2; k++) marked.push_back(k % NUM_COMB_BUFS);
+      marked.push_back((FULL_RING - 1) % NUM_COMB_BUFS);
+      foreach (marked[i]) env.queue_job(comb_job(target, marked[i], 40, 120, 1'b1, 1'b0));
+      env.doorbell(target);
+      env.wait_done(40000);
+      foreach (marked[i])
+        if (!env.sb.comb[marked[i]].valid)
+          tb_error($sformatf("buffer %0d not valid after its sequence start", marked[i]));
+    endtask
+
+    // Record times of the aborted ring, and those past the limit
+    function void report_records(int unsigned write, string what);
+      int first   = -1;
+      int last    = -1;
+      int late    = 0;
+      int late_lo = -1;
+      int late_hi = -1;
+      int status[8];
+      foreach (ring[k]) begin
+        int at;
+        if (ring[k].done_count == 0 || ring[k].done_cycle <= write) continue;
+        at = int'(ring[k].done_cycle - write);
+        status[ring[k].status_seen]++;
+        if (first < 0 || at < first) first = at;
+        if (at > last) last = at;
+        if (at > SETTLE_LIMIT) begin
+          late++;
+          if (late_lo < 0) late_lo = k;
+          late_hi = k;
+        end
+      end
+      $display("TB: %s: q%0d records from write + %0d to + %0d, ABORTED %0d, BAD_DESC %0d, OK or CRC_FAIL %0d",
+               what, target, first, last, status[ST_ABORTED], status[ST_BAD_DESC],
+               status[ST_OK] + status[ST_CRC_FAIL]);
+      if (late > 0)
+        $display("TB: %s: %0d records past %0d cycles, ring jobs %0d to %0d (indexes %0d to %0d)",
+                 what, late, SETTLE_LIMIT, late_lo, late_hi, ring[late_lo].idx, ring[late_hi].idx);
+      foreach (front[i])
+        $display("TB: %s: %s on engine %0d, status %0d, record at write + %0d", what,
+                 front[i].name(), env.sb.engine_of(front[i]), front[i].status_seen,
+                 int'(front[i].done_cycle) - int'(write));
+      if (refused)
+        for (int k = 0; k <= NUM_ENGINES; k++)
+          $display("TB: %s: refused %s, status %0d, record at write + %0d", what, ring[k].name(),
+                   ring[k].status_seen, int'(ring[k].done_cycle) - int'(write));
+    endfunction
+
+    // No job of the ring decoded before the abort, so none writes its payload.
+    function void check_payloads();
+      foreach (ring[k]) begin
+        if (ring[k].done_count != 1 || ring[k].status_seen != ST_ABORTED) continue;
+        for (int i = 0; i < ring[k].out_bytes(); i++)
+          if (env.axi.peek(ring[k].out_addr + i) != 8'hEE) begin
+            tb_error($sformatf("%s: payload written after its abort", ring[k].name()));
+            break;
+          end
+      end
+    endfunction
+
+    // The scoreboard holds each marked buffer cleared by the abort, so every
+    // repetition must start from zeros with its own (OP, A, E).
+    task repeat_marked();
+      mrn_tb_job again[$];
+      int        valid = 0;
+      foreach (marked[i]) valid += env.sb.comb[marked[i]].valid;
+      tb_info($sformatf("%0d of %0d marked buffers valid after the abort in the scoreboard", valid,
+                        marked.size()));
+      foreach (marked[i]) begin
+        again.push_back(comb_job(target, marked[i], 40, 120, 1'b0, 1'b0));
+        env.queue_job(again[$]);
+      end
+      env.doorbell(target);
+      wait_queue(target, 40000);
+      foreach (again[i])
+        tb_info($sformatf("repetition %s: status %0d COMB_VALID %0d", again[i].name(),
+                          again[i].status_seen, record_comb_valid(again[i])));
+    endtask
+
+    virtual task body();
+      int          worst;
+      int          lead  = $urandom_range(900, 400);
+      int          delay = $urandom_range(500, 150);
+      int unsigned front_bell;
+      int unsigned bell;
+      int unsigned write;
+      string       what  = $sformatf("abort behind decodes at A = %0d", front_a);
+
+      if (refused) what = {what, " with refused COMB_FIRST jobs"};
+      settle_bus();
+      setup_ring(0, 3);
+      setup_ring(target, 0, refused);
+      if (refused) mark_buffers();
+
+      // one long decode per engine, then the ring of the queue to abort
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        front.push_back(dec_job(0, OP_DEC_UCI, front_a, 1024, 4.0));
+        env.queue_job(front[$]);
+      end
+      for (int k = 0; k < FULL_RING; k++) begin
+        ring.push_back(ring_entry(k));
+        env.queue_job(ring[k]);
+      end
+      env.doorbell(0);
+      front_bell = env.apb.last_cycle;
+      wait_until(front_bell + lead);
+      env.doorbell(target);
+      bell = env.apb.last_cycle;
+      wait_until(bell + delay);
+      abort_together('{target});
+      write = settles[target].write;
+      tb_info($sformatf("%s: q%0d doorbell %0d cycles after q0's, abort %0d cycles after it (drawn %0d and %0d)",
+                        what, target, bell - front_bell, write - bell, lead, delay));
+      foreach (front[i])
+        if (front[i].done_count != 0)
+          tb_error($sformatf("%s: record before the abort", front[i].name()));
+
+      wait_settles('{target}, 40000);
+      report_settle('{target}, 1'b1, what, worst);
+      wait_queue(0, 20000);
+      report_records(write, what);
+      check_payloads();
+      check_generations(target);
+      check_stopped(target);
+      resume_after_abort(target);
+      if (refused) repeat_marked();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test selection
   // ===========================================================================
   function automatic mrn_test mrn_settle_test_select(string name);
@@ -726,6 +900,18 @@ package mrn_tests_settle_pkg;
       "abort_doorbell": begin test_abort_doorbell t = new(); return t; end
       "abort_lengths":  begin test_abort_lengths  t = new(); return t; end
       "abort_skip":     begin test_abort_skip     t = new(); return t; end
+      "abort_skip_long": begin test_abort_skip_long t = new(); return t; end
+      "abort_skip_refused": begin
+        test_abort_skip_long t = new();
+        t.refused = 1;
+        return t;
+      end
+      "abort_skip_refused_short": begin
+        test_abort_skip_long t = new();
+        t.refused = 1;
+        t.front_a = 117;
+        return t;
+      end
       default:          return null;
     endcase
   endfunction
