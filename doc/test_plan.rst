@@ -431,10 +431,11 @@ each run reports the interval. ABORTING must not clear before the last
 record's handshake, PAUSED must be clear in every read that shows ABORTING,
 and the read that shows ABORTING clear must show PAUSED and no job in flight.
 The figure is compared with 3,000 cycles in ``abort``, ``abort_contend``,
-``abort_hold``, ``abort_four``, ``abort_skip`` and for queue 2 of
-``abort_doorbell``, and it is reported without a limit in the others.
+``abort_hold``, ``abort_four``, the four ``abort_skip`` tests and for queue 2
+of ``abort_doorbell``, and it is reported without a limit in the others.
 
-Apart from ``abort_lengths``, every aborted queue of the tests below has a
+Apart from ``abort_lengths`` and the combining rings of the two
+``abort_skip_refused`` tests, every aborted queue of the tests below has a
 full 64-entry ring of DEC_UCI at A = 117 and E = 1,024 (N = 1,024) at the
 build's largest L, and the memory has 100-cycle read and write latency and
 random backpressure. Aborts of several queues are written
@@ -515,6 +516,37 @@ abort_skip     Case U3 of the design review: queue 1 at priority 3 gives each
                because the ports do not show which engine holds which skipped
                job.
 ============== ================================================================
+
+Three more tests place the aborted ring behind decodes that outlast the
+limit, because the settle must hold under any traffic on other queues. Queue
+0 at priority 3 gives each engine one DEC_UCI decode at E = 1,024 and the
+build's largest L. The highest queue (15 large, 3 small) at priority 0 gets
+its full ring 400 to 900 cycles after queue 0's doorbell and is aborted 150
+to 500 cycles after its own, both offsets drawn from the test's seed. The
+settle must stay within 3,000 cycles, queue 0's decodes complete with the
+model's results, and no aborted job writes its payload. The tests are listed
+below.
+
+======================== ======================================================
+Test                     Queue 0 decodes and aborted ring
+======================== ======================================================
+abort_skip_long          A = 700 (about 4,800 cycles a decode). The ring holds
+                         DEC_UCI at A = 117 and E = 1,024.
+abort_skip_refused       A = 700. The aborted queue has COMB_EN set. Its first
+                         NE + 1 jobs are COMB_FIRST jobs that construction
+                         refuses under rule 7 (A = 11, or E from 8,193 to
+                         8,292), and the rest are COMB_FIRST decodes, job k
+                         on buffer k mod NB. The buffers of the refused jobs,
+                         of the next two and of the last job are left valid
+                         by short sequences before the test. After the resume
+                         a repetition without COMB_FIRST on each of them must
+                         start from zeros, since every one was cleared.
+abort_skip_refused_short As abort_skip_refused, with A = 117 on queue 0.
+======================== ======================================================
+
+COMB_VALID of every record and the contents-valid bit behind each repetition
+are checked by the scoreboard as sections 16 and 17.2 of the interface
+specification give them.
 
 4.5 Jobs in flight of an aborted queue
 --------------------------------------
