@@ -873,16 +873,18 @@ the job table, may share a burst with them or not, as section 12.3 allows.
 A run of tag records of one queue holds at most 16 records before records of
 other queues are started again (section 18).
 
-A decode job of the queue that waits in an engine's input buffer when the
-abort comes, with its rate recovery done, is not decoded: the engine skips
-it once it is free. Its record does not wait for that: it may be written
-before the engine reaches the job, with status ABORTED and a cycle count of
-0, so that a decode of another queue on that engine does not hold the
-abort's records back. Nothing of such a job is written after its record.
-The queue stays ABORTING until the engine has skipped the job, which can
-take the rest of a decode on that engine, although the job no longer counts
-among the jobs in flight of STATUS once its record is written. Firmware
-waits for ABORTING to clear before it resumes the queue.
+A decode job of the queue whose input buffer in an engine is complete
+during the abort is not decoded. An idle engine skips it. An engine that
+decodes a job of another queue releases the aborted job's buffer without
+waiting for the end of that decode, once the buffer is complete, which for
+a job refused by construction is once its header has arrived. The job's
+record has status ABORTED and a metric and cycle count of 0. It may be
+written before the engine releases the buffer, once rate recovery has
+finished with the job, and nothing of such a job is written after its
+record. The queue stays ABORTING until the engine has released the buffer,
+although the job no longer counts among the jobs in flight of STATUS once
+its record is written. Firmware waits for ABORTING to clear before it
+resumes the queue.
 
 During the abort STATUS shows the fields below.
 
@@ -891,7 +893,7 @@ Field          Value during an abort
 ============== ================================================================
 ABORTING       Set from the cycle after the abort's APB write until SQ_CONS
                equals SQ_PROD, every job of the queue has completed its
-               record and no engine still holds a skipped job of the queue
+               record and no engine still holds an aborted job of the queue
 PAUSED         Clear while ABORTING is set, and set in the cycle ABORTING
                clears
 jobs in flight SQ_CONS - CQ_PROD mod 128, which counts the tag reads from
@@ -901,7 +903,7 @@ CPL_STOPPED    Set by a failed record write, tag records included
 
 After the burst that completes the last record of the queue, ABORTING clears
 and PAUSED sets within 32 cycles of that burst's B handshake, unless an
-engine still holds a skipped job. A write to SQ_BASE or RING_SIZE is refused
+engine still holds an aborted job of the queue. A write to SQ_BASE or RING_SIZE is refused
 while the queue has a job in flight, so it is refused during the whole abort
 (section 5.3).
 
