@@ -4,7 +4,8 @@
 // =============================================================================
 
 // abort_q holds a bit per queue while that queue is being aborted. A unit may
-// drop a job of such a queue at its next safe point and must still report it.
+// drop a job of such a queue at its next safe point. It still reports the
+// job, except an engine that releases a waiting job as a recall.
 interface mrn_ctl_if;
   import mrn_cfg_pkg::*;
 
