@@ -95,13 +95,17 @@ prefix is (3N - 2E + 3) >> 2 when 4E >= 3N, else (9N - 4E + 15) >> 4.
 
 Each stream cycle reads 16 entries of the reliability sequence (3GPP TS
 38.212, Table 5.3.1.2-1), from index 1023 down. An entry u is dropped when
-u >= N, when u is below the punctured prefix, or when its subblock position
-is punctured (below N - E) or shortened (E or above). The subblock position
-is found by inverting J: the top five bits of u pass through the inverse of
-the 32-entry pattern and the low n - 5 bits pass unchanged. The survivors are
-ranked with a running count, and ranks below K + nPC are taken. The stream
-stops issuing once K + nPC survivors are ranked, and the entries still in
-flight then rank past K + nPC and are dropped.
+u >= N, when u is below the punctured prefix, or when its subblock position is
+punctured (below N - E) or shortened (E or above). The subblock position is
+found by inverting J: the top five bits of u pass through the inverse of the
+32-entry pattern and the low n - 5 bits pass unchanged. Each lane forms this
+position for all six code lengths side by side, and a one-hot register of the
+job picks one. A binary shift amount that steered the shifters of every lane
+was buffered as a chain of inverters in the synthesis of the whole subsystem
+and missed the clock. The survivors are ranked with a running count, and ranks
+below K + nPC are taken. The stream stops issuing once K + nPC survivors are
+ranked, and the entries still in flight then rank past K + nPC and are
+dropped.
 
 Ranks K + nPC_wm to K + nPC - 1 are PC bits. When nPC_wm is 1, the rank below
 K with the smallest popcount of u is also a PC bit. Ties go to the lower rank

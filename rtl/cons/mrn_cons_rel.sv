@@ -32,6 +32,7 @@ module mrn_cons_rel
   localparam int unsigned LANE_W = $clog2(LANES + 1);
   localparam int unsigned POP_W = $clog2(U_W + 1);
   localparam int unsigned DIFF_W = KLEN_W + 2;
+  localparam int unsigned SHIFTS = MAX_N_LOG - 4;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -84,7 +85,7 @@ module mrn_cons_rel
   logic    [   U_W-1:0] best_u_q;
 
   logic    [ LANES-1:0] elig;
-  logic    [       2:0] shift_q;
+  logic    [SHIFTS-1:0] shift_hot_q;
   logic    [ELEN_W-1:0] n_full_q;
   logic    [ELEN_W-1:0] punct_room_q;
   logic    [LANE_W-1:0] prefix       [LANES];
@@ -162,7 +163,7 @@ module mrn_cons_rel
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (start_i && (state_q == ST_IDLE)) begin
-      shift_q      <= 3'(n_log_i - NLOG_W'('d5));
+      shift_hot_q  <= SHIFTS'(1) << (n_log_i - NLOG_W'('d5));
       n_full_q     <= ELEN_W'('d1) << n_log_i;
       punct_room_q <= (ELEN_W'('d1) << n_log_i) - e_len_i;
     end
@@ -173,23 +174,32 @@ module mrn_cons_rel
   // ---------------------------------------------------------------------------
   // The subblock position of u is found by inverting J(n) lane by lane:
   // the top five bits of u go through the inverse pattern, the rest pass.
+  // Each code length has a candidate of its own with a fixed shift, picked by
+  // a one-hot job register, so that no register bit steers the shifters of
+  // all lanes. Synthesis of the whole block buffered such a bit as a long
+  // chain of inverters.
   always_ff @(posedge clk_i) begin
     if (issue) step1_q <= step_q;
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_read
     logic [U_W-1:0] u;
-    logic [    4:0] block;
-    logic [U_W-1:0] low_mask;
+    logic [U_W-1:0] sub;
 
-    assign u        = mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*int'(step_q)-l];
-    assign block    = 5'(u >> shift_q);
-    assign low_mask = (U_W'('d1) << shift_q) - U_W'('d1);
+    assign u = mrn_tables_pkg::REL_SEQ[MAX_N-1-LANES*int'(step_q)-l];
+
+    always_comb begin
+      sub = '0;
+      for (int s = 0; s < SHIFTS; s++) begin
+        sub = sub | ({U_W{shift_hot_q[s]}} &
+                     ((U_W'(mrn_tables_pkg::SUB_INV[5'(u >> s)]) << s) | (u & U_W'((1 << s) - 1))));
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (issue) begin
         u1_q[l]   <= u;
-        sub1_q[l] <= (U_W'(mrn_tables_pkg::SUB_INV[block]) << shift_q) | (u & low_mask);
+        sub1_q[l] <= sub;
       end
     end
   end
