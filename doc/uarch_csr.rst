@@ -253,9 +253,10 @@ scrub_held_by_doorbell   the double error is held back by a refused doorbell
 
 The write-back path runs from the read stage through the decoder, the
 encoder and the write multiplexer of the active word in one cycle. The
-report waits for the doorbell check of the APB write in cycle r + 1, so the
-SCRUB_COUNT increments are formed from the counters alone and the report
-only selects them.
+report waits for the doorbell check of the APB write in cycle r + 1, so it
+only sets a pending bit, which the report counter adds at the end of cycle
+r + 2. SCRUB_COUNT is read as the report counter with the pending bit added,
+so a read in cycle r + 2 already counts the report.
 
 7. Upset protection
 ===================

@@ -32,7 +32,7 @@ module mrn_csr_scrub
   output logic                  upset_o
 );
 
-  localparam int unsigned NUM_REGS = 10;
+  localparam int unsigned NUM_REGS = 11;
 
   logic [NUM_REGS-1:0] reg_upset;
 
@@ -230,17 +230,20 @@ module mrn_csr_scrub
   // SCRUB_COUNT
   // ===========================================================================
   // A clear and a count in one cycle leave a count of one, as for ECC_COUNT.
-  // The increments are formed from the counters alone, and the late report,
-  // which waits for the doorbell check of the APB write, only enables the
-  // load. Given as a select of the data, synthesis folded it into the
-  // increment's carry, behind the APB write data.
+  // The report waits for the doorbell check of the APB write, so it only loads
+  // a pending bit, which the report counter adds in the next cycle. The count
+  // is read with the pending bit added, so a read in cycle r + 2 sees it. As
+  // the counter's load enable, the report was folded into the carry chain of
+  // the increment, behind the APB write data.
   logic [COUNT_W-1:0] scrub_corrected_q;
   logic [COUNT_W-1:0] scrub_corrected_next;
+  logic               scrub_pending_q;
   logic [COUNT_W-1:0] scrub_reported_q;
-  logic [COUNT_W-1:0] scrub_reported_next;
+  logic [COUNT_W-1:0] scrub_reported_shown;
 
   assign scrub_corrected_next = (&scrub_corrected_q) ? scrub_corrected_q : scrub_corrected_q + 1'b1;
-  assign scrub_reported_next  = (&scrub_reported_q) ? scrub_reported_q : scrub_reported_q + 1'b1;
+  assign scrub_reported_shown = (&scrub_reported_q) ? scrub_reported_q :
+                                scrub_reported_q + COUNT_W'(scrub_pending_q);
 
   mrn_tmr_reg #(
     .WIDTH(COUNT_W)
@@ -254,18 +257,29 @@ module mrn_csr_scrub
   );
 
   mrn_tmr_reg #(
+    .WIDTH(1)
+  ) u_scrub_pending (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .en_i   (1'b1),
+    .d_i    (scrub_report),
+    .q_o    (scrub_pending_q),
+    .upset_o(reg_upset[10])
+  );
+
+  mrn_tmr_reg #(
     .WIDTH(COUNT_W)
   ) u_scrub_reported (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .en_i   (scrub_report || count_clear_i),
-    .d_i    (count_clear_i ? COUNT_W'(scrub_report) : scrub_reported_next),
+    .en_i   (scrub_pending_q || count_clear_i),
+    .d_i    (count_clear_i ? '0 : scrub_reported_shown),
     .q_o    (scrub_reported_q),
     .upset_o(reg_upset[9])
   );
 
   assign period_o = scrub_period_q;
-  assign count_o  = {scrub_reported_q, scrub_corrected_q};
+  assign count_o  = {scrub_reported_shown, scrub_corrected_q};
   assign upset_o  = |reg_upset;
 
   // ===========================================================================

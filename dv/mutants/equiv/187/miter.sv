@@ -112,6 +112,7 @@ module miter
       assert (u_gold.scrub_commit_q == u_mut.scrub_commit_q);
       assert (u_gold.scrub_flag_q == u_mut.scrub_flag_q);
       assert (u_gold.scrub_corrected_q == u_mut.scrub_corrected_q);
+      assert (u_gold.scrub_pending_q == u_mut.scrub_pending_q);
       assert (u_gold.scrub_reported_q == u_mut.scrub_reported_q);
       assert (!u_gold.scrub_check_q || (u_gold.scrub_word_q == u_mut.scrub_word_q));
     end
