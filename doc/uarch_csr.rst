@@ -299,25 +299,25 @@ The register counts and worst setup slack of the unit at 80 MHz are listed
 below, as measured by ``make synth-unit`` of ``mrn_csr`` on both builds with
 one copy of each register, before the split into sub-units and at this
 revision. Every register of the large build other than the 352 bits of
-active words appears in three copies (2,299 each), and no copy was merged.
-The split left the register counts unchanged, and the small build has the
-same cells as before it.
+active words appears in three copies (2,300 each), and no copy was merged.
+The split left the register counts unchanged, and the scrubber's pending
+report bit added one register to each copy after it.
 
 ======= ================ ========== ================ ================ ===============
 Build   Registers (one   Registers  Slack (one copy) Slack before the Slack at this
         copy)                                        split            revision
 ======= ================ ========== ================ ================ ===============
-large   2,523            7,249      +1.267 ns        +0.398 ns        +1.491 ns
-small   836              936        +2.399 ns        +1.064 ns        +1.064 ns
+large   2,523            7,252      +1.267 ns        +0.398 ns        +0.651 ns
+small   836              937        +2.399 ns        +1.064 ns        +3.567 ns
 ======= ================ ========== ================ ================ ===============
 
 The capture selects a GEN incremented per queue, so no adder follows the
 capture's queue select, which the scheduler drives late in the cycle. On the
-large build the worst path of the unit alone runs from ``pwdata_i`` through
-the doorbell check into the error log entry register. Before the split it ran
-from ``paddr_i`` through the SCRUB_PERIOD write decode into the scrubber's
-timer. On the small build it runs from ``pwdata_i`` through the doorbell
-check into the load enable of SCRUB_COUNT's report counter.
+large build the worst path of the unit alone runs from ``paddr_i`` through
+the SCRUB_PERIOD write decode into the scrubber's timer, as it did before the
+split. On the small build it runs from ``pwdata_i`` through the CQ_CONS check
+to ``pslverr_o``. The doorbell check reaches the scrubber only at its report
+flags and pending bit.
 
 8. Commands and status
 ======================
