@@ -351,11 +351,18 @@ buffer completes while it is offline.
 5.3 Recall
 ----------
 
-``rel_valid`` with ``rel_recall`` returns the job in that buffer to WAIT when
-its status is still OK. The entry keeps its allocation age, snapshot,
-generation and combining lock, so it is placed among the waiting jobs by
-fetch order and is the head of its queue again. Both report flags are
-cleared. The recalled job counts again in its queue's waiting count and in
+An engine recalls a job in two cases. While offline it recalls a complete
+buffer that it would otherwise start. While it works on the job of one buffer,
+online or offline, it drops the job in the other buffer once that buffer is
+complete and the job's queue is aborting (engine microarchitecture, section
+2.3). Both are a ``rel_valid`` with ``rel_recall``, and the engine does not
+report the job.
+
+A recall clears both report flags of the job in that buffer and returns it to
+WAIT when its status is still OK. The entry keeps its allocation age,
+snapshot, generation and combining lock, so it is placed among the waiting
+jobs by fetch order and is the head of its queue again. The recalled job
+counts again in its queue's waiting count and in
 the class count it was fetched under, so fetch eligibility sees it. Up to
 one recall per engine is taken in a cycle.
 
@@ -363,17 +370,25 @@ A job whose status is no longer OK at the recall is not run again. That is
 a combining job whose rate-recovery report was an error (a failed write-back,
 review case V3), or a job of a queue aborted before the recall. It moves to
 DONE with its status, is not counted as waiting, and releases its lock at
-its record with no flip. An abort command in the recall cycle itself finds
-the job's status still OK, so the recall returns it to WAIT, the abort mark
+its record with no flip (``recall_end``). Every drop ends its job in this
+way with ABORTED, because the abort command marks the queue's jobs in the
+cycle in which ``ctl.abort_q`` rises and the engine's release follows its
+decision by a cycle. An abort command in the recall cycle itself finds the
+job's status still OK, so the recall returns it to WAIT, the abort mark
 of the same cycle makes it ABORTED (the mark is the last write to the
 status), and the abort drop moves it to DONE: the abort wins (review case
 V7, assertions ``a_abort_recall_no_dispatch`` and ``a_abort_recall_status``).
 
 Rate recovery reports a combining job before it completes the engine's input
-buffer, so the report of the recalled run has always arrived when the engine
-recalls the job (``a_recall_reports``). No report of the old run can reach
-the job after it waits again, and the next run needs both reports anew, so
-the status of a job that waits again is OK.
+buffer, so the report of the recalled run has always arrived when an offline
+engine recalls the job (``a_recall_reports``). No report of the old run can
+reach the job after it waits again, and the next run needs both reports anew,
+so the status of a job that waits again is OK. A dropped job is owed nothing
+after its release either, because its engine does not report it and a
+combining job that construction refused has no rate-recovery report to come.
+A drop of a job whose early record has left (5.6)
+clears its owed engine report, so the entry is freed at its write result, or
+at once when it already waits in OWED.
 
 An acquire that started before an older job of the same queue was recalled
 completes, so the younger job may hold its lock while it waits behind the
@@ -459,21 +474,21 @@ below.
 
 An aborted decode job in RUN that has left the job register, whose
 rate-recovery report has arrived (or that is not combining) and whose engine
-input buffer is not yet released will only be skipped by its engine, with no
-decode and no payload write. A job still in the job register does not
-qualify, because rate recovery can hold it there for longer than a record
-write takes, and it would then be handed over after its record. In the
-input buffer a job may wait behind a whole decode and payload write of another queue
-(about 2,000 cycles at L = 4 on the small build), which held every record of
-the aborting queue back. Such an entry moves to DONE at once with its engine
-report owed (``owe_q``). Its record is ABORTED with a cycle count of 0, its
-lock is released with no flip at the record as usual (rate recovery is done
-with the buffer), and after the write result the entry waits in OWED until
-the engine report or a recall, and is only then freed. The engine report
-does not change the entry after it left RUN. The queue's ``q_idle`` and
-``q_paused`` stay clear and its abort does not end while it has an owed
-entry (``owed_o``), so the engine still sees the queue aborting when it
-reaches the job and skips it. An owed entry counts for ``eng_idle``.
+input buffer is not yet released will not be decoded. Its engine drops it
+while decoding the other buffer (5.3) or skips it when idle, with no payload
+write either way. A job still in the job register does not qualify, because
+rate recovery can hold it there for longer than a record write takes, and it
+would then be handed over after its record. Such an entry moves to DONE at
+once with its engine report owed (``owe_q``), so its record does not wait for
+the rest of the job's input to reach the buffer or for the release. Its
+record is ABORTED with a cycle count of 0, its lock is released with no flip
+at the record as usual (rate recovery is done with the buffer), and after the
+write result the entry waits in OWED until the engine report or a recall, and
+is only then freed. Neither changes the
+entry after it left RUN. The queue's ``q_idle`` and ``q_paused`` stay clear
+and its abort does not end while it has an owed entry (``owed_o``), so the
+engine still sees the queue aborting when it drops or skips the job. An owed
+entry counts for ``eng_idle``.
 
 A job that its engine is already decoding does not get the early record,
 because the engine stops it at the next operation boundary, reports the
@@ -484,7 +499,8 @@ dispatch to an engine with no buffer reserved and flipped at every release).
 While the engine's ``busy`` is high, the entry of that buffer is excluded.
 The engine sees ``ctl.abort_q`` in the same cycle as the table sees the
 status, so a job taken before the abort cycle is busy by then, and a job
-taken in it or later is skipped. The job behind it keeps the early record.
+taken in it or later is skipped. The job behind it still gets the early
+record, and the engine drops it.
 
 While the queue is aborting, its remaining descriptors are read for their
 tags into its share of the tag buffer (5.7), and each read's capture goes
@@ -767,7 +783,7 @@ q_idle         No job of the queue in the table, no engine report owed and no
 q_paused       Paused, not aborting, no job of the queue in the table or
                engine report owed, and no grant of the queue in the cycle
 q_cpl_stopped  A record write failed and no resume has followed
-q_aborting     Abort in progress (5.5)
+q_aborting     Abort in progress (5.6)
 eng_idle[e]    Engine not busy, neither of its buffers reserved and no engine
                report owed
 eng_busy[e]    ``eng[e].busy``, the engine decodes
@@ -777,8 +793,8 @@ eng[e].offline ``qctl.eng_offline[e]``
 ENG_STATUS reads ``eng_busy`` as DECODING and ``eng_offline`` and
 ``eng_idle`` as OFFLINE_IDLE. The reservations cover a job from its dispatch
 to its buffer release or recall, and the owed report covers it until the
-engine reports it after its payload write. ``eng_idle`` is therefore clear
-while a job dispatched to the engine is in construction, rate recovery, the
+engine reports it after its payload write or releases it as a recall.
+``eng_idle`` is therefore clear while a job dispatched to the engine is in construction, rate recovery, the
 buffer or its payload write.
 
 A pause is set by CMD pause, CMD abort, a capture with a context double error
@@ -809,10 +825,15 @@ a_disp_order                Jobs of one queue are dispatched in index order, a
                             recalled job excepted
 a_rel_reserved              A buffer release matches a reservation
 a_eng_report                An engine report names a job waiting for it
-a_recall_offline            A recall comes from an offline engine
-a_recall_reports            A recalled job still owes its engine report and no
-                            rate-recovery report
-a_recall_not_busy           A recall comes from an engine that is not decoding
+a_recall_offline            A recall comes from an offline engine, or is a drop
+                            (its job's queue is aborting in that cycle or the
+                            one before)
+a_recall_reports            A recalled job still owes its engine report, and no
+                            rate-recovery report unless the recall is a drop
+a_recall_not_busy           A recall comes from an engine that is not decoding,
+                            unless it is a drop
+a_drop_behind               A decoding engine recalls only the buffer behind
+                            its decode
 a_enc_report                An encoder report names a job waiting for it
 a_rrec_report               A rate-recovery report names a combining job waiting
 a_rec_order                 Records of a queue come in index order, restarting at
@@ -913,7 +934,13 @@ whose aborting queue does not combine).
 The engine stand-ins take a job as complete in its input buffer after a
 random delay, and a combining job not before rate recovery has reported it.
 An offline engine recalls it, or in about one case in seven releases it as
-failed before decoding, and ``busy`` is high only while a job decodes. One
+failed before decoding, and ``busy`` is high only while a job decodes. The
+job behind a running decode completes its buffer 3 to 120 cycles after it
+arrives. Once it is complete, with its rate-recovery report in or refused by
+construction, and its queue is aborting, the engine drops it as a recall
+with no report, in three cases of four within 3 cycles and otherwise 20 to
+80 cycles later, so that the job's early record is handed off or written
+first. Releases keep an idle cycle around a drop. One
 decode job in sixteen, chosen by its TAG, stands for a job that construction
 rejects: rate recovery never reports it, and its engine reports it BAD_DESC
 without a decode, online, offline or aborting. The reference model expects
@@ -978,7 +1005,17 @@ fails when the two counts do not add up to every grant, or when no checked
 pick was promoted, a tag read, or made against the two-job limit or class
 room.
 
-After the single abort and a drain, five to eight queues of the large build
+Two more aborts follow the single abort, each of a combining decode queue at
+priority 3 while every other queue decodes. The first is written once a job
+of the queue waits complete behind another queue's decode with its
+rate-recovery report in, and the second once such a job is one that
+construction rejected, which half of that queue's jobs are. Queues left
+paused by the earlier abort are resumed for the load. Every dropped job must
+be ABORTED in each of its records, retire once and release its lock with no
+flip. The run fails when either abort found no such job, or when no refused
+combining job was dropped or no dropped job released a lock.
+
+After these aborts and a drain, five to eight queues of the large build
 and three of the small build fill 64-entry rings of decodes at priority 0
 while the other queues keep their load, and are aborted by APB writes two
 cycles apart in descending queue order. Their records are checked as in the
@@ -1009,7 +1046,10 @@ live share (``a_fill_owned``), no share to hold more reads than its entries
 (``a_share_bound``), an idle dropped share to be freed (``a_idle_freed``),
 fills and hand-offs of each share in index order (``a_fill_order``,
 ``a_hand_order``), and the span from the tag base to the clear mark of an
-aborting queue to fit the clear bits (``a_mark_span``, 5.7). That checker is
+aborting queue to fit the clear bits (``a_mark_span``, 5.7). A job recalled
+while its queue is aborting is never dispatched again
+(``a_drop_no_dispatch``), its records are ABORTED (``a_drop_record``) and its
+lock is released with no flip (``a_drop_no_flip``). That checker is
 bound to ``mrn_sched`` and reads ``tag_base_q`` and the tag buffer's
 registers through their instances (``u_queue``, ``u_tag``,
 ``u_tag.u_share``). ``make formal-sched`` proves all of them at two queues
@@ -1017,14 +1057,20 @@ and two engines, with two shares of four tag entries, to
 a bound of 19 cycles. The registered grant moved the first tag record to step 17 and its
 earliest write result to step 18, so the bound reaches both. ``make
 formal-sched_cover`` reaches every cover by step 18 within its bound of 20
-cycles, the lock release last. The resend of a failed record
-(``c_resend``), reached at step 20, runs in ``make formal-sched_resend``
-with a bound of 22 cycles, together with the lock release of a combining
-job that its engine reported without a rate-recovery report
-(``c_comb_no_rrec_release``, step 21). The proof's engines may report a
-combining job before rate recovery has, which then never reports it, as for
-a job that construction rejected. Section 6 of the test plan
-gives the steps of each cover and the run times.
+cycles, the lock release and a drop after the job's early record last. The
+resend of a failed record (``c_resend``) and the lock release of a refused
+combining job that its engine dropped (``c_drop_refused_release``), both
+reached at step 20, run in ``make formal-sched_resend`` with a bound of 22
+cycles, together with the lock release of a combining job that its engine
+reported without a rate-recovery report (``c_comb_no_rrec_release``, step
+21). The proof's engines may report a combining job before rate recovery
+has, which then never reports it, as for a job that construction rejected.
+Any engine, decoding or not, may drop a buffered job of a queue that it
+sees aborting in that cycle or the one before, also a combining job that
+rate recovery never reports. No lock release of a dropped job comes before
+step 20, so the main proof does not reach ``a_drop_no_flip``, which rests on
+the unit test. Section 6 of the test plan gives the steps of each cover and
+the run times.
 
 Mutant rows in the tag buffer, the retire stages, the queue state and the
 burst joining of ``mrn_cpl`` run with the unit test or with ``abort_burst``.
