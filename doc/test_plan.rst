@@ -59,17 +59,27 @@ test-unit-sched    mrn_sched: every fetch pick against an arbitration reference 
                    age promotion and tag reads, capture, dispatch, waiting limits,
                    record order, share order of several aborts and one
                    contents-valid clear per aborted COMB_FIRST descriptor.
-                   A last phase writes six to eight aborts on the large
-                   build (three on the small) in random queue order while
-                   the first one's tag reads run, so that several queues
-                   wait for a share at once
+                   Two aborts each find a job of the queue complete behind
+                   another queue's decode, one with its rate-recovery report
+                   in and one refused by construction, which the engine
+                   stand-in drops. A last phase writes six to eight aborts
+                   on the large build (three on the small) in random queue
+                   order while the first one's tag reads run, so that
+                   several queues wait for a share at once
 test-unit-dma      mrn_dma against a memory model with reordering and errors, and the
                    RAM wrappers
 test-unit-cons     mrn_cons tables against the model and the construction vectors,
                    and mrn_cons with mrn_enc against the model's codewords
 test-unit-rrec     mrn_rrec against the model's rate recovery and combining, and the
                    lock table against a reference
-test-unit-engine   mrn_sc, mrn_list and mrn_sel against the model's decoder
+test-unit-engine   mrn_sc, mrn_list and mrn_sel against the model's decoder.
+                   While a decode at N = 1,024 runs, a waiting job of an
+                   aborted queue (complete, with a header marked bad, or
+                   still being written when the abort rises) must be
+                   recalled within 4 cycles of the abort or of its
+                   completion, with no report, and the decode must go on.
+                   The abort of a waiting job is also swept one cycle at a
+                   time across a short decode up to its end
 test-unit-tmr      mrn_tmr_reg (1 and 4 bits, with and without reset) and
                    mrn_tmr_ram, each with three copies and with one side by side
                    on the same random loads, writes, reads and resets of one to
@@ -504,17 +514,14 @@ abort_skip     Case U3 of the design review: queue 1 at priority 3 gives each
                engine one decode at N = 1,024 and the build's largest L, and
                queue 0 at priority 0 with a full ring puts one short decode
                (A = 40, E = 256) into each engine's second input buffer behind
-               it. Queue 0 is aborted 300
-               cycles after the last LLR read of those jobs, with every engine
-               decoding, so the engines owe their skips for most of a decode.
-               Settle at most 3,000 cycles. The decodes in front must have run
-               on every engine, and each job behind them must be ABORTED with
-               its LLRs read once and no payload written. Once the queue's
-               last record is written, STATUS and then ENG_STATUS are read and
-               reported, which shows ABORTING held while an engine still
-               decodes in front of a skipped job. That read is not checked,
-               because the ports do not show which engine holds which skipped
-               job.
+               it. Queue 0 is aborted 300 cycles after the last LLR read of
+               those jobs, with every engine decoding, so the engines drop
+               the jobs behind during their decodes. Settle at most 3,000
+               cycles. The decodes in front must have run on every engine,
+               and each job behind them must be ABORTED with its LLRs read
+               once and no payload written. STATUS and then ENG_STATUS are
+               read and reported, not checked, once the queue's last record
+               is written.
 ============== ================================================================
 
 Three more tests place the aborted ring behind decodes that outlast the
@@ -1035,17 +1042,24 @@ sched           Job-table ownership and pending counts, tag-     bmc, 19
                 the span from each queue's tag base to its
                 clear mark, records per queue in index order
                 and once each, one record per accepted job, no
-                job owed by an idle queue, and combining lock
-                use
+                job owed by an idle queue, combining lock use,
+                and no dispatch, an ABORTED record and a lock
+                release with no flip for a job recalled while
+                its queue is aborting
 sched_cover     Reachability of a retired record, a lock         cover, 20
                 release, an ABORTED record, a tag record, both   cycles
                 engines reserved, a recall, a record after a
-                recall and a ring resize after a retire
+                recall, a ring resize after a retire, and the
+                drop of an aborting queue's job behind a
+                decode, of a refused combining job and after
+                the job's early record, and the record of a
+                dropped job
 sched_resend    Reachability of a failed tag record, a rewind    cover, 22
                 of tag reads, a record written again after a     cycles
-                failed write and the lock release of a
+                failed write, and the lock release of a
                 combining job reported by its engine without a
-                rate-recovery report
+                rate-recovery report and of a refused
+                combining job dropped by its engine
 tmr             Output of ``mrn_tmr_reg`` and read data of       unbounded
                 ``mrn_tmr_ram`` against plain registers under    (PDR)
                 upsets, every copy equal to the others one
@@ -1064,19 +1078,21 @@ model had 4,296 flip-flop bits with three copies and 4,290 with one. These
 proofs therefore treat the primitive as a register, and the tmr proof covers
 its vote and rewrite.
 
-The table below gives the run time of each proof at this revision, with three
-copies, two proofs at a time on the shared build machine at a load average of
-3 to 21 on its 8 cores. Every proof passed. The times come from one run of
-``make formal``, except that the three scheduler proofs were run again by
-their own targets after the last change of the scheduler, which no other proof
-reads.
+The table below gives the run time of each proof with three copies, two
+proofs at a time on the shared build machine with 8 cores. Every proof
+passed. The three scheduler proofs were run by their own targets at this
+revision, at a load average of 6 to 12. The other rows come from one run of
+``make formal`` at an earlier revision, at a load average of 3 to 21. The
+register block, its context properties, the lock table and the voted-register
+primitive have changed since, and those proofs were not run again for this
+table.
 
 ====================== ========= ==================
 Target                 Depth     Time
 ====================== ========= ==================
-formal-sched           19        351 s
-formal-sched_cover     20        217 s
-formal-sched_resend    22        368 s
+formal-sched           19        183 s
+formal-sched_cover     20        145 s
+formal-sched_resend    22        142 s
 formal-ctx             16        132 s
 formal-ctx_inject      7         30 s
 formal-ctx_scrub_cover 8         20 s
@@ -1089,8 +1105,7 @@ as with three. At a load average of 14 to 18, the revision that first held the
 job table in the primitive ended step 17 after 231 s with three copies and
 after 247 s with one, against 129 s before the hardening, and both runs ran
 into the time limit in step 18. The main proof therefore runs ABC's dc2
-rewriting on the model before bmc3. In the run above it ended step 17 after
-109 s and step 18 after 302 s of the engine's run.
+rewriting on the model before bmc3.
 
 At the revision before the last changes of the job table and the register
 block, at a load average of 25 to 40, in which a sample taken with ps showed
@@ -1109,7 +1124,8 @@ Before the hardening, at a load average of 14 to 18, the same targets took
 
 The registered grant of the fetch pick moved the first tag record to step
 17 and a lock release to step 18. The covers therefore run to 20 cycles,
-and the resend, reached at step 20, keeps its own cover task to 22 cycles.
+and the covers reached at step 20 or later keep their own cover task to 22
+cycles.
 Each step about doubles the time of the main proof. A run to 18 cycles
 finished step 16 after 91 s and step 17 after 180 s, and took 216 s in all,
 so the bound of 19 is the deepest at which the proof ends within 10 minutes
@@ -1122,10 +1138,13 @@ run of the main proof, before the hardening and at a load average of 21 to
 The scheduler harness leaves abort, pause and resume, ENG_CTRL, engine
 recalls, and SQ_BASE and RING_SIZE writes free. For these inputs it assumes
 only what the specification allows: APB commands at least two cycles apart,
-a recall only from an offline engine and only of a job whose rate recovery
-has reported, and ring writes only while the queue is idle with every
-descriptor consumed, as the register block refuses them otherwise. A
-recalled job is owed no report until it is dispatched again.
+recalls as the engine makes them, and ring writes only while the queue is
+idle with every descriptor consumed, as the register block refuses them
+otherwise. A recall is either that of an offline engine, of a job whose rate
+recovery has reported, or a drop. Any engine, decoding or not, may drop a
+buffered job of a queue that it sees aborting in that cycle or the one
+before, also a combining job that rate recovery never reports. A recalled job
+is owed no report until it is dispatched again.
 
 The one-record property (``a_rec_one_per_job`` and ``a_rec_none_lost``) holds
 that a retired record belongs to the oldest accepted job of its queue that is
@@ -1151,20 +1170,51 @@ ctx         k-induction, yices, depth 3        Base case passed, induction step 
 =========== ================================== ======================================
 
 The cover proofs give the length of the scheduler's sequences at the formal
-configuration. From reset they reach a recall at step 13, an ABORTED record
-at step 14, a retired record at step 15, a ring resize after a retire at
-step 16, a tag record, a record after a recall and both engines reserved at
-step 17, a lock release and a failed tag record at step 18, a resend
-after a failed write at step 20, and the lock release of a combining job
-that its engine reported without a rate-recovery report at step 21. The main proof's 19 cycles (steps 0 to 18)
-hold the write result of a job-table record, the hand-off of a tag record
-and the earliest write result of one, which comes no sooner than the cycle
-after its hand-off, so the pending counts, the share checks and the
-one-record property all meet records of both kinds. The resend lies two
-steps past the bound, so the record order after a failed write is proved
-only up to the failure and rests on simulation from there, as do a full
-round of the four-descriptor ring and all four job-table entries used and
-freed again.
+configuration. The table below gives the step at which each cover is reached
+from reset, in the runs of the table above.
+
+====================== ============ ==== =========================================
+Cover                  Task         Step Event
+====================== ============ ==== =========================================
+c_recall               sched_cover  13   A recall
+c_abort_record         sched_cover  14   An ABORTED record
+c_retire               sched_cover  15   A retired record
+c_drop_busy            sched_cover  15   A drop while the online engine decodes a
+                                         job of the other queue
+c_ring_resize          sched_cover  16   A ring resize after a retire
+c_tag_record           sched_cover  17   A tag record
+c_recall_record        sched_cover  17   A record after a recall
+c_both_engines         sched_cover  17   A record while both engines hold a
+                                         reserved buffer
+c_drop_refused         sched_cover  17   A drop of a combining job that rate
+                                         recovery never reported
+c_drop_record          sched_cover  17   The record of a dropped job
+c_lock_release         sched_cover  18   A lock release
+c_drop_owed            sched_cover  18   A drop after the job's early record was
+                                         handed off
+c_tag_rewind           sched_resend 17   A rewind of tag reads
+c_tag_fail             sched_resend 18   A failed tag record
+c_tag_fail_rewind      sched_resend 19   A rewind after a failed tag record
+c_resend               sched_resend 20   A record written again after a failed
+                                         write
+c_drop_refused_release sched_resend 20   The lock release of a dropped job that
+                                         rate recovery never reported
+c_comb_no_rrec_release sched_resend 21   The lock release of a combining job that
+                                         its engine reported without a
+                                         rate-recovery report
+====================== ============ ==== =========================================
+
+The main proof's 19 cycles (steps 0 to 18) hold the write result of a
+job-table record, the hand-off of a tag record and the earliest write result
+of one, which comes no sooner than the cycle after its hand-off, so the
+pending counts, the share checks and the one-record property all meet records
+of both kinds. The resend lies two steps past the bound, so the record order
+after a failed write is proved only up to the failure and rests on simulation
+from there, as do a full round of the four-descriptor ring and all four
+job-table entries used and freed again. The drop of a job and its record lie
+inside the bound, but no lock release of a dropped job comes before step 20,
+so ``a_drop_no_flip`` rests on ``test-unit-sched``, which fails a flip in any
+release of a dropped job.
 
 The context harness puts no handshake on the APB inputs, so an access can complete in
 every cycle in which the register block is ready. Sixteen cycles then hold
