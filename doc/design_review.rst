@@ -119,7 +119,7 @@ named as open.
      - A combining job's write-back fails while the engine decodes from its input buffer, and rate recovery frees that buffer, so the next job is dispatched into it and later overwritten.
      - high
      - Only the engine releases an input buffer, once for each job. A failure before the LLR hand-over is passed to the engine with the buffer's completion, and a later write-back error only sets the job's status at the retire point.
-     - ``test-unit-rrec`` checks that a write-back error gives a plain hand-over and an AXI_ERR report. ``test-unit-engine`` checks one release for each job, also for skipped jobs. Top-level ``comb_cases`` fails a write-back and runs more decodes on that engine.
+     - ``test-unit-rrec`` checks that a write-back error gives a plain hand-over and an AXI_ERR report. ``test-unit-engine`` checks one release for each job, also for skipped and dropped jobs. Top-level ``comb_cases`` fails a write-back and runs more decodes on that engine.
    * - S3
      - Queue 5's completion stream stops on a failed record write and firmware aborts the queue. The abort's tag reads retire about 60 jobs whose records wait behind the failed one, so the job table fills and every queue stops.
      - high
@@ -138,7 +138,7 @@ named as open.
    * - V1
      - Small build: queue 0 (priority 0, decode, full 64-entry ring) is aborted while queue 1 (priority 3, ENC_DCI, full ring) keeps running. The aborting queue competes by priority for job-table entries, queue 1 holds at least 3 of the 8, so at least 56 tag reads take about 12 rounds of 250 cycles, and the abort settles after about 3,500 cycles.
      - high
-     - Built. While a queue has tag reads left and its completion stream runs, no other queue is fetched, so every freed entry goes to the tag reads. A decode of the aborted queue that waits in an engine input buffer gets its ABORTED record at once, and its entry is held until the engine has skipped it. W1 and W2 gave loads that this did not cover, and the tag buffer of T1 to T5 replaced the hold on job-table entries.
+     - Built. While a queue has tag reads left and its completion stream runs, no other queue is fetched, so every freed entry goes to the tag reads. A decode of the aborted queue that waits in an engine input buffer gets its ABORTED record at once, and its entry is held until the engine has dropped or skipped it. W1 and W2 gave loads that this did not cover, and the tag buffer of T1 to T5 replaced the hold on job-table entries.
      - Top-level ``abort_contend`` aborts a full ring of decodes at the lowest priority while every other queue keeps a full ring of encodes and decodes at higher priority: 2,575 and 2,399 cycles on the large build, 2,646 and 2,728 on the small build (simulator and Verilator). ``test-unit-sched`` aborts with every other queue loaded.
    * - V2
      - The retire point offers a queue's next record two cycles after the last, and the completion writer closed a run in any cycle without a new record, so every record of an abort left as a one-beat burst.
@@ -188,8 +188,8 @@ named as open.
    * - W3
      - An aborted job's engine report arrives while its early record still waits behind older records, or its recall falls in the abort's cycle, so the entry could wait for a report that already came and the abort would never end.
      - high
-     - No change. The design clears the owed report on the engine report in any entry state, and gives no early record in a cycle in which the engine releases or recalls the buffer. A recall reaches only a job in an engine input buffer, whose record was never handed off.
-     - ``test-unit-sched`` (seed 5 and the abort-recall cases), top-level ``abort_contend``, and the property that every accepted job posts exactly one record, bound in every simulation.
+     - No change. The design clears the owed report on the engine report or a recall in any entry state, and gives no early record in a cycle in which the engine releases or recalls the buffer. The recall of an offline engine reaches only a job whose record was never handed off, while an engine's drop of an aborted job may come after its early record and clears the owed report.
+     - ``test-unit-sched`` (seed 5, the abort-recall cases and the drops after an early record in its aborts of a job behind another queue's decode), the cover ``c_drop_owed`` of ``make formal-sched_cover``, top-level ``abort_contend``, and the property that every accepted job posts exactly one record, bound in every simulation.
    * - W4
      - The early-record condition (decode of the aborted queue, rate recovery reported, input buffer not released) also holds for a job whose decode is running. Its record leaves with cycle count 0 while the engine reports the cycles it ran into STAT_BUSY, and a payload request the engine had already presented is written after the record.
      - high
@@ -243,8 +243,8 @@ named as open.
    * - U3
      - The last ABORTED record of a queue is written, but an engine still holds a skipped job of that queue until another queue's decode ends. ABORTING stays set and firmware cannot resume, while the settle figure stopped at the record.
      - medium
-     - The settle is measured to the later of the last record's B response and the clearing of ABORTING. The block is unchanged, so ABORTING can stay set for the rest of a decode (README, known issues).
-     - Every settle test measures both ends and checks the later against 3,000 cycles. ``abort_skip`` holds skipped jobs in the engines behind full N = 1,024, L = 8 decodes of another queue.
+     - Built. An engine that decodes a job releases a complete buffered job of an aborted queue as a recall without waiting for that decode, and the scheduler ends the job ABORTED at the recall, so ABORTING does not wait for another queue's decode. The settle is measured to the later of the last record's B response and the clearing of ABORTING.
+     - Every settle test measures both ends and checks the later against 3,000 cycles. Top-level ``abort_skip`` aborts jobs waiting behind N = 1,024 decodes of another queue at the build's largest L, ``abort_skip_long`` a full ring behind decodes of about 4,800 cycles, and ``abort_skip_refused`` and ``abort_skip_refused_short`` a combining ring whose first jobs construction refuses. ``test-unit-engine`` checks that a waiting job of an aborted queue behind a running decode (complete, with a bad header or still being written) is dropped within 4 cycles, and sweeps the abort across a short decode. ``test-unit-sched`` aborts queues with a job dropped behind another queue's decode, and ``make formal-sched`` proves to 19 cycles that a dropped job is not dispatched again and that its records are ABORTED.
    * - X1
      - With ``mrn_sc`` a hard block, the list unit's wait for the search result is a stall that leaves the block and comes back into every path's stage enables. A registered stall would let the datapath and the selection unit finish a fork step before the list unit has chosen.
      - high
