@@ -117,7 +117,7 @@ module mrn_sched_table_report
   end
 
   // ===========================================================================
-  // Recall from an offline engine
+  // Recall and drop
   // ===========================================================================
   // The engine names a recalled job by its input buffer. The job keeps its
   // entry, age, generation and lock, and waits again (recall_hit). A job
@@ -127,7 +127,9 @@ module mrn_sched_table_report
   // flip. Rate recovery reports a combining job before its buffer completes,
   // so the report is in the status when the recall comes. An abort command
   // in the recall cycle marks the job after the recall has returned it to
-  // waiting, and the abort drop then moves it to DONE.
+  // waiting, and the abort drop then moves it to DONE. An engine also
+  // releases a buffered job of an aborting queue as a recall while it
+  // decodes another job, and such a job ends here with ABORTED.
   logic [JE-1:0]     recall_hit;
   logic [JE-1:0]     recall_end;
   logic [JE-1:0]     rel_hit;
@@ -187,11 +189,11 @@ module mrn_sched_table_report
   // Early record of an aborted job waiting in an engine input buffer
   // ===========================================================================
   // An aborted decode job whose input buffer the engine has not released yet
-  // and whose rate-recovery report has arrived will only be skipped by the
-  // engine: no decode and no payload write follow. It may wait there behind
-  // a decode of another queue, so its record does not wait for the engine:
-  // the entry moves to DONE with the engine report owed (owe_q), and is freed
-  // only once the engine has reported it, after its record's write result.
+  // and whose rate-recovery report has arrived will only be skipped or
+  // dropped by the engine: no decode and no payload write follow. Its record
+  // does not wait for the engine: the entry moves to DONE with the engine
+  // report owed (owe_q), and is freed only once the engine has reported or
+  // dropped it, after its record's write result.
   // The queue stays aborting and not idle while such a report is owed.
   //
   // The buffer counts as held from the job's hand-off, not from the dispatch
