@@ -600,16 +600,16 @@ package mrn_tests_settle_pkg;
   // Queue 1 at priority 3 gives each engine one decode at N = 1,024 and the
   // build's largest L, and queue 0 at priority 0 with a full ring fills each
   // engine's second input buffer behind it. Queue 0 is aborted once those jobs
-  // have their LLRs and time for rate recovery, so the engines owe their skips
-  // until the decodes of queue 1 end. The jobs behind are short, because rate
-  // recovery serves one job at a time and a short job is ready earlier in the
-  // decode in front of it.
+  // have their LLRs and time for rate recovery, so the engines hold them
+  // behind the decodes of queue 1 when the abort comes. The jobs behind are
+  // short, because rate recovery serves one job at a time and a short job is
+  // ready earlier in the decode in front of it.
   class test_abort_skip extends mrn_settle_test;
     localparam int RECOVERY = 300;
 
     // STATUS and then ENG_STATUS once every record of queue 0 is written, which
     // shows whether ABORTING outlasts the records while an engine still decodes
-    task report_owed_skips(int unsigned write);
+    task report_held_jobs(int unsigned write);
       bit [31:0]   status;
       bit [31:0]   engines;
       int unsigned status_at;
@@ -675,7 +675,7 @@ package mrn_tests_settle_pkg;
       abort_together('{0});
       write = settles[0].write;
       tb_info($sformatf("abort at cycle %0d, %0d cycles after the doorbells", write, write - start));
-      report_owed_skips(write);
+      report_held_jobs(write);
 
       wait_settles('{0}, 40000);
       report_settle('{0}, 1'b1, "abort behind other decodes", worst);
