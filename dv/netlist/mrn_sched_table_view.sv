@@ -4,7 +4,8 @@
 // =============================================================================
 
 // The scheduler testbench reads these job table names, to count early
-// releases and to print the table when traffic does not drain. The netlist
+// releases and drops of owed jobs, and to print the table when traffic does
+// not drain. The netlist
 // has no such names, so this stand-in holds them at x.
 module mrn_sched_table_view
   import mrn_cfg_pkg::*;
@@ -18,5 +19,6 @@ module mrn_sched_table_view
   logic [7:0] dec_pend_q;
   logic [7:0] enc_pend_q;
   logic [JOB_ENTRIES-1:0] early;
+  logic [JOB_ENTRIES-1:0] owe_q;
 
 endmodule
