@@ -943,9 +943,12 @@ package eng_tb_pkg;
       write_errors();
       offline_recall();
       aborts();
-      drops();
       reset_mid_decode();
       random_jobs(random_count);
+
+      // Later cases go after the random jobs, which keeps their stream as it
+      // was for the mutant rows that rely on it.
+      drops();
       drain();
 
       if (releases != submitted) fail($sformatf("%0d releases for %0d jobs", releases, submitted));
