@@ -1610,13 +1610,18 @@ Row   Killed by
 7.6 Results
 -----------
 
-``make mutants`` ran over all 119 rows in the CI run on six cores of the
-revision whose commit message begins "Synthesis script: SYNTH_EFFORT sets
-the mapping effort", whose RTL is that of this revision, with six slots
-(``.ci/run`` pinned to six cores). Its outcomes are given below. Rows 22,
-36, 42, 45, 46, 176 and 178 follow lines that this revision moved, and row
-178's line now tests the registered compare of the LLR datapath's stage
-with the PE width.
+``make mutants`` ran over all 119 rows in the two-core CI run of the
+revision that merges the scrubber's pending report bit, whose RTL is that of
+this revision. Row 30 (the winner's metric compare of ``mrn_sel``) survived
+there, because the engine unit test's new drop cases ran ahead of its random
+jobs and changed their stream. The drop cases now run after the random jobs,
+and ``scripts/mutants.py run`` killed row 30 and every other row of
+``mut-engine`` again with this revision's tests. The outcomes below count
+row 30 as killed. Rows 22, 45 and 46 follow lines that this revision moved
+in the decode controller, row 99 in the node search, row 41 in the
+scheduler's lock table and row 177 in that of rate recovery. Row 178's line
+left the LLR datapath and the row moved to the line that now makes the same
+choice between the bank word and the moved word, with the same fault.
 
 =========================================== ================================
 Outcome                                     Rows
