@@ -1124,6 +1124,8 @@ package mrn_tb_env_pkg;
       return addr;
     endfunction
 
+    localparam bit [7:0] OUT_FILL = 8'hEE;
+
     function void place_job(mrn_tb_job job);
       int        offset = (job.in_offset >= 0) ? job.in_offset : $urandom_range(15, 0);
       bit [31:0] buffer = alloc(job.in_bytes() + 16);
@@ -1132,8 +1134,15 @@ package mrn_tb_env_pkg;
       if (job.misalign_out) job.out_addr += 4;
       for (int i = 0; i < job.in_bytes(); i++)
         axi.poke(job.in_addr + i, op_decode(job.op) ? job.llr[i] : job.payload[i]);
-      axi.fill(job.out_addr, ((job.out_bytes() + 15) & ~15) + 16, 8'hEE);
+      axi.fill(job.out_addr, ((job.out_bytes() + 15) & ~15) + 16, OUT_FILL);
       axi.allow_write(job.out_addr, job.out_bytes());
+    endfunction
+
+    // output buffer still holds the fill of place_job
+    function bit output_untouched(mrn_tb_job job);
+      for (int i = 0; i < job.out_bytes(); i++)
+        if (axi.peek(job.out_addr + i) != OUT_FILL) return 1'b0;
+      return 1'b1;
     endfunction
 
     function int ring_size(int q);

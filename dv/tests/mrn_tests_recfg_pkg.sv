@@ -1106,11 +1106,7 @@ package mrn_tests_recfg_pkg;
                         env.sb.engine_of(rep[1])));
       if (reads != 1) tb_error($sformatf("failed repetition read its LLRs %0d times", reads));
       if (env.sb.engine_of(rep[1]) >= 0) tb_error("failed repetition was decoded and wrote a payload");
-      for (int i = 0; i < rep[1].out_bytes(); i++)
-        if (env.axi.peek(rep[1].out_addr + i) != 8'hEE) begin
-          tb_error("failed repetition wrote its payload buffer");
-          break;
-        end
+      if (!env.output_untouched(rep[1])) tb_error("failed repetition wrote its payload buffer");
 
       // the next repetition combines with what the first one left
       env.engines_offline(0);

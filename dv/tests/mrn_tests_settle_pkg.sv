@@ -701,11 +701,8 @@ package mrn_tests_settle_pkg;
                              behind[i].status_seen));
         if (reads != 1)
           tb_error($sformatf("%s: LLRs read %0d times", behind[i].name(), reads));
-        for (int k = 0; k < behind[i].out_bytes(); k++)
-          if (env.axi.peek(behind[i].out_addr + k) != 8'hEE) begin
-            tb_error($sformatf("%s: payload written after its abort", behind[i].name()));
-            break;
-          end
+        if (!env.output_untouched(behind[i]))
+          tb_error($sformatf("%s: payload written after its abort", behind[i].name()));
         $display("TB: abort behind other decodes: %s record at %0d", behind[i].name(),
                  int'(behind[i].done_cycle - write));
       end
@@ -812,11 +809,8 @@ package mrn_tests_settle_pkg;
     function void check_payloads();
       foreach (ring[k]) begin
         if (ring[k].done_count != 1 || ring[k].status_seen != ST_ABORTED) continue;
-        for (int i = 0; i < ring[k].out_bytes(); i++)
-          if (env.axi.peek(ring[k].out_addr + i) != 8'hEE) begin
-            tb_error($sformatf("%s: payload written after its abort", ring[k].name()));
-            break;
-          end
+        if (!env.output_untouched(ring[k]))
+          tb_error($sformatf("%s: payload written after its abort", ring[k].name()));
       end
     endfunction
 
