@@ -873,18 +873,27 @@ the job table, may share a burst with them or not, as section 12.3 allows.
 A run of tag records of one queue holds at most 16 records before records of
 other queues are started again (section 18).
 
-A decode job of the queue whose input buffer in an engine is complete
-during the abort is not decoded. An idle engine skips it. An engine that
-decodes a job of another queue releases the aborted job's buffer without
-waiting for the end of that decode, once the buffer is complete, which for
-a job refused by construction is once its header has arrived. The job's
-record has status ABORTED and a metric and cycle count of 0. It may be
-written before the engine releases the buffer, once rate recovery has
-finished with the job, and nothing of such a job is written after its
-record. The queue stays ABORTING until the engine has released the buffer,
-although the job no longer counts among the jobs in flight of STATUS once
-its record is written. Firmware waits for ABORTING to clear before it
-resumes the queue.
+A decode job of the queue that waits in a complete input buffer of an engine
+during the abort, not yet taken for decoding, is not decoded. An engine that
+walks the decoding tree of a job of another queue releases the aborted job's
+buffer without waiting for the end of that decode, once the buffer is
+complete, which for a job refused by construction is once its header has
+arrived. Any other engine skips the job as soon as it has reported the job
+before it, so an idle engine skips it at once. The job's record has status
+ABORTED and a metric and cycle count of 0. It may be written before the
+engine releases the buffer, once rate recovery has finished with the job,
+and nothing of such a job is written after its record. The queue stays
+ABORTING until the engine has released the buffer, although the job no
+longer counts among the jobs in flight of STATUS once its record is written.
+Firmware waits for ABORTING to clear before it resumes the queue.
+
+An engine takes the job of its other input buffer for decoding once it has
+ended the tree walk of the job before it, unless the job's queue is aborting
+then. A job that an engine has taken for decoding is a running decode, also
+while the engine still finishes the final choice, traceback and payload
+write of the job before it. It stops once those have ended, and its record,
+with status ABORTED, a metric of 0 and the cycles it counted, holds back the
+later records of the queue.
 
 During the abort STATUS shows the fields below.
 
