@@ -53,8 +53,8 @@ AXI_ERR or ABORTED (in that order of precedence) with metric 0 and writes no
 payload. Any other job starts with DOP_START and ends with DOP_END. The buffer
 is released, with a one-cycle ``eng.rel_valid``, in the cycle after DOP_END or
 DOP_SKIP is taken, so the next job's rate recovery can overlap the payload
-write. The next DOP_START is held by ``mrn_sel`` until the previous report has
-been taken. At least one cycle separates two releases.
+write. The next DOP_START or DOP_SKIP is held by ``mrn_sel`` until the
+previous report has been taken. At least one cycle separates two releases.
 
 While ``eng.offline`` is high, a complete buffer that would otherwise start is
 recalled instead. The controller releases it with ``eng.rel_valid`` and
@@ -78,7 +78,11 @@ a payload write. When the bit is set after DOP_END, ``mrn_sel`` still drops
 the job during the final choice or the traceback. A payload request that has
 been presented is completed, because it may not be withdrawn, and the job is
 then reported with its decoded status, which the retire point replaces with
-ABORTED.
+ABORTED. A job taken in the cycles after the previous job's DOP_END is a
+running decode whose DOP_START waits for that job's report (section 2.2).
+When its queue is aborted in that wait, the DOP_START is kept until it is
+taken, and the job then stops as above and is reported ABORTED with the
+cycles counted from its start.
 
 A job of an aborted queue that waits in the other input buffer is dropped
 without waiting for the running decode to end. While the controller walks the
@@ -89,9 +93,12 @@ bit of its queue is set. The release is an ``eng.rel_valid`` with
 ends the job as ABORTED. Nothing of the job is decoded, no operation is issued
 for it and ``mrn_sel`` does not report it. A buffer that is still being
 written when the bit rises is dropped as soon as it completes. The running
-decode goes on unless its own queue is aborted. A drop waits while a release
-is in the cycle before, and DOP_END or the DOP_SKIP of an aborted decode waits
-one cycle after a drop, so two releases are always separated by an idle cycle.
+decode goes on unless its own queue is aborted. Once the walk has ended, a
+job of an aborted queue in the other buffer is skipped instead, when the
+controller is idle again and ``mrn_sel`` has taken the report of the job
+before it. A drop waits while a release is in the cycle before, and DOP_END or
+the DOP_SKIP of an aborted decode waits one cycle after a drop, so two
+releases are always separated by an idle cycle.
 
 3. Operation stream
 ===================
@@ -499,9 +506,9 @@ engine resolves them as stated.
 * The cycle count of a list job includes the final choice, the traceback and
   the payload write, because the engine is not free for the next job before
   they end.
-* A complete buffer of an aborting queue is reported ABORTED, not recalled,
-  also while the engine is offline, because every unit reports the jobs of an
-  aborted queue that it holds.
+* A complete buffer of an aborting queue that an idle engine takes is
+  reported ABORTED, not recalled, also while the engine is offline, because
+  every unit reports the jobs of an aborted queue that it holds.
 * A job that is dropped by an abort reports metric 0 and the cycles counted
   up to the drop.
 
