@@ -243,7 +243,7 @@ named as open.
    * - U3
      - The last ABORTED record of a queue is written, but an engine still holds a skipped job of that queue until another queue's decode ends. ABORTING stays set and firmware cannot resume, while the settle figure stopped at the record.
      - medium
-     - Built. An engine that decodes a job releases a complete buffered job of an aborted queue as a recall without waiting for that decode, and the scheduler ends the job ABORTED at the recall, so ABORTING does not wait for another queue's decode. The settle is measured to the later of the last record's B response and the clearing of ABORTING.
+     - Built. An engine that walks the decoding tree of a job releases a complete buffered job of an aborted queue as a recall without waiting for the end of that decode, and the scheduler ends the job ABORTED at the recall. ABORTING still waits for another queue's decode when the aborted job is found after that decode's tree walk: it is skipped once that decode's final choice, traceback and payload write have ended (interface specification section 17.2, README known issues). The settle is measured to the later of the last record's B response and the clearing of ABORTING.
      - Every settle test measures both ends and checks the later against 3,000 cycles. Top-level ``abort_skip`` aborts jobs waiting behind N = 1,024 decodes of another queue at the build's largest L, ``abort_skip_long`` a full ring behind decodes of about 4,800 cycles, and ``abort_skip_refused`` and ``abort_skip_refused_short`` a combining ring whose first jobs construction refuses. ``test-unit-engine`` checks that a waiting job of an aborted queue behind a running decode (complete, with a bad header or still being written) is dropped within 4 cycles, and sweeps the abort across a short decode. ``test-unit-sched`` aborts queues with a job dropped behind another queue's decode, and ``make formal-sched`` proves to 19 cycles that a dropped job is not dispatched again and that its records are ABORTED.
    * - X1
      - With ``mrn_sc`` a hard block, the list unit's wait for the search result is a stall that leaves the block and comes back into every path's stage enables. A registered stall would let the datapath and the selection unit finish a fork step before the list unit has chosen.
