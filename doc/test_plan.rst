@@ -1611,17 +1611,12 @@ Row   Killed by
 -----------
 
 ``make mutants`` ran over all 119 rows in the two-core CI run of the
-revision that merges the scrubber's pending report bit, whose RTL is that of
-this revision. Row 30 (the winner's metric compare of ``mrn_sel``) survived
-there, because the engine unit test's new drop cases ran ahead of its random
-jobs and changed their stream. The drop cases now run after the random jobs,
-and ``scripts/mutants.py run`` killed row 30 and every other row of
-``mut-engine`` again with this revision's tests. The outcomes below count
-row 30 as killed. Rows 22, 45 and 46 follow lines that this revision moved
-in the decode controller, row 99 in the node search, row 41 in the
-scheduler's lock table and row 177 in that of rate recovery. Row 178's line
-left the LLR datapath and the row moved to the line that now makes the same
-choice between the bank word and the moved word, with the same fault.
+revision whose commit message begins "Testbench: one environment function
+tells whether a job's output buffer still holds its fill", whose RTL and
+tests are those of this revision. Rows 22, 45 and 46 (decode controller), 99
+(node search), 41 (the scheduler's lock table) and 177 (that of rate
+recovery) name the lines where their faults now sit, and row 178 the line of
+the LLR datapath that chooses between the bank word and the moved word.
 
 =========================================== ================================
 Outcome                                     Rows
